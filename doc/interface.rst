@@ -1,0 +1,650 @@
+.. ============================================================================
+.. interface.rst : Sekondi-TIADC interface specification
+.. ============================================================================
+
+=====================================
+Sekondi-TIADC interface specification
+=====================================
+
+1 Design
+========
+
+Sekondi-TIADC is the background calibration subsystem of a time-interleaved SAR ADC built from M sub-ADCs of N bits.
+It receives one word per sub-ADC and clock on a lane interface, corrects offset, gain and time skew of every sub-ADC,
+and delivers M corrected samples per clock on an AXI4-Stream master. The skew, offset and gain estimates are updated in
+closed loop once per calibration window. Configuration, status and coefficient access use an APB4 slave. Everything
+runs on one clock, ``clk_i``, whose frequency equals the conversion rate of one sub-ADC (533 MHz in the reference
+flow), so the aggregate sample rate is M times the clock.
+
+The skew estimator and the two-stage Taylor correction follow "A High-Precision Time Skew Estimation and Correction
+Technique for Time-Interleaved ADCs" (the skew paper), Sections III to VII and Appendices A and C. The spur locations
+and the sign of the correlation loop gain follow "Correlation-based sample-time error calibration" in IEICE
+Electronics Express (the IEICE letter), Sections 2 and 3.
+
+The main path is shown below. Every unit after capture works on whole frames of M samples, one frame per clock.
+
+.. code-block:: text
+
+    lanes[M] --> CAPTURE --> OFFSET/GAIN --> COARSE --> FINE --> OUTPUT --> AXI4-Stream
+                   |  tags        ^ o, g       ^ tau    ^ tau, tau^2/2 |
+    skip request <-+- SCHEDULER --+-- frame descriptors -+--------------+--> CORRELATORS
+                          |                                                    |
+                          +--> SUPERVISOR <--- residue --- SOLVER, STORE <-----+
+    APB4 <------------> REGISTERS, STAGING BANK, COEFFICIENT BANKS A/B
+
+1.1 Parameters
+--------------
+
+The block has two parameters. The table below lists them with the configurations that are built and tested.
+
+=========  ==============  ===========================================================
+Parameter  Values          Meaning
+=========  ==============  ===========================================================
+M          2, 4, 8, 16     Number of sub-ADCs and of samples per frame
+N          10, 12, 14      Sub-ADC word width in bits
+=========  ==============  ===========================================================
+
+The tested configurations (M, N) are (16, 12), (8, 12), (4, 12), (2, 12), (16, 10) and (16, 14). The default is
+(16, 12).
+
+1.2 Notation
+------------
+
+Integers are two's complement. ``a >>> s`` is an arithmetic right shift, which is the floor of a / 2^s. ``a << s`` is
+a left shift. ``round(a, s)`` means ``(a + 2^(s-1)) >>> s`` for s > 0 and ``a`` for s = 0, which rounds half up.
+``clog2(v)`` is the smallest k with 2^k >= v for v >= 1 and 0 for v = 0. ``sat(a, w)`` limits a to the range of a
+signed w-bit integer. Every intermediate sum and product that is not explicitly rounded or saturated is carried at full
+width, so it never overflows. Only the rounding and saturation points stated here change a value.
+
+2 Ports
+=======
+
+The block has the ports below. Lane s of a packed lane bus occupies bits [s*W +: W] for a field of W bits.
+
+========================  =====  ========  ===================================================================
+Port                      Dir    Width     Meaning
+========================  =====  ========  ===================================================================
+``clk_i``                 in     1         Clock
+``rst_ni``                in     1         Reset, active low, asserted asynchronously
+``adc_skw_word_i``        in     M*N       Sub-ADC words, lane s from sub-ADC s
+``adc_skw_valid_i``       in     M         Word present on lane s in this clock
+``adc_skw_early_i``       in     M         Word on lane s comes from an early-terminated conversion
+``skw_div_skip_o``        out    1         Skip request to the ring divider, one clock per skip
+``skw_axis_tdata_o``      out    16*M      Corrected samples, position p in bits [16p +: 16]
+``skw_axis_tuser_o``      out    M         Overrange flag of position p in bit p
+``skw_axis_tvalid_o``     out    1         AXI4-Stream TVALID
+``axis_skw_tready_i``     in     1         AXI4-Stream TREADY
+``apb_skw_psel_i``        in     1         APB4 PSEL
+``apb_skw_penable_i``     in     1         APB4 PENABLE
+``apb_skw_pwrite_i``      in     1         APB4 PWRITE
+``apb_skw_paddr_i``       in     12        APB4 PADDR (byte address)
+``apb_skw_pwdata_i``      in     32        APB4 PWDATA
+``apb_skw_pstrb_i``       in     4         APB4 PSTRB
+``apb_skw_pprot_i``       in     3         APB4 PPROT, ignored
+``skw_apb_prdata_o``      out    32        APB4 PRDATA
+``skw_apb_pready_o``      out    1         APB4 PREADY
+``skw_apb_pslverr_o``     out    1         APB4 PSLVERR
+``skw_irq_o``             out    1         Interrupt, active high, level
+========================  =====  ========  ===================================================================
+
+3 Frames, rotation and skips
+============================
+
+3.1 Frames and tags
+-------------------
+
+Aggregate sample n = f*M + p is position p (0 to M-1) of frame f. Without intervention, sub-ADC s takes position s of
+every frame. Each frame carries a rotation ``rot`` (0 to M-1), and the sample at position p of frame f is taken by
+sub-ADC ``tag = (p + rot_f) mod M``. The tag of a sample selects its offset, gain and skew coefficients and its
+accumulators. Because every sub-ADC appears once in every frame, a frame's coefficients are the sub-ADC coefficients
+rotated by ``rot``.
+
+3.2 Skip frames and early termination
+-------------------------------------
+
+A skip frame is a frame in which the sub-ADC that would have taken position 0 waits one turn. For a skip frame f,
+``rot_f = (rot_(f-1) + 1) mod M``. For every other frame, ``rot_f = rot_(f-1)``. The rotation therefore counts skips
+modulo M, and the skipped sub-ADC walks through every lane, the last lane included, after which the rotation wraps to
+0. Skip frames may follow one another.
+
+Because every sub-ADC except the waiting one samples one slot earlier in a skip frame, the conversions of positions 1
+to M-1 of the frame before each skip frame are cut short by one slot. These M-1 samples are the early-terminated
+samples. Position 0 of that frame and every sample of a frame not followed by a skip frame are full conversions. The
+rule holds for consecutive skip frames too, so a frame that is itself a skip frame and is followed by another has
+early-terminated samples at positions 1 to M-1.
+
+An early-terminated word has its ``U = ceil(N/M)`` least significant bits unresolved. The table below gives U for the
+tested configurations.
+
+========  ===  ===  ===  ===
+N \\ M    2    4    8    16
+========  ===  ===  ===  ===
+10                       1
+12        6    3    2    1
+14                       1
+========  ===  ===  ===  ===
+
+4 Lane interface and capture
+============================
+
+4.1 Arrival timing
+------------------
+
+Every sub-ADC converts one sample per clock. The array retimes its lanes in two groups. Lanes 0 to M/2-1 form group 0
+and lanes M/2 to M-1 form group 1. Frame f has a nominal clock t_f, and ``t_(f+1) = t_f + 1``. The word of frame f
+taken by sub-ADC s arrives on lane s in clock ``t_f + d_s``, where d_s is 0 for group 0 and 1 for group 1. An
+early-terminated conversion ends one slot sooner within the same clock, so early termination does not move a word's
+arrival clock, and the arrival window of one frame is two clocks wide at every M.
+
+After lock every lane carries exactly one word in every clock. Two words of one lane never meet in one clock under this
+timing, because the sampling instants of a sub-ADC are at least M-1 slots apart and every conversion ends inside the
+clock that follows its sampling clock. The array model checks this and stops the test if a lane ever has two words for
+one clock.
+
+4.2 Lock
+--------
+
+Capture assigns words to frames by the clock in which they arrive, never by their order on a lane. Frame 0 is defined
+by lock. The block is in reset until the second rising edge of ``clk_i`` at which ``rst_ni`` is sampled high, and the
+lane inputs are first sampled at the third such edge. The first clock after reset in which ``adc_skw_valid_i[0]`` is
+high is ``t_0``, the nominal clock of frame 0, and frames are numbered from there. Words on other lanes before lock are
+ignored without being counted, and so are group 1 words in ``t_0``, which belong to frame -1.
+
+If no lane 0 word arrives within 1024 clocks after reset, the status bit LOCK_TIMEOUT is set and capture keeps
+waiting. A later lane 0 word still locks.
+
+4.3 Missing words
+-----------------
+
+After lock every lane is expected in every clock from its first frame-0 clock on. A lane whose valid bit is low in an
+expected clock has a missing word. Capture substitutes the value 0 for it, takes its early-termination flag as the
+expected one, marks the frame bad and adds one to MISSING_CNT. A late word is therefore seen as a missing word followed
+by a word taken for the following frame, and a word that is lost only affects its own frame. No lane error can shift a
+lane by a frame.
+
+4.4 Early-termination check
+---------------------------
+
+For every frame f, capture compares the received early-termination flags with the schedule. The expected pattern is
+no flag on any lane when frame f+1 is not a skip frame, and flags on every lane except lane ``rot_f`` when it is.
+A missing word counts as matching. A received pattern is a skip pattern for rotation r when exactly M-1 lanes are
+flagged and lane r is the one that is not. The outcome for frame f is decided as follows.
+
+======================================================  ==============================================================
+Received pattern                                        Outcome
+======================================================  ==============================================================
+Equal to the expected pattern                           Accepted
+Skip pattern for r != rot_f, skip expected              Rotation error
+Skip pattern for any r, no skip expected                Rotation error
+Any other difference                                    Early-termination error
+======================================================  ==============================================================
+
+An early-termination error marks the frame bad, adds one to ET_ERR_CNT and sets ET_ERR. A rotation error adds one to
+ROT_ERR_CNT, sets ROT_ERR and latches a rotation fault that rejects every window until reset. In both cases every
+sample is used as flagged. At M = 2 a single flag in a frame not followed by a skip frame is a skip pattern and
+therefore a rotation error.
+
+4.5 Sample marks
+----------------
+
+Capture places the word of sub-ADC ``(p + rot_f) mod M`` at position p of frame f. A word received with its flag set
+has its U least significant bits replaced by the mid-code of that range, binary 10...0, whatever their received value.
+A word equal to -2^(N-1) or 2^(N-1)-1 as received is a clipped sample. The word after fill is the capture value x of
+the sample.
+
+5 Divider interface and skip schedule
+=====================================
+
+5.1 Skip request
+----------------
+
+``skw_div_skip_o`` is high for one clock per skip. A request in clock c makes frame f with ``t_f = c + 4`` a skip frame.
+The array and its divider share ``rst_ni`` as a port contract. While ``rst_ni`` is low the array presents no valid
+words, its divider returns to rotation 0 and drops pending requests, and conversions under way are not delivered. After
+reset the divider and the block both start with rotation 0.
+
+5.2 Schedule
+------------
+
+Skips are scheduled on the frame number. Frame f is a skip frame when f >= 64, the window that contains f has
+intervention enabled, and ``f mod PERIOD = PHASE`` with the PERIOD and PHASE of that window, where
+``PERIOD = 2^LOG2_PERIOD``. Frames 64 and later belong to windows (Section 7). Frames before 64 are never skip frames.
+With M*PERIOD dividing L, every L consecutive frames hold the same whole number of rotation cycles, so every sub-ADC is
+skipped equally often within a window and every pair correlator sees the same number of pairs.
+
+A tone at ``k*fs/M + fs/(M^2*PERIOD)`` keeps an almost constant phase on each sub-ADC, because each skip takes back the
+phase drift of the preceding PERIOD frames. Such a tone appears to the offset and gain estimators as a per-sub-ADC
+offset. This is a limitation of the schedule.
+
+6 Correction arithmetic
+=======================
+
+6.1 Formats
+-----------
+
+The table below lists the number formats of the main path. Fraction bits are counted below the sample LSB for samples
+and below 1 for coefficients. Skews are in units of the aggregate sample period Ts.
+
+================  ======  =========  =========================================================
+Quantity          Width   Fraction   Range or rule
+================  ======  =========  =========================================================
+x (capture)       N       0          Signed word after fill
+y (offset, gain)  N+6     4          Signed, no saturation needed
+offset o          16      6          [-512, 512) LSB
+gain g            16      16         [-0.5, 0.5), applied as 1+g
+skew tau (store)  22      24         [-0.125, 0.125) Ts
+tau1              17      18         round(tau, 6)
+tau2              16      22         Unsigned, round(tau_int^2, 27)
+================  ======  =========  =========================================================
+
+Here ``tau_int`` is the integer store value of tau, and tau2 is tau squared over two at 22 fraction bits. Both tau1 and
+tau2 are computed once when a coefficient enters a bank, so no squaring happens per sample.
+
+6.2 Bank selection
+------------------
+
+Every frame carries a bank bit. All coefficients that frame f needs come from the bank of frame f, taken for the tag
+of each position. A filter that spans neighbouring frames uses the values of those frames, each computed with its own
+frame's bank.
+
+6.3 Offset and gain
+-------------------
+
+With o and g the coefficients of the sample's tag::
+
+    d = (x << 6) - o
+    y = round(d * (2^16 + g), 18)
+
+6.4 Coarse correction
+---------------------
+
+The coarse differentiator hc has 9 antisymmetric taps ``hc[k]`` with HC_FRAC fraction bits from the filter package
+``skw_filter_pkg``. Tap k multiplies the sample k - 4 positions ahead, so with tau1 of the sample's tag::
+
+    c[n]  = sum over k of hc[k] * y[n + 4 - k]
+    yc[n] = y[n] - round(c[n] * tau1, HC_FRAC + 18)
+
+6.5 Fine correction
+-------------------
+
+The first-derivative filter h1 has L1 taps with B1 fraction bits and the second-derivative filter h2 has L2 taps with
+B2 fraction bits, both from ``skw_filter_pkg`` for the configuration (M, N). With H1 = (L1-1)/2 and H2 = (L2-1)/2::
+
+    d1[n] = sum over k of h1[k] * yc[n + H1 - k]
+    d2[n] = sum over k of h2[k] * yc[n + H2 - k]
+    xf[n] = y[n] - round(d1[n] * tau1, B1 + 18) - round(d2[n] * tau2, B2 + 22)
+
+Here y[n] and the two coefficients belong to sample n. The derivative output for the estimator is
+``yd[n] = d1[n] >>> (B1 + 4)``, in LSB per Ts.
+
+6.6 Output rounding
+-------------------
+
+The output sample is ``r[n] = sat(round(xf[n], 4), N)``. The overrange flag of the sample is set when the saturation
+changed the value. The stream lane carries r MSB-aligned, ``r << (16 - N)``, with the low 16 - N bits zero.
+
+6.7 First output frame
+----------------------
+
+The filters reach up to 16 frames back at M = 2, and the samples before frame 0 are undefined. The stream therefore
+starts with frame 16. Frames 0 to 15 pass through the pipeline and feed the filters of later frames, but are never
+presented.
+
+7 Output stream
+===============
+
+7.1 Beats
+---------
+
+Every frame from frame 16 on produces one beat with TDATA and TUSER as in Section 6.6. The stream is fixed-rate.
+An output register holds the pending beat. At each rising edge a new frame enters the output register when TVALID is
+low or TREADY is high, and is otherwise discarded. Every discarded frame adds one to OVERFLOW_CNT and sets OVERFLOW.
+While TREADY is low the pending beat stays stable. TREADY low for one clock therefore discards exactly one frame, and
+the latency of every frame that is presented is unchanged. TVALID is low until frame 16 reaches the output, and low
+while the block is in reset.
+
+7.2 Latency
+-----------
+
+The latency is counted from the nominal clock t_f of a frame to the clock in which its beat is first presented. It is
+constant for a configuration, identical for skip frames and every other frame, and at most 40 clocks.
+
+8 Calibration windows
+=====================
+
+8.1 Window timeline
+-------------------
+
+Windows follow one another without overlap. Window 0 starts at frame 64, and window w+1 starts at
+``start_(w+1) = start_w + L_w + 256``, where ``L_w = 2^LOG2_L`` is the window length sampled for window w. Frame offsets
+j are counted from the window start. The table below lists the frames of a window.
+
+========================  =====================  ===================================================================
+Frame offset j            Name                   Event
+========================  =====================  ===================================================================
+0 to L-1                  Measured frames        Correlators and accumulators collect
+L to L+207                Gap                    Sums latch, the solver and the offset and gain loops compute
+L+208                     Decision frame         Host load pending and staging values sampled, action chosen
+L+240                     Swap frame             Bank bit changes if the shadow bank was written. Settings of
+                                                 window w+1 are sampled
+L+256                     Next window start
+========================  =====================  ===================================================================
+
+The settings of window 0 are sampled at frame 48. A value is sampled in the nominal clock of the frame named, and an
+APB write whose access phase ends before that clock is seen. A write whose access phase ends in that clock or later is
+seen at the next sampling. The settings sampled for a window are LOG2_L, LOG2_PERIOD, PHASE, all CTRL bits, all STEP
+fields, all REJECT fields, CLIP_MAX and all SUPV fields. They apply to the measurement of that window and to its
+decision.
+
+The swap frame lies 16 frames before the next window start, more than the combined look-back of the coarse and fine
+filters, and more than 200 frames after the last measured frame. Every measured frame and every sample its filters reach
+are therefore corrected with one bank.
+
+8.2 Bank swap
+-------------
+
+Banks A and B hold the coefficients. The bank bit of a frame selects one of them as active. The other bank is the
+shadow. At a decision that changes a coefficient, the new values are written into the shadow bank, and the bank bit
+toggles from the swap frame of the same window on. A decision that changes nothing leaves the bank bit alone. The bank
+bit changes at no other frame. After reset both banks and the store hold zero and the bank bit is 0.
+
+9 Estimation and loop arithmetic
+================================
+
+9.1 Multipliers
+---------------
+
+Mitchell's product of two signed integers a and b is defined from their magnitudes |a| and |b|. It is 0 when either is
+0. Otherwise, with ``ka = floor(log2 |a|)``, ``kb = floor(log2 |b|)``, Q = 16, ``fa = (|a| - 2^ka) << (Q - ka)`` and
+``fb = (|b| - 2^kb) << (Q - kb)``, and ``s = fa + fb``::
+
+    mag = ((2^Q + s) << (ka + kb)) >> Q        when s < 2^Q
+    mag = (s << (ka + kb + 1)) >> Q            otherwise
+
+The product is mag when a and b have the same sign, and -mag otherwise. The leading-one product of a and b is
+``2^(ka + kb)`` with the same sign rule, and 0 when either is 0.
+
+9.2 Correlators
+---------------
+
+The correlators read the output samples r. A pair is two consecutive aggregate samples n and n+1 whose first sample
+lies in a measured frame, so the pair that starts at position M-1 reaches into the next frame. A pair whose second
+sample is position 0 of a skip frame is broken and excluded, because its samples do not come from adjacent sub-ADCs.
+For each window::
+
+    C_m = sum over unbroken pairs whose first sample has tag m of mitchell(r[n], r[n+1])
+    S   = sum over unbroken pairs whose first sample has tag 0 of lop(r[n+1], yd[n])
+
+where ``lop`` is the leading-one product. S uses the pair of sub-ADCs 0 and 1 wherever the rotation places it, so over
+whole rotation cycles the derivative term averages over all positions of a frame.
+
+9.3 Solver
+----------
+
+At the end of the measurement, with indices modulo M::
+
+    e_m  = C_m - C_(m-1)
+    k    = clog2(S)
+    sh0  = k + clog2(M) + 4 - 24
+    sh   = sh0 + SKEW_SHIFT + gear
+    E_m  = e_m >>> sh                  (e_m << -sh when sh < 0)
+    v_m  = sum over j of u(|m - j| circular) * E_j
+    u(d) = (M^2 - 1) - 6 * d * (M - d)
+
+The entries u(d) are 12M times the pseudo-inverse of U (the skew paper, Appendix A), and every row of them sums to zero,
+so v sums to zero for any E. The common denominator 12M is replaced by ``2^(clog2(M) + 4)``. The update of the skew
+store is ``tau_m + v_m``. The residue of the window is ``RES = sum over m of |e_m >>> sh0|`` (``e_m << -sh0`` when
+sh0 < 0), saturated to 32 bits. The solver's arithmetic is only used when S > 0.
+
+9.4 Saturation
+--------------
+
+An update of a store is applied whole or not at all. If any updated entry would leave the range of its format
+(Section 6.1), the store keeps its previous values, SATURATE is set and SAT_CNT counts one. The skew, offset and gain
+stores are judged separately.
+
+9.5 Offset and gain loops
+-------------------------
+
+For each measured frame and tag, the sample after offset and gain correction is rounded to an integer,
+``yi = round(y, 4)``. Per tag m over the measured frames, ``S1_m`` is the sum of yi and ``S2_m`` the sum of yi squared.
+With ``LM = clog2(M)`` and ``LL = LOG2_L``::
+
+    A_m  = S1_m >>> (LL + LM + OFS_SHIFT - 6)
+    dO_m = M * A_m - (sum over j of A_j)
+    EP   = clog2(sum over j of S2_j) - LL - LM
+    kg   = LL + LM + GAIN_SHIFT + EP + 1 - 16
+    B_m  = S2_m >>> kg                 (S2_m << -kg when kg < 0)
+    dG_m = (sum over j of B_j) - M * B_m
+
+The new offset is ``o_m + dO_m`` and the new gain ``g_m + dG_m``. Both updates sum to exactly zero, so the sums of the
+offsets and of the gains stay at their loaded values and the signal's own DC and overall gain are left alone.
+
+9.6 Host load
+-------------
+
+The staging registers hold a skew, an offset and a gain per sub-ADC. A host load takes the staged values at the decision
+frame. The skews are projected to zero mean exactly, with ``T`` the sum of the staged skews,
+``q = T >>> clog2(M)`` and ``R = T - q*M``. Entries 0 to R-1 become ``stage_m - q - 1`` and the others
+``stage_m - q``. If every projected skew is inside the store's range, the projected skews, the staged offsets and the
+staged gains are written into the store, the snapshot and the shadow bank. Otherwise the load is refused whole and
+nothing changes.
+
+10 Supervisor
+=============
+
+10.1 Window acceptance
+----------------------
+
+A window is accepted when none of the causes in the table below holds. Each cause has a bit in DIAG_CAUSE.
+
+=====  ===========  ==================================================================================
+Bit    Cause        Condition
+=====  ===========  ==================================================================================
+0      BAD_FRAME    A measured frame or the frame after the last measured frame was marked bad
+1      ROTATION     The rotation fault is latched
+2      LOW_POWER    EP < PWR_MIN_EXP
+3      CLIP         More than CLIP_MAX clipped samples in the measured frames
+4      STUCK        Some sub-ADC delivered the same word in every measured frame
+5      DERIVATIVE   S <= 0, k < DEXP_MIN or k > DEXP_MAX
+=====  ===========  ==================================================================================
+
+Under silence the power check rejects every window, and under full-scale clipping the clip check does, so no
+coefficient moves.
+
+10.2 Residue watch
+------------------
+
+The supervisor keeps a reference residue REF, a good run count, a growth run count and a gear, all zero after reset.
+REF is invalid after reset, a rollback and a host load, and the next accepted window sets it to its RES. Every other
+accepted window updates it as ``REF = REF + ((RES - REF) >>> REF_SHIFT)``. For each accepted window, in this order:
+
+1. A window with ``RES <= 2*REF`` adds one to the good run, and any other clears it. When the good run reaches
+   SNAP_RUN, the store values in effect during the window are copied into the snapshot, SNAPSHOT is set and the good
+   run restarts from zero.
+2. A window with ``RES > REF << GROWTH_SHIFT`` adds one to the growth run, and any other clears it. When the growth run
+   reaches ROLL_RUN, a rollback is ordered and the growth run restarts from zero.
+3. A window with ``RES >= REF`` adds one to the gear run, and any other clears it. When the gear run reaches GEAR_RUN
+   and ``SKEW_SHIFT + gear < SKEW_SHIFT_MAX``, the gear grows by one and the gear run restarts from zero. The gear
+   returns to zero after reset, a rollback and a host load.
+
+The comparisons use REF before the window's own update of it. A rejected window changes none of these values. While
+the loop is frozen or the skew loop is disabled, the supervisor's counts, REF and the gear hold.
+
+11 Decision order
+=================
+
+At the decision frame of every window the action is chosen in the order below. The first case that applies decides.
+
+1. A host load is pending. The load of Section 9.6 is carried out or refused, the window's own update is discarded,
+   and the pending request is cleared. LOAD_DONE or LOAD_REFUSED is set.
+2. FREEZE is set, or SKEW_EN, OFS_EN and GAIN_EN are all clear. Nothing changes.
+3. A rollback was ordered by this window. The snapshot is written to the store and the shadow bank. ROLLBACK is set.
+4. The window was accepted. Each enabled loop (SKEW_EN, OFS_EN, GAIN_EN) applies its update subject to Section 9.4.
+5. Otherwise nothing changes.
+
+A host load is therefore the only thing that moves a coefficient while the loop is frozen. WIN_DONE is set at every
+decision and WIN_REJECT for every rejected window.
+
+12 Register map
+===============
+
+12.1 Access rules
+-----------------
+
+Registers are 32 bits at word addresses. Every access completes without wait states once the block is out of reset.
+PSLVERR is raised, and the access has no effect, for an address that is not listed or is not word aligned, for an
+entry index m >= M in the coefficient arrays, for a write to a read-only register and for a write whose value is
+illegal for a field. Bytes with PSTRB low keep their value, and legality is judged on the merged word. Reserved bits
+read zero and ignore writes. A read of a write-only register returns zero.
+
+12.2 Registers
+--------------
+
+The table below lists every register. RW1C bits are cleared by writing one. Arrays have one word per sub-ADC m at
+``base + 4m``. Signed fields are sign-extended to 32 bits on read, and a write to a signed field must hold the
+sign-extension of its width or it is illegal.
+
+======  ================  ======  ==========================================================================
+Offset  Name              Access  Fields
+======  ================  ======  ==========================================================================
+0x000   ID                RO      [31:16] 0x534B, [15:8] M, [7:0] N
+0x004   CTRL              RW      [0] SKEW_EN, [1] OFS_EN, [2] GAIN_EN, [3] INTV_EN, [4] FREEZE
+0x008   CMD               WO      [0] LOAD requests a host load, [1] CLEAR clears every counter
+0x00C   WINDOW            RW      [4:0] LOG2_L
+0x010   INTV              RW      [4:0] LOG2_PERIOD, [31:16] PHASE
+0x014   STEP              RW      [3:0] SKEW_SHIFT, [11:8] SKEW_SHIFT_MAX, [19:16] OFS_SHIFT,
+                                  [27:24] GAIN_SHIFT
+0x018   REJECT            RW      [5:0] PWR_MIN_EXP, [13:8] DEXP_MIN, [21:16] DEXP_MAX
+0x01C   CLIP_MAX          RW      [16:0] CLIP_MAX
+0x020   SUPV              RW      [3:0] REF_SHIFT, [11:8] SNAP_RUN, [19:16] ROLL_RUN, [26:24] GROWTH_SHIFT,
+                                  [31:28] GEAR_RUN
+0x040   STATUS            RW1C    Sticky event bits, Section 13
+0x044   IRQ_EN            RW      Interrupt enables, same bit positions as STATUS
+0x048   STATE             RO      [0] LOCKED, [1] LOAD_PENDING, [2] BANK, [3] ROT_FAULT, [7:4] ROT,
+                                  [11:8] GEAR
+0x04C   WINDOW_CNT        RO      Decisions since reset
+0x050   MISSING_CNT       RO      Missing words
+0x054   ET_ERR_CNT        RO      Frames with an early-termination error
+0x058   ROT_ERR_CNT       RO      Frames with a rotation error
+0x05C   OVERFLOW_CNT      RO      Frames discarded at the output
+0x060   REJECT_CNT        RO      Rejected windows
+0x064   SAT_CNT           RO      Updates held by saturation
+0x068   ROLLBACK_CNT      RO      Rollbacks
+0x06C   REFUSED_CNT       RO      Refused host loads
+0x070   DIAG_DERIV        RO      Last window: [5:0] k, [8] S > 0
+0x074   DIAG_RESIDUE      RO      Last window: RES
+0x078   DIAG_CAUSE        RO      Last window: reject causes, Section 10.1
+0x07C   DIAG_POWER        RO      Last window: [5:0] EP
+0x100   STAGE_SKEW[m]     RW      Staged skew, signed 22 bits
+0x140   STAGE_OFS[m]      RW      Staged offset, signed 16 bits
+0x180   STAGE_GAIN[m]     RW      Staged gain, signed 16 bits
+0x200   ACT_SKEW[m]       RO      Skew of the active bank, signed 22 bits
+0x240   ACT_SKEW2[m]      RO      tau2 of the active bank, unsigned 16 bits
+0x280   ACT_OFS[m]        RO      Offset of the active bank, signed 16 bits
+0x2C0   ACT_GAIN[m]       RO      Gain of the active bank, signed 16 bits
+0x300   SNAP_SKEW[m]      RO      Snapshot skew, signed 22 bits
+0x340   SNAP_OFS[m]       RO      Snapshot offset, signed 16 bits
+0x380   SNAP_GAIN[m]      RO      Snapshot gain, signed 16 bits
+======  ================  ======  ==========================================================================
+
+12.3 Field values
+-----------------
+
+The table below gives the reset value and legal range of every configuration field. A write with any field outside its
+range is illegal. ``LM`` is clog2(M).
+
+==============  =============  ===========================================================
+Field           Reset          Legal values
+==============  =============  ===========================================================
+SKEW_EN         1              0, 1
+OFS_EN          1              0, 1
+GAIN_EN         1              0, 1
+INTV_EN         1              0, 1
+FREEZE          0              0, 1
+LOG2_L          13             10 to 16, and LOG2_L >= LOG2_PERIOD + LM
+LOG2_PERIOD     13 - LM        0 to LOG2_L - LM
+PHASE           0              0 to 2^LOG2_PERIOD - 1
+SKEW_SHIFT      1              1 to 15
+SKEW_SHIFT_MAX  9              SKEW_SHIFT to 15
+OFS_SHIFT       2              1 to 15
+GAIN_SHIFT      2              1 to 15
+PWR_MIN_EXP     2N - 14        0 to 63
+DEXP_MIN        8              0 to 63
+DEXP_MAX        63             DEXP_MIN to 63
+CLIP_MAX        64             0 to 2^17 - 1
+REF_SHIFT       3              0 to 15
+SNAP_RUN        4              1 to 15
+ROLL_RUN        3              1 to 15
+GROWTH_SHIFT    2              1 to 7
+GEAR_RUN        8              1 to 15
+==============  =============  ===========================================================
+
+The loop analysis of the IEICE letter, Section 3, sets the skew step. The correlation gain is negative and the loop is
+stable while the product of the step and the normalized gain stays below 2. The normalized gain after the power-of-two
+ceilings and the Mitchell products lies between about 0.7 and 1.8, so a skew step of 1 (SKEW_SHIFT = 0) is illegal.
+
+12.4 Effect of writes
+---------------------
+
+The window settings listed in Section 8.1 take effect when they are next sampled. The registers read back what was
+last written, not what is in effect. CMD.LOAD sets LOAD_PENDING, which stays set until the decision that takes the load.
+A LOAD written while a load is pending has no further effect. CMD.CLEAR zeroes every counter at the end of the access.
+A counter event in the same clock is counted after the clear. The interrupt enables and the status bits act at once.
+
+13 Errors, status and interrupt
+===============================
+
+Every error sets a sticky STATUS bit. The table below lists the bits, what sets them and the action that goes with the
+event. Counters saturate at 2^32 - 1.
+
+===  ============  =====================================================  ===============================================
+Bit  Name          Set by                                                 Action
+===  ============  =====================================================  ===============================================
+0    LOCK_TIMEOUT  No lane 0 word within 1024 clocks after reset          Capture keeps waiting
+1    MISSING       A missing lane word                                    Zero substituted, frame bad, MISSING_CNT
+2    ET_ERR        Early-termination error in a frame                     Sample used as flagged, frame bad, ET_ERR_CNT
+3    ROT_ERR       Rotation error in a frame                              Rotation fault latched until reset, ROT_ERR_CNT
+4    OVERFLOW      Frame discarded while TREADY was low                   Pending beat held, OVERFLOW_CNT
+5    WIN_DONE      Every decision                                         WINDOW_CNT
+6    WIN_REJECT    A rejected window                                      No loop moves, REJECT_CNT
+7    SATURATE      An update held by saturation                           Store unchanged, SAT_CNT
+8    LOAD_DONE     A host load carried out                                Store, snapshot and shadow bank loaded
+9    LOAD_REFUSED  A host load with a projected skew out of range         Nothing changes, REFUSED_CNT
+10   ROLLBACK      A rollback                                             Snapshot restored, ROLLBACK_CNT
+11   SNAPSHOT      A snapshot taken                                       Snapshot updated
+===  ============  =====================================================  ===============================================
+
+``skw_irq_o`` is high while any STATUS bit is set whose IRQ_EN bit is set. When an event and a write-one-to-clear of
+its bit fall in the same clock, the bit stays set.
+
+14 Reset
+========
+
+The block has one reset, ``rst_ni``. It is asserted asynchronously and released through a two-stage synchronizer. While
+it is asserted and until the second rising edge at which ``rst_ni`` is sampled high, PREADY and TVALID are low, the
+skip request is low and the lane inputs are ignored. An APB access whose setup phase falls in that time is extended
+with wait states and completes once the block is out of reset. Reset returns every register to its reset value, both
+banks, the store and the snapshot to zero, the bank bit and the rotation to 0, the counters to zero and the supervisor
+to its initial state, and capture relocks as in Section 4.2. Frame numbers, windows and the stream restart from frame
+0 of the new lock.
+
+15 Requests that meet
+=====================
+
+The table below gives the outcome wherever two requests can meet on one register or resource.
+
+=============================================================  ============================================================
+Case                                                           Outcome
+=============================================================  ============================================================
+Host load, rollback and commit at one decision                 The host load wins, as in Section 11
+Host load while FREEZE is set                                  The load is carried out
+LOAD written in the clock of the decision frame                Taken at the next decision
+Staging written in the clock of the decision frame or later    Kept for the next load
+Window setting written in its sampling clock                   Seen at the next sampling
+Read of an ACT register in the swap frame's clock or later     Returns the new bank
+Read of an ACT register before the swap frame's clock          Returns the old bank
+STATUS event and write-one-to-clear of that bit in one clock   The bit stays set
+Counter event and CMD.CLEAR in one clock                       The counter holds the events of that clock
+Write of LOG2_L or LOG2_PERIOD that breaks M*PERIOD <= L       PSLVERR, no effect
+=============================================================  ============================================================
