@@ -150,8 +150,8 @@ lane inputs are first sampled at the third such edge. The first clock after rese
 high is ``t_0``, the nominal clock of frame 0, and frames are numbered from there. Words on other lanes before lock are
 ignored without being counted, and so are group 1 words in ``t_0``, which belong to frame -1.
 
-If no lane 0 word arrives within 1024 clocks after reset, the status bit LOCK_TIMEOUT is set and capture keeps
-waiting. A later lane 0 word still locks.
+If lane 0 has no word in any of the first 1024 clocks whose lane inputs are sampled after reset, the status bit
+LOCK_TIMEOUT is set in the 1024th of them and capture keeps waiting. A later lane 0 word still locks.
 
 4.3 Missing words
 -----------------
@@ -208,7 +208,7 @@ reset the divider and the block both start with rotation 0.
 
 Skips are scheduled on the frame number. Frame f is a skip frame when f >= 64, the window that contains f has
 intervention enabled, and ``f mod PERIOD = PHASE`` with the PERIOD and PHASE of that window, where
-``PERIOD = 2^LOG2_PERIOD``. Frames 64 and later belong to windows (Section 7). Frames before 64 are never skip frames.
+``PERIOD = 2^LOG2_PERIOD``. Frames 64 and later belong to windows (Section 8). Frames before 64 are never skip frames.
 With M*PERIOD dividing L, every L consecutive frames hold the same whole number of rotation cycles, so every sub-ADC is
 skipped equally often within a window and every pair correlator sees the same number of pairs.
 
@@ -354,7 +354,7 @@ bit changes at no other frame. After reset both banks and the store hold zero an
 9.1 Multipliers
 ---------------
 
-Mitchell's product of two signed integers a and b is defined from their magnitudes |a| and |b|. It is 0 when either is
+Mitchell's product of two signed integers a and b is defined from their magnitudes ``|a|`` and ``|b|``. It is 0 when either is
 0. Otherwise, with ``ka = floor(log2 |a|)``, ``kb = floor(log2 |b|)``, Q = 16, ``fa = (|a| - 2^ka) << (Q - ka)`` and
 ``fb = (|b| - 2^kb) << (Q - kb)``, and ``s = fa + fb``::
 
@@ -464,8 +464,8 @@ accepted window updates it as ``REF = REF + ((RES - REF) >>> REF_SHIFT)``. For e
    run restarts from zero.
 2. A window with ``RES > REF << GROWTH_SHIFT`` adds one to the growth run, and any other clears it. When the growth run
    reaches ROLL_RUN, a rollback is ordered and the growth run restarts from zero.
-3. A window with ``RES >= REF`` adds one to the gear run, and any other clears it. When the gear run reaches GEAR_RUN
-   and ``SKEW_SHIFT + gear < SKEW_SHIFT_MAX``, the gear grows by one and the gear run restarts from zero. The gear
+3. A window with ``RES >= REF`` adds one to the gear run, and any other clears it. When the gear run reaches GEAR_RUN,
+   it restarts from zero, and the gear grows by one if ``SKEW_SHIFT + gear < SKEW_SHIFT_MAX``. The gear
    returns to zero after reset, a rollback and a host load.
 
 The comparisons use REF before the window's own update of it. A rejected window changes none of these values. While
@@ -495,8 +495,9 @@ decision and WIN_REJECT for every rejected window.
 Registers are 32 bits at word addresses. Every access completes without wait states once the block is out of reset.
 PSLVERR is raised, and the access has no effect, for an address that is not listed or is not word aligned, for an
 entry index m >= M in the coefficient arrays, for a write to a read-only register and for a write whose value is
-illegal for a field. Bytes with PSTRB low keep their value, and legality is judged on the merged word. Reserved bits
-read zero and ignore writes. A read of a write-only register returns zero.
+illegal for a field. Bytes with PSTRB low keep their value, and legality is judged on the merged word. In STATUS and
+CMD a byte with PSTRB low clears no bit and issues no command. Reserved bits read zero and ignore writes. A read of a
+write-only register returns zero.
 
 12.2 Registers
 --------------
@@ -578,6 +579,7 @@ SNAP_RUN        4              1 to 15
 ROLL_RUN        3              1 to 15
 GROWTH_SHIFT    2              1 to 7
 GEAR_RUN        8              1 to 15
+IRQ_EN bits     0              0, 1
 ==============  =============  ===========================================================
 
 The loop analysis of the IEICE letter, Section 3, sets the skew step. The correlation gain is negative and the loop is
@@ -615,6 +617,10 @@ Bit  Name          Set by                                                 Action
 11   SNAPSHOT      A snapshot taken                                       Snapshot updated
 ===  ============  =====================================================  ===============================================
 
+A STATUS bit and its counter show an event at most 8 clocks after the clock of the lane word, frame, beat or decision
+that caused it. A read within that time may or may not see the event, and tests read later. ``skw_irq_o`` follows the
+STATUS and IRQ_EN registers within one clock.
+
 ``skw_irq_o`` is high while any STATUS bit is set whose IRQ_EN bit is set. When an event and a write-one-to-clear of
 its bit fall in the same clock, the bit stays set.
 
@@ -642,8 +648,8 @@ Host load while FREEZE is set                                  The load is carri
 LOAD written in the clock of the decision frame                Taken at the next decision
 Staging written in the clock of the decision frame or later    Kept for the next load
 Window setting written in its sampling clock                   Seen at the next sampling
-Read of an ACT register in the swap frame's clock or later     Returns the new bank
-Read of an ACT register before the swap frame's clock          Returns the old bank
+ACT read whose access phase ends in the swap clock or later     Returns the new bank
+ACT read whose access phase ends before the swap clock         Returns the old bank
 STATUS event and write-one-to-clear of that bit in one clock   The bit stays set
 Counter event and CMD.CLEAR in one clock                       The counter holds the events of that clock
 Write of LOG2_L or LOG2_PERIOD that breaks M*PERIOD <= L       PSLVERR, no effect

@@ -1,0 +1,151 @@
+# ============================================================================
+# Makefile : lint, elaboration, tests and tool runs
+# ============================================================================
+
+SHELL      := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+export TMPDIR := /tmp
+
+BUILD      ?= build
+JOBS       ?= $(shell nproc)
+PYTHON     ?= python3
+VERILATOR  ?= verilator
+SLANG      ?= slang
+YOSYS      ?= yosys
+SBY        ?= sby
+
+CONFIGS    := 16_12 8_12 4_12 2_12 16_10 16_14
+TOP_CASES   = $(shell $(PYTHON) dv/model/gen.py --list)
+UNIT_CAPTURE_CONFIGS := 4_12 16_12 2_12
+UNIT_REGS_CONFIGS    := 16_12 4_12 2_12
+UNIT_DP_CONFIGS      := $(CONFIGS)
+
+m_of = $(word 1,$(subst _, ,$(1)))
+n_of = $(word 2,$(subst _, ,$(1)))
+
+RTL_LIST   := rtl/skw.f
+RTL_FILES  := $(shell sed -e 's/\#.*//' $(RTL_LIST))
+VLT_WAIVE  := rtl/skw_lint.vlt
+VFLAGS_SIM := --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique -O2 \
+              -CFLAGS -O1 -j $(JOBS)
+
+.PHONY: all ci lint elab test formal mutants mutants-draw filters synth clean
+.DELETE_ON_ERROR:
+
+all: lint elab test
+
+ci: lint elab test mutants
+
+# ============================================================================
+# Lint
+# ============================================================================
+lint: $(foreach c,$(CONFIGS),$(BUILD)/lint/$(c).ok)
+
+$(BUILD)/lint/%.ok: $(RTL_FILES) $(RTL_LIST) $(VLT_WAIVE)
+	@mkdir -p $(@D)
+	$(VERILATOR) --lint-only -Wall -Irtl $(VLT_WAIVE) -f $(RTL_LIST) --top-module skw_top \
+	  -GM=$(call m_of,$*) -GN=$(call n_of,$*) > $(@D)/$*.verilator.txt 2>&1 \
+	  || { cat $(@D)/$*.verilator.txt; exit 1; }
+	$(SLANG) -q -f $(RTL_LIST) --top skw_top -G M=$(call m_of,$*) -G N=$(call n_of,$*) \
+	  > $(@D)/$*.slang.txt 2>&1 || { cat $(@D)/$*.slang.txt; exit 1; }
+	@touch $@
+	@echo "lint $*: clean"
+
+# ============================================================================
+# Elaboration
+# ============================================================================
+elab: $(foreach c,$(CONFIGS),$(BUILD)/elab/$(c).ok)
+
+$(BUILD)/elab/%.ok: $(RTL_FILES) $(RTL_LIST) syn/elab.tcl
+	@mkdir -p $(@D)
+	SKW_RTL_LIST=$(RTL_LIST) SKW_M=$(call m_of,$*) SKW_N=$(call n_of,$*) \
+	  $(YOSYS) -q -l $(@D)/$*.log -c syn/elab.tcl > /dev/null || { tail -30 $(@D)/$*.log; exit 1; }
+	@touch $@
+	@echo "elab $*: no latch, loop, undriven or multiply driven net"
+
+# ============================================================================
+# Tests
+# ============================================================================
+RESULTS := $(BUILD)/results
+
+PY_TESTS := filters model float_model
+py_res = $(RESULTS)/py_$(1).res
+
+UNIT_RES := $(foreach c,$(UNIT_CAPTURE_CONFIGS),$(RESULTS)/capture_$(c).res) \
+            $(foreach c,$(UNIT_REGS_CONFIGS),$(RESULTS)/regs_$(c).res) \
+            $(foreach c,$(UNIT_DP_CONFIGS),$(RESULTS)/datapath_$(c).res)
+
+test: test-py test-unit test-top
+	@$(PYTHON) scripts/summarize.py $(RESULTS) dv/tests/known_issues.txt
+
+test-py: $(foreach t,$(PY_TESTS),$(call py_res,$(t)))
+test-unit: $(UNIT_RES)
+test-top: $(foreach c,$(CONFIGS),$(RESULTS)/top_$(c).done)
+
+$(RESULTS)/py_filters.res:
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/tests/test_filters.py > $(RESULTS)/py_filters.txt 2>&1; \
+	  scripts/result.sh $$? py_filters $(RESULTS)/py_filters.txt > $@
+
+$(RESULTS)/py_model.res:
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/model/test_model.py > $(RESULTS)/py_model.txt 2>&1; \
+	  scripts/result.sh $$? py_model $(RESULTS)/py_model.txt > $@
+
+$(RESULTS)/py_float_model.res:
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/tests/test_float_model.py > $(RESULTS)/py_float_model.txt 2>&1; \
+	  scripts/result.sh $$? py_float_model $(RESULTS)/py_float_model.txt > $@
+
+$(RESULTS)/capture_%.res:
+	@mkdir -p $(@D)
+	@dv/unit/capture/run.sh $(BUILD)/unit_capture_$* $(call m_of,$*) $(call n_of,$*) \
+	  > $(RESULTS)/capture_$*.txt 2>&1; scripts/result.sh $$? capture_$* $(RESULTS)/capture_$*.txt > $@
+
+$(RESULTS)/regs_%.res:
+	@mkdir -p $(@D)
+	@dv/unit/regs/run.sh $(BUILD)/unit_regs_$* $(call m_of,$*) $(call n_of,$*) \
+	  > $(RESULTS)/regs_$*.txt 2>&1; scripts/result.sh $$? regs_$* $(RESULTS)/regs_$*.txt > $@
+
+$(RESULTS)/datapath_%.res:
+	@mkdir -p $(@D)
+	@dv/unit/datapath/run.sh $(BUILD)/unit_datapath_$* $(call m_of,$*) $(call n_of,$*) \
+	  > $(RESULTS)/datapath_$*.txt 2>&1; scripts/result.sh $$? datapath_$* $(RESULTS)/datapath_$*.txt > $@
+
+# top level: one testbench build per configuration, every case against the model
+$(BUILD)/tb_%/Vskw_tb: $(RTL_FILES) $(RTL_LIST) dv/tb/tb.f $(wildcard dv/tb/*.sv)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(VFLAGS_SIM) -Irtl -Idv/tb -f $(RTL_LIST) -f dv/tb/tb.f --top-module skw_tb \
+	  -GM=$(call m_of,$*) -GN=$(call n_of,$*) -Mdir $(@D) -o Vskw_tb > $(@D)/build.log 2>&1 \
+	  || { tail -40 $(@D)/build.log; exit 1; }
+
+$(RESULTS)/top_%.done: $(BUILD)/tb_%/Vskw_tb
+	@mkdir -p $(@D) $(BUILD)/top_$*
+	@M=$(call m_of,$*) N=$(call n_of,$*) BUILD=$(BUILD) RESULTS=$(RESULTS) PYTHON=$(PYTHON) \
+	  scripts/run_top.sh $* $(TOP_CASES)
+	@touch $@
+
+# ============================================================================
+# Formal
+# ============================================================================
+formal:
+	$(MAKE) -C formal BUILD=$(abspath $(BUILD))/formal
+
+# ============================================================================
+# Mutants
+# ============================================================================
+mutants:
+	@scripts/run_mutants.sh dv/mutants/mutants.tsv $(BUILD)/mutants
+
+mutants-draw:
+	@scripts/draw_mutants.sh dv/mutants/mutants.tsv
+
+# ============================================================================
+# Filters
+# ============================================================================
+filters:
+	$(PYTHON) -m pip install --quiet scipy
+	$(PYTHON) scripts/design_filters.py
+
+clean:
+	rm -rf $(BUILD)

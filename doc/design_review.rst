@@ -1,0 +1,152 @@
+.. ============================================================================
+.. design_review.rst : review findings on the architecture
+.. ============================================================================
+
+====================
+Design review record
+====================
+
+1 Scope
+=======
+
+The architecture was reviewed before design work by reviewers who had no part in it and who read only the requirements
+and the plan. Each finding below was shown with a concrete failing case, and the plan was changed as stated. A second
+review of the plan added the cases of Section 3. The covering test or run is named by its make target and case. A
+finding whose covering test does not exist yet says so.
+
+2 First review
+==============
+
+The table below lists the findings of the first review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - At M = 16 in steady state the offset update floors about half of the near-zero terms to -1, so every offset
+       walks by half an LSB per window and the output DC drifts to its limit. The gain loop drifts the same way.
+     - High
+     - Both loops form exact zero-sum integer updates (interface specification, Section 9.5).
+     - Not built yet. Planned: a run of at least 200 windows with a steady tone and offset and gain mismatch, checking
+       that the sums never change.
+   * - R2
+     - At M = 4 with a skip at frame f+1, the plan flagged positions of frame f+1 as early-terminated, while the
+       conversions cut short are positions 1 to 3 of frame f. The capture check would have rejected every window.
+     - High
+     - Early-terminated samples are positions 1 to M-1 of the frame before each skip frame, consecutive skips included
+       (Section 3.2).
+     - ``make test``: capture unit test (every skip position, consecutive skips) and the top cases ``latency_skips``
+       and ``skip_wrap``, where any early-termination error fails the comparison.
+   * - R3
+     - At M = 4 after five skips the divider's rotation is 1. A reset of the block alone relocks with rotation 0 and
+       every later frame is misordered. If lane 0 is silent, capture never locks and nothing is reported.
+     - High
+     - The divider shares the block's reset as a port contract. Capture decodes the rotation at every skip pattern
+       and reports a rotation error. A lock timeout raises a status bit (Sections 4.2, 4.4, 5.1).
+     - ``make test``: capture unit test and the top cases ``reset_mid``, ``rotation_error`` and ``lock_timeout``.
+   * - R4
+     - At M = 4 a word of lane 2 arrives one clock late. A queue-based capture pops it for the next frame and the lane
+       lags by a frame for good, with no further error.
+     - High
+     - Words are assigned to frames by arrival clock. A missing word is replaced by zero and counted, so no lane
+       error can shift a lane (Sections 4.1 and 4.3).
+     - ``make test``: capture unit test and the top case ``lane_errors``.
+   * - R5
+     - Snapshot at window 150, freeze at 200 and a residue rise over windows 201 to 204 order a rollback that moves
+       the coefficients while frozen.
+     - High
+     - Freeze and loop disable block commit, snapshot and rollback and hold the supervisor's counts. A host load is
+       the only thing that moves a coefficient under freeze (Sections 10.2 and 11).
+     - Not built yet. Planned: the same sequence in simulation and the formal freeze proof.
+   * - R6
+     - The snapshot reference was a running minimum, so after a level drop no window beat it, snapshots stopped and a
+       later rollback restored stale coefficients.
+     - Medium
+     - The reference is a slow running average of accepted residues and restarts after a rollback or host load
+       (Section 10.2).
+     - Not built yet. Planned: tone, a 20 dB level drop, back, then band-limited noise, with snapshots in every phase.
+   * - R7
+     - At M = 4, staged skews (+0.10, -0.10, -0.10, -0.10) Ts project to +0.15 Ts, outside the store's range.
+     - Medium
+     - A load with any projected entry out of range is refused whole and reported (Section 9.6).
+     - ``make test``: register unit test and the top case ``host_load_refused``.
+   * - R8
+     - At M = 16 with six guard bits one unit of shifted e moves tau by four correction LSBs, and the loop settles at
+       63.0 dB, below the 64.5 dB target.
+     - Medium
+     - The skew store has 24 fraction bits, so one unit moves tau by at most 2^-16 Ts (Section 6.1).
+     - Not built yet. Planned: converged residue and SNDR at M = 8 and M = 16 from the target runs.
+   * - R9
+     - One lane of the main path is about 12,000 cells, so M = 16 is about 200,000 and M = 4 already exceeds the
+       40,000-cell layout threshold.
+     - High
+     - The estimate is restated and layout runs at M = 2 whole if under 40,000 cells, otherwise unit by unit.
+     - Not run yet. Planned: ``make synth`` cell counts per unit.
+   * - R10
+     - The 33-tap first-derivative tree at N = 14 plus its final add is about 52 logic levels, beyond one clock.
+     - Medium
+     - A tree whose final add exceeds one 32-bit add is split over two stages.
+     - Not run yet. Planned: ``make synth`` timing at N = 12 and N = 14. The latency check of ``make test`` covers the
+       extra stage.
+   * - R11
+     - At M = 2 the first measured frame's fine taps reach 6 frames back and their coarse taps 2 more, so frames
+       corrected with the old bank entered a measured output.
+     - Low
+     - The swap frame lies 16 frames before the next window start, beyond the combined filter span (Section 8.1).
+     - ``make test``: the bank-span assertion in the scheduler checker, run in every simulation, and the top cases
+       ``host_load`` and ``host_load_refused``, which compare every beat across swaps.
+   * - R12
+     - The normalized loop gain spans about 0.7 to 1.8, so a skew step of 1 comes close to the stability limit of 2.
+     - Medium
+     - The smallest legal skew step shift is 1 and its reset value is 1 (Section 12.3).
+     - ``make test``: the top case ``apb_errors`` writes a shift of 0 and expects PSLVERR. Convergence at both ends of
+       the range is not built yet.
+
+3 Second review
+===============
+
+The table below lists the cases of the second review of the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - At M = 16 with intervention on, a tone at fs/8 has the same phase at position 0 of every frame, so a
+       derivative correlator fixed to positions 0 and 1 sees a negative or tiny S for a quarter of all phases.
+     - High
+     - The derivative correlator follows the pair of sub-ADCs 0 and 1 wherever the rotation places it, so whole
+       rotation cycles average over all positions (Section 9.2).
+     - Not built yet. Planned: a tone at fs/8 at several phases with intervention on, S positive in every window.
+   * - S2
+     - At M = 16 with L = 2^13 and low-passed noise, the estimator noise at a step of 1/2 keeps the skews wandering
+       by about 0.007 Ts rms, worse than no correction.
+     - Medium
+     - The supervisor raises the effective skew shift by one gear after each run of windows in which the residue
+       stops falling, up to SKEW_SHIFT_MAX, and returns to the base shift after reset, rollback or host load
+       (Section 10.2).
+     - Not built yet. Planned: convergence on a tone, then low-passed noise, with the skew spread measured.
+   * - S3
+     - A divider glitch that skips once without a request leaves the divider one rotation ahead. At the next skip only
+       two flags differ from the expected pattern, so a majority check misses it and frames stay misordered.
+     - High
+     - Capture decodes the rotation from the single unflagged lane and raises the rotation error on a mismatch, and
+       also when a skip pattern appears where no skip was scheduled (Section 4.4).
+     - ``make test``: capture unit test (spontaneous skip) and the top case ``rotation_error``.
+   * - S4
+     - With skips every PERIOD frames, a tone at fs/16 + fs/(M^2 PERIOD) keeps an almost constant phase on each
+       sub-ADC and looks like a fixed offset, which the offset loop then cancels.
+     - Medium
+     - None yet. The limitation is stated in Section 5.2 and listed among the known issues.
+     - Not built yet.

@@ -1,0 +1,64 @@
+#!/usr/bin/env bash
+# ============================================================================
+# draw_mutants.sh : draw one-line RTL faults and append them to the table
+# ============================================================================
+# Usage: draw_mutants.sh TABLE UNIT TEST CONTROL_COUNT DATA_COUNT FILE...
+# Lines are drawn with shuf from the unit's files. Each drawn line gets the
+# first operator of the fixed list below that occurs in it. Rows are only ever
+# appended, so earlier draws keep their identifiers.
+set -euo pipefail
+
+table=$1
+unit=$2
+test_name=$3
+control_count=$4
+data_count=$5
+shift 5
+
+control_words='\b(if|else|case|valid|ready|state|lock|locked|skip|bank|rot|count|pending|fault|error|timeout|swap|decide|sample|measured|tvalid|pready|pslverr)\b|_en\b|_en_|_valid|_we\b|_req|_sel\b|_q2?\b.*<= *1'
+
+# fixed operator list, first one found in the line wins
+from_list=(" == " " != " " && " " || " "1'b1" "1'b0" " + " " - " " < " " > " ">>>" "~" "!" " & " " | " " ^ " "'1" "'0")
+to_list=(" != " " == " " || " " && " "1'b0" "1'b1" " - " " + " " <= " " >= " ">>" "" "" " | " " & " " | " "'0" "'1")
+
+mutate() {
+  local text=$1 index
+  for index in "${!from_list[@]}"; do
+    if [[ "$text" == *"${from_list[$index]}"* ]]; then
+      printf '%s' "${text/"${from_list[$index]}"/"${to_list[$index]}"}"
+      return 0
+    fi
+  done
+  return 1
+}
+
+candidates() {
+  local class=$1 file line text kind
+  shift
+  for file in "$@"; do
+    line=0
+    while IFS= read -r text; do
+      line=$((line + 1))
+      [[ "$text" =~ ^[[:space:]]*(//|module|import|parameter|localparam|input|output|typedef|function|endfunction|\`) ]] && continue
+      mutate "$text" > /dev/null || continue
+      if grep -qE "$control_words" <<< "$text"; then kind=control; else kind=data; fi
+      [ "$kind" = "$class" ] && echo "$file:$line"
+    done < "$file"
+  done
+}
+
+next_id=$(($(grep -c '^M' "$table" 2>/dev/null || true) + 1))
+
+for class in control data; do
+  if [ "$class" = control ]; then count=$control_count; else count=$data_count; fi
+  [ "$count" -gt 0 ] || continue
+  while IFS=: read -r file line; do
+    [ -n "$file" ] || continue
+    old=$(sed -n "${line}p" "$file")
+    new=$(mutate "$old")
+    printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$class" "$file" "$line" \
+      "$(sed -E 's/^[[:space:]]+//' <<< "$old")" "$(sed -E 's/^[[:space:]]+//' <<< "$new")" \
+      "$test_name" >> "$table"
+    next_id=$((next_id + 1))
+  done < <(candidates "$class" "$@" | shuf -n "$count" --random-source=<(yes "sekondi-$unit-$class"))
+done

@@ -1,0 +1,94 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run_mutants.sh : apply each planted fault to a copy and run its test
+# ============================================================================
+# Usage: run_mutants.sh TABLE WORKDIR
+# A mutant is killed when its test fails, the testbench's cycle watchdog
+# included. A copy that does not build or whose line has changed is reported
+# as such and counts neither way. Rows with a waiver reason in column 9 may
+# survive.
+set -u
+
+table=$1
+work=$2
+jobs=${JOBS:-$(nproc)}
+mkdir -p "$work"
+root=$(pwd)
+
+run_one() {
+  local id=$1 unit=$2 class=$3 file=$4 line=$5 old=$6 new=$7 test_name=$8
+  local copy="$work/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^[[:space:]]+//')
+  if [ "$current" != "$old" ]; then
+    echo "$id LINE-GONE $file:$line"
+    return
+  fi
+  local indent
+  indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^([[:space:]]*).*/\1/')
+  NEW_TEXT="$indent$new" LINE_NUMBER=$line python3 - "$copy/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+lines[int(os.environ["LINE_NUMBER"]) - 1] = os.environ["NEW_TEXT"]
+open(path, "w").write("\n".join(lines))
+PY
+
+  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -f rtl/skw.f \
+        --top-module skw_top -GM=4 -GN=12 > "$copy/mutant_build.txt" 2>&1); then
+    echo "$id BUILD-ERROR $file:$line"
+    return
+  fi
+
+  local status
+  case "$test_name" in
+    capture | regs | datapath)
+      (cd "$copy" && timeout 900 "dv/unit/$test_name/run.sh" "$copy/build/unit" 4 12 > "$copy/mutant_test.txt" 2>&1)
+      status=$?
+      ;;
+    *)
+      echo "$id NO-TEST $test_name"
+      return
+      ;;
+  esac
+  if [ "$status" -eq 124 ]; then
+    echo "$id TIMEOUT $file:$line"
+  elif [ "$status" -ne 0 ]; then
+    echo "$id KILLED $file:$line"
+  else
+    echo "$id SURVIVED $file:$line"
+  fi
+}
+export -f run_one
+export work root
+
+rows=$(grep -P '^M\d+\t' "$table")
+if [ -z "$rows" ]; then
+  echo "mutants: table $table has no rows"
+  exit 1
+fi
+
+outcome=$(while IFS=$'\t' read -r id unit class file line old new test_name waiver; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$class" "$file" "$line" "$old" "$new" "$test_name"
+done <<< "$rows" | xargs -0 -n 8 -P "$jobs" bash -c 'run_one "$@"' _ | sort)
+echo "$outcome"
+
+killed=$(grep -c ' KILLED ' <<< "$outcome" || true)
+survived_ids=$(awk '$2 == "SURVIVED" {print $1}' <<< "$outcome")
+unwaived=0
+for id in $survived_ids; do
+  waiver=$(awk -F'\t' -v id="$id" '$1 == id {print $9}' "$table")
+  if [ -n "$waiver" ]; then
+    echo "$id waived: $waiver"
+  else
+    unwaived=$((unwaived + 1))
+  fi
+done
+other=$(grep -cvE ' (KILLED|SURVIVED) ' <<< "$outcome" || true)
+echo "mutants: $killed passed, $unwaived failed"
+[ "$other" -eq 0 ] || echo "mutants: $other rows could not run (see above)"
+[ "$unwaived" -eq 0 ] && [ "$other" -eq 0 ]
