@@ -591,7 +591,8 @@ ceilings and the Mitchell products lies between about 0.7 and 1.8, so a skew ste
 
 The window settings listed in Section 8.1 take effect when they are next sampled. The registers read back what was
 last written, not what is in effect. CMD.LOAD sets LOAD_PENDING, which stays set until the decision that takes the load.
-A LOAD written while a load is pending has no further effect. CMD.CLEAR zeroes every counter at the end of the access.
+A LOAD whose access phase ends while a load is pending has no further effect, except in the clock of a decision frame,
+where the pending load is taken and the new LOAD leaves LOAD_PENDING set for the next decision. CMD.CLEAR zeroes every counter at the end of the access.
 A counter event in the same clock is counted after the clear. The interrupt enables and the status bits act at once.
 
 13 Errors, status and interrupt

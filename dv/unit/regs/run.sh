@@ -1,0 +1,52 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : build and run the register unit testbench
+# ============================================================================
+# Usage: run.sh BUILD_DIR M N
+set -uo pipefail
+
+build=$1
+m=$2
+n=$3
+seed=${SEED:-12345}
+root=$(cd "$(dirname "$0")/../../.." && pwd)
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+
+sources=(
+  dv/unit/regs/skw_regs_lint.vlt
+  rtl/skw_pkg.sv
+  rtl/skw_reset_sync.sv
+  rtl/skw_regfile_counters.sv
+  rtl/skw_regfile.sv
+  rtl/skw_coef_store.sv
+  rtl/skw_coef_banks.sv
+  dv/tb/skw_tb_report_pkg.sv
+  dv/checkers/skw_regfile_checker.sv
+  dv/checkers/skw_store_checker.sv
+  dv/unit/regs/skw_regs_tb.sv
+)
+
+cd "$root" || exit 1
+if ! verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps --x-initial unique --x-assign unique \
+    -CFLAGS -O0 -j "$(nproc)" --top-module skw_regs_tb -GM="$m" -GN="$n" \
+    -Mdir "$build/obj" -o Vskw_regs_tb "${sources[@]}" > "$build/build.log" 2>&1; then
+  tail -40 "$build/build.log"
+  echo "regs: build failed"
+  exit 1
+fi
+
+timeout 600 "$build/obj/Vskw_regs_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  > "$build/run.log" 2>&1
+status=$?
+grep -E '^(FAIL|regs:)' "$build/run.log" | tail -40
+summary=$(grep -E '^regs: [0-9]+ passed, [0-9]+ failed' "$build/run.log" | tail -1)
+if [ -z "$summary" ]; then
+  tail -20 "$build/run.log"
+  echo "regs: no result line, run did not finish"
+  exit 1
+fi
+if [ "$status" -ne 0 ] || ! grep -q ', 0 failed' <<< "$summary"; then
+  exit 1
+fi
+exit 0
