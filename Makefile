@@ -26,7 +26,7 @@ n_of = $(word 2,$(subst _, ,$(1)))
 RTL_LIST   := rtl/skw.f
 RTL_FILES  := $(shell sed -e 's/\#.*//' $(RTL_LIST))
 VLT_WAIVE  := rtl/skw_lint.vlt
-VFLAGS_SIM := --binary --timing --assert -Wall -Wno-fatal --x-initial unique --x-assign unique -O2 \
+VFLAGS_SIM := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL --x-initial unique --x-assign unique -O2 \
               -CFLAGS -O1 -j $(JOBS)
 
 .PHONY: all ci lint elab test formal mutants mutants-draw filters synth clean

@@ -259,7 +259,7 @@ With o and g the coefficients of the sample's tag::
 ---------------------
 
 The coarse differentiator hc has 9 antisymmetric taps ``hc[k]`` with HC_FRAC fraction bits from the filter package
-``skw_filter_pkg``. Tap k multiplies the sample k - 4 positions ahead, so with tau1 of the sample's tag::
+``skw_filter_pkg``. Tap k multiplies the sample 4 - k positions ahead, so with tau1 of the sample's tag::
 
     c[n]  = sum over k of hc[k] * y[n + 4 - k]
     yc[n] = y[n] - round(c[n] * tau1, HC_FRAC + 18)

@@ -1,0 +1,392 @@
+// ============================================================================
+// skw_fine_corr.sv : fine first- and second-order skew correction
+// ============================================================================
+module skw_fine_corr
+  import skw_pkg::*;
+  import skw_filter_pkg::*;
+#(
+    parameter  int M    = 16,
+    parameter  int N    = 12,
+    localparam int Y_W  = y_width(N),
+    localparam int YC_W = N + 8,
+    localparam int XF_W = N + 10,
+    localparam int YD_W = N + 8
+) (
+    input  logic                         clk_i,
+    input  logic                         rst_ni,
+    input  skw_frame_t                   coarse_fine_frame_q,
+    input  logic       [M-1:0][ Y_W-1:0] coarse_fine_y_q,
+    input  logic       [M-1:0][YC_W-1:0] coarse_fine_yc_q,
+    // Each stage reads only its own fields of a bank entry
+    // verilator lint_off UNUSEDSIGNAL
+    input  skw_coef_t  [  1:0][   M-1:0] bank_dp_coef,
+    // verilator lint_on UNUSEDSIGNAL
+    output skw_frame_t                   fine_out_frame_q,
+    output logic       [M-1:0][XF_W-1:0] fine_out_xf_q,
+    output logic       [M-1:0][YD_W-1:0] fine_corr_yd_q
+);
+
+  // ==========================================================================
+  // Filter spans and formats
+  // ==========================================================================
+  // verilog_format: off
+  localparam int LM       = $clog2(M);
+  localparam int H1       = (h1_taps(M, N) - 1) / 2;
+  localparam int H2       = (h2_taps(M, N) - 1) / 2;
+  localparam int B1       = h1_frac(M, N);
+  localparam int B2       = h2_frac(M, N);
+  localparam int HALF     = (H1 > H2) ? H1 : H2;
+  localparam int AHEAD    = (HALF + M - 1) / M;
+  localparam int CENTER   = AHEAD * M;
+  localparam int NEWEST   = 2 * AHEAD * M;
+  localparam int OLDEST   = CENTER - HALF;
+  localparam int PAIR_W   = YC_W + 1;
+  localparam int SHIFT1   = B1 + TAU1_FRAC;
+  localparam int SHIFT2   = B2 + TAU2_FRAC;
+  localparam int YD_SHIFT = B1 + Y_FRAC;
+  // verilog_format: on
+
+  typedef logic [H1-1:0][31:0] first_list_t;
+  typedef logic [H2:0][31:0] second_list_t;
+
+  function automatic first_list_t first_coefs();
+    first_list_t coefs;
+    for (int k = 0; k < H1; k++) coefs[k] = h1_coef(M, N, k);
+    return coefs;
+  endfunction
+
+  function automatic second_list_t second_coefs();
+    second_list_t coefs;
+    for (int k = 0; k <= H2; k++) coefs[k] = h2_coef(M, N, k);
+    return coefs;
+  endfunction
+
+  function automatic int magnitude(input int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic int first_abs_sum();
+    int sum;
+    sum = 0;
+    for (int k = 0; k < h1_taps(M, N); k++) sum += magnitude(h1_coef(M, N, k));
+    return sum;
+  endfunction
+
+  function automatic int second_abs_sum();
+    int sum;
+    sum = 0;
+    for (int k = 0; k < h2_taps(M, N); k++) sum += magnitude(h2_coef(M, N, k));
+    return sum;
+  endfunction
+
+  // verilog_format: off
+  localparam int D1_W = $clog2(first_abs_sum()) + YC_W;
+  localparam int D2_W = $clog2(second_abs_sum()) + YC_W;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Output ranges
+  // ==========================================================================
+  function automatic longint deriv_bound(input int abs_sum);
+    return longint'(abs_sum) <<< (YC_W - 1);
+  endfunction
+
+  function automatic longint xf_bound();
+    longint first_term;
+    longint second_term;
+    first_term = ((deriv_bound(first_abs_sum()) <<< (TAU1_W - 1)) >>> SHIFT1) + 1;
+    second_term = ((deriv_bound(second_abs_sum()) * ((longint'(1) <<< TAU2_W) - 1)) >>> SHIFT2) + 1;
+    return (longint'(1) <<< (Y_W - 1)) + first_term + second_term;
+  endfunction
+
+  localparam longint XF_BOUND = xf_bound();
+
+  if (XF_BOUND >= (longint'(1) <<< (XF_W - 1))) begin : g_xf_width_error
+    $fatal(1, "fine-corrected sample exceeds %0d bits", XF_W);
+  end
+
+  localparam longint YD_BOUND = deriv_bound(first_abs_sum()) >>> YD_SHIFT;
+
+  if (YD_BOUND >= (longint'(1) <<< (YD_W - 1))) begin : g_yd_width_error
+    $fatal(1, "derivative output exceeds %0d bits", YD_W);
+  end
+
+  // ==========================================================================
+  // Tree depth and stage timing
+  // ==========================================================================
+  // A tree deeper than FIR_LEVELS_MAX full adders leaves too little of the
+  // clock for its final add, so its sum and carry are registered first.
+  localparam int FIR_LEVELS_MAX = 6;
+
+  function automatic int csd_weight(input int value);
+    int rest;
+    int weight;
+    rest   = value;
+    weight = 0;
+    while (rest != 0) begin
+      if (rest[0]) begin
+        weight++;
+        rest = rest - (2 - (rest & 3));
+      end
+      rest = rest >>> 1;
+    end
+    return weight;
+  endfunction
+
+  function automatic int tree_levels(input int rows);
+    int count;
+    int levels;
+    count  = rows;
+    levels = 0;
+    while (count > 2) begin
+      count = 2 * (count / 3) + count % 3;
+      levels++;
+    end
+    return levels;
+  endfunction
+
+  function automatic int first_rows();
+    int rows;
+    rows = 1;
+    for (int k = 0; k < H1; k++) rows += csd_weight(h1_coef(M, N, k));
+    return rows;
+  endfunction
+
+  function automatic int second_rows();
+    int rows;
+    rows = 1;
+    for (int k = 0; k <= H2; k++) rows += csd_weight(h2_coef(M, N, k));
+    return rows;
+  endfunction
+
+  // verilog_format: off
+  localparam int FIRST_LEVELS  = tree_levels(first_rows());
+  localparam int SECOND_LEVELS = tree_levels(second_rows());
+  localparam bit SPLIT         = (FIRST_LEVELS > FIR_LEVELS_MAX) || (SECOND_LEVELS > FIR_LEVELS_MAX);
+  // verilog_format: on
+
+  // verilog_format: off
+  localparam int STAGE_PAIR    = AHEAD + 1;
+  localparam int STAGE_DERIV   = STAGE_PAIR + 1 + int'(SPLIT);
+  localparam int STAGE_PRODUCT = STAGE_DERIV + 1;
+  localparam int FINE_LATENCY  = STAGE_DERIV + 2;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Frame descriptors and delayed y
+  // ==========================================================================
+  skw_frame_t [FINE_LATENCY:0] frame_pipe;
+  logic [STAGE_PRODUCT:1][M-1:0][Y_W-1:0] y_pipe_q;
+
+  assign frame_pipe[0] = coarse_fine_frame_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_pipe[FINE_LATENCY:1] <= '0;
+    end else begin
+      frame_pipe[FINE_LATENCY:1] <= frame_pipe[FINE_LATENCY-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    y_pipe_q[1] <= coarse_fine_y_q;
+    y_pipe_q[STAGE_PRODUCT:2] <= y_pipe_q[STAGE_PRODUCT-1:1];
+  end
+
+  assign fine_out_frame_q = frame_pipe[FINE_LATENCY];
+
+  // ==========================================================================
+  // Coarse-corrected sample history
+  // ==========================================================================
+  logic [NEWEST+M-1:OLDEST][YC_W-1:0] window;
+  logic [  NEWEST-1:OLDEST][YC_W-1:0] history_q;
+
+  assign window = {coarse_fine_yc_q, history_q};
+
+  always_ff @(posedge clk_i) begin
+    history_q <= window[NEWEST+M-1:OLDEST+M];
+  end
+
+  // ==========================================================================
+  // tau1 and tau2 by position
+  // ==========================================================================
+  localparam int TAU_PAIR_W = TAU1_W + TAU2_W;
+
+  logic [1:0][M-1:0][TAU_PAIR_W-1:0] bank_tau;
+  logic [M-1:0][TAU_PAIR_W-1:0] tau_q;
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank
+    for (genvar m = 0; m < M; m++) begin : g_entry
+      assign bank_tau[b][m] = {bank_dp_coef[b][m].tau1, bank_dp_coef[b][m].tau2};
+    end
+  end
+
+  skw_coef_rotate #(
+      .M    (M),
+      .WIDTH(TAU_PAIR_W)
+  ) u_tau_rotate (
+      .clk_i (clk_i),
+      .bank_i(frame_pipe[STAGE_DERIV-1].bank),
+      .rot_i (frame_pipe[STAGE_DERIV-1].rot[LM-1:0]),
+      .coef_i(bank_tau),
+      .coef_q(tau_q)
+  );
+
+  // ==========================================================================
+  // Per-position correction
+  // ==========================================================================
+  for (genvar p = 0; p < M; p++) begin : g_position
+    logic [  H1-1:0][PAIR_W-1:0] first_pair_q;
+    logic [    H2:0][PAIR_W-1:0] second_pair_q;
+    logic [D1_W-1:0]             first_sum;
+    logic [D1_W-1:0]             first_carry;
+    logic [D2_W-1:0]             second_sum;
+    logic [D2_W-1:0]             second_carry;
+    logic [D1_W-1:0]             first_deriv_q;
+    logic [D2_W-1:0]             second_deriv_q;
+    logic [XF_W-1:0]             first_sum_q;
+    logic [XF_W-1:0]             first_carry_q;
+    logic                        first_round_q;
+    logic [XF_W-1:0]             second_sum_q;
+    logic [XF_W-1:0]             second_carry_q;
+    logic                        second_round_q;
+    logic [     2:0]             round_bits;
+    logic [     5:0][  XF_W-1:0] combine_rows;
+    logic [XF_W-1:0]             combine_sum;
+    logic [XF_W-1:0]             combine_carry;
+    logic [YD_W-1:0]             yd_q;
+
+    // first-derivative differences, antisymmetric taps
+    for (genvar k = 0; k < H1; k++) begin : g_first_pair
+      always_ff @(posedge clk_i) begin
+        first_pair_q[k] <= PAIR_W'($signed(window[CENTER+p+H1-k])) -
+            PAIR_W'($signed(window[CENTER+p-H1+k]));
+      end
+    end
+
+    // second-derivative sums, symmetric taps, and the center tap
+    for (genvar k = 0; k < H2; k++) begin : g_second_pair
+      always_ff @(posedge clk_i) begin
+        second_pair_q[k] <= PAIR_W'($signed(window[CENTER+p+H2-k])) +
+            PAIR_W'($signed(window[CENTER+p-H2+k]));
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      second_pair_q[H2] <= PAIR_W'($signed(window[CENTER+p]));
+    end
+
+    // derivative filters
+    skw_csa_fir #(
+        .TERMS (H1),
+        .TERM_W(PAIR_W),
+        .OUT_W (D1_W),
+        .COEF  (first_coefs())
+    ) u_first (
+        .terms_i(first_pair_q),
+        .sum_o  (first_sum),
+        .carry_o(first_carry)
+    );
+
+    skw_csa_fir #(
+        .TERMS (H2 + 1),
+        .TERM_W(PAIR_W),
+        .OUT_W (D2_W),
+        .COEF  (second_coefs())
+    ) u_second (
+        .terms_i(second_pair_q),
+        .sum_o  (second_sum),
+        .carry_o(second_carry)
+    );
+
+    if (SPLIT) begin : g_split
+      logic [D1_W-1:0] first_sum_split_q;
+      logic [D1_W-1:0] first_carry_split_q;
+      logic [D2_W-1:0] second_sum_split_q;
+      logic [D2_W-1:0] second_carry_split_q;
+
+      always_ff @(posedge clk_i) begin
+        first_sum_split_q    <= first_sum;
+        first_carry_split_q  <= first_carry;
+        second_sum_split_q   <= second_sum;
+        second_carry_split_q <= second_carry;
+        first_deriv_q        <= first_sum_split_q + first_carry_split_q;
+        second_deriv_q       <= second_sum_split_q + second_carry_split_q;
+      end
+    end else begin : g_direct
+      always_ff @(posedge clk_i) begin
+        first_deriv_q  <= first_sum + first_carry;
+        second_deriv_q <= second_sum + second_carry;
+      end
+    end
+
+    // products with tau1 and tau2
+    skw_csa_mult #(
+        .A_W     (D1_W),
+        .B_W     (TAU1_W),
+        .B_SIGNED(1'b1),
+        .SHIFT   (SHIFT1),
+        .OUT_W   (XF_W)
+    ) u_first_product (
+        .clk_i  (clk_i),
+        .a_i    (first_deriv_q),
+        .b_i    (tau_q[p][TAU_PAIR_W-1:TAU2_W]),
+        .sum_q  (first_sum_q),
+        .carry_q(first_carry_q),
+        .round_q(first_round_q)
+    );
+
+    skw_csa_mult #(
+        .A_W     (D2_W),
+        .B_W     (TAU2_W),
+        .B_SIGNED(1'b0),
+        .SHIFT   (SHIFT2),
+        .OUT_W   (XF_W)
+    ) u_second_product (
+        .clk_i  (clk_i),
+        .a_i    (second_deriv_q),
+        .b_i    (tau_q[p][TAU2_W-1:0]),
+        .sum_q  (second_sum_q),
+        .carry_q(second_carry_q),
+        .round_q(second_round_q)
+    );
+
+    // y minus both rounded products
+    // Each negated product in carry-save form leaves 2 - r, so both rounding
+    // carries enter as the single small value 4 - r1 - r2.
+    assign round_bits = {
+      ~first_round_q & ~second_round_q,
+      first_round_q | second_round_q,
+      first_round_q ^ second_round_q
+    };
+
+    assign combine_rows[0] = XF_W'({
+      ~y_pipe_q[STAGE_PRODUCT][p][Y_W-1], y_pipe_q[STAGE_PRODUCT][p][Y_W-2:0]
+    });
+    assign combine_rows[1] = ~first_sum_q;
+    assign combine_rows[2] = ~first_carry_q;
+    assign combine_rows[3] = ~second_sum_q;
+    assign combine_rows[4] = ~second_carry_q;
+    assign combine_rows[5] = -(XF_W'(1) << (Y_W - 1)) | XF_W'(round_bits);
+
+    skw_csa_tree #(
+        .ROWS (6),
+        .WIDTH(XF_W)
+    ) u_combine (
+        .rows_i (combine_rows),
+        .sum_o  (combine_sum),
+        .carry_o(combine_carry)
+    );
+
+    always_ff @(posedge clk_i) begin
+      fine_out_xf_q[p] <= combine_sum + combine_carry;
+    end
+
+    // derivative for the estimator
+    always_ff @(posedge clk_i) begin
+      yd_q <= YD_W'($signed(first_deriv_q[D1_W-1:YD_SHIFT]));
+      fine_corr_yd_q[p] <= yd_q;
+    end
+  end
+
+endmodule
