@@ -157,8 +157,8 @@ LOCK_TIMEOUT is set in the 1024th of them and capture keeps waiting. A later lan
 -----------------
 
 After lock every lane is expected in every clock from its first frame-0 clock on. A lane whose valid bit is low in an
-expected clock has a missing word. Capture substitutes the value 0 for it, takes its early-termination flag as the
-expected one, marks the frame bad and adds one to MISSING_CNT. A late word is therefore seen as a missing word followed
+expected clock has a missing word. Capture substitutes the value 0 for it, without mid-code fill, takes its
+early-termination flag as the expected one, marks the frame bad and adds one to MISSING_CNT. A late word is therefore seen as a missing word followed
 by a word taken for the following frame, and a word that is lost only affects its own frame. No lane error can shift a
 lane by a frame.
 
@@ -445,7 +445,7 @@ Bit    Cause        Condition
 1      ROTATION     The rotation fault is latched
 2      LOW_POWER    EP < PWR_MIN_EXP
 3      CLIP         More than CLIP_MAX clipped samples in the measured frames
-4      STUCK        Some sub-ADC delivered the same word in every measured frame
+4      STUCK        Some sub-ADC delivered the same word in every measured frame, with no word missing
 5      DERIVATIVE   S <= 0, k < DEXP_MIN or k > DEXP_MAX
 =====  ===========  ==================================================================================
 
@@ -456,8 +456,8 @@ coefficient moves.
 ------------------
 
 The supervisor keeps a reference residue REF, a good run count, a growth run count and a gear, all zero after reset.
-REF is invalid after reset, a rollback and a host load, and the next accepted window sets it to its RES. Every other
-accepted window updates it as ``REF = REF + ((RES - REF) >>> REF_SHIFT)``. For each accepted window, in this order:
+REF is invalid after reset, a rollback and a host load. The next accepted window only sets REF to its RES and skips
+the steps below. Every other accepted window updates it as ``REF = REF + ((RES - REF) >>> REF_SHIFT)``. For each accepted window, in this order:
 
 1. A window with ``RES <= 2*REF`` adds one to the good run, and any other clears it. When the good run reaches
    SNAP_RUN, the store values in effect during the window are copied into the snapshot, SNAPSHOT is set and the good
