@@ -113,9 +113,10 @@ $(RESULTS)/datapath_%.res:
 	  > $(RESULTS)/datapath_$*.txt 2>&1; scripts/result.sh $$? datapath_$* $(RESULTS)/datapath_$*.txt > $@
 
 # top level: one testbench build per configuration, every case against the model
-$(BUILD)/tb_%/Vskw_tb: $(RTL_FILES) $(RTL_LIST) dv/tb/tb.f $(wildcard dv/tb/*.sv)
+$(BUILD)/tb_%/Vskw_tb: $(RTL_FILES) $(RTL_LIST) dv/tb/tb.f $(wildcard dv/tb/*.sv) $(wildcard dv/checkers/*)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) -Irtl -Idv/tb -f $(RTL_LIST) -f dv/tb/tb.f --top-module skw_tb \
+	$(VERILATOR) $(VFLAGS_SIM) -Irtl -Idv/tb $(VLT_WAIVE) -f $(RTL_LIST) -f dv/tb/tb.f -f dv/checkers/checkers.f \
+	  --top-module skw_tb \
 	  -GM=$(call m_of,$*) -GN=$(call n_of,$*) -Mdir $(@D) -o Vskw_tb > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
@@ -149,3 +150,21 @@ filters:
 
 clean:
 	rm -rf $(BUILD)
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+SYN_CONFIGS ?= 2_12
+FLOW_HOME   ?= /opt/orfs/flow
+
+synth: $(foreach c,$(SYN_CONFIGS),$(BUILD)/synth_$(c)/done)
+
+$(BUILD)/synth_%/done: $(RTL_FILES) syn/config.mk syn/constraint.sdc
+	@mkdir -p $(@D)
+	cd $(@D) && SKW_M=$(call m_of,$*) SKW_N=$(call n_of,$*) SKW_SYN_DIR=$(abspath syn) \
+	  SKW_RTL_FILES="$(addprefix $(abspath .)/,$(filter %.sv,$(RTL_FILES)))" \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(abspath $(@D)) NUM_CORES=$(JOBS) floorplan > flow.log 2>&1 \
+	  || { tail -30 $(@D)/flow.log; exit 1; }
+	@$(PYTHON) scripts/synth_report.py $(@D)
+	@touch $@

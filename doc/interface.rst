@@ -445,7 +445,7 @@ Bit    Cause        Condition
 1      ROTATION     The rotation fault is latched
 2      LOW_POWER    EP < PWR_MIN_EXP
 3      CLIP         More than CLIP_MAX clipped samples in the measured frames
-4      STUCK        Some sub-ADC delivered the same word in every measured frame, with no word missing
+4      STUCK        Some sub-ADC delivered the same upper N-U bits in every measured frame, none missing
 5      DERIVATIVE   S <= 0, k < DEXP_MIN or k > DEXP_MAX
 =====  ===========  ==================================================================================
 

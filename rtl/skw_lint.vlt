@@ -18,3 +18,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/skw_top.sv" -match "*reg_loop_cfg*"
 // software and checkers, so one build does not read all of them
 lint_off -rule UNUSEDPARAM -file "*/skw_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "*/skw_filter_pkg.sv"
+
+// Simulation builds bind checkers whose disable conditions sample the
+// synchronized reset on the clock. The design only uses it asynchronously.
+lint_off -rule SYNCASYNCNET -file "*/skw_reset_sync.sv"

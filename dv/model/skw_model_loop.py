@@ -58,7 +58,8 @@ def measure(path, capture, start, length, rotation_fault):
     np.add.at(second_sums, tags, rounded * rounded)
 
     frames = slice(start, start + length)
-    lane_words = capture.raw[frames]
+    unresolved = -(-path.n // m)
+    lane_words = capture.raw[frames] >> unresolved
     delivered = capture.valid[frames]
     stuck = bool(np.any(np.all(delivered, axis=0) & np.all(lane_words == lane_words[:1], axis=0)))
 

@@ -177,7 +177,7 @@ def test_projection():
 
 def test_measure():
     from types import SimpleNamespace
-    path = SimpleNamespace(m=2, r=np.array([3, 5, -2, 7, 1, 0]), yd=np.array([4, 1, -3, 9, 0, 0]),
+    path = SimpleNamespace(m=2, n=2, r=np.array([3, 5, -2, 7, 1, 0]), yd=np.array([4, 1, -3, 9, 0, 0]),
                            y=np.array([16, 32, -24, 40, 0, 0]))
     capture = SimpleNamespace(tag=np.array([0, 1, 0, 1, 1, 0]), skip=np.array([False, False, True, False]),
                               raw=np.array([[7, 1], [7, 2], [3, 3]]), valid=np.ones((3, 2), dtype=bool),

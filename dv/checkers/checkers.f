@@ -1,0 +1,9 @@
+# ============================================================================
+# checkers.f : bound checker modules for simulation builds
+# ============================================================================
+dv/checkers/skw_capture_checker.sv
+dv/checkers/skw_sched_checker.sv
+dv/checkers/skw_capture_bind.sv
+dv/checkers/skw_datapath_checker.sv
+dv/checkers/skw_regfile_checker.sv
+dv/checkers/skw_store_checker.sv

@@ -1,0 +1,225 @@
+// ============================================================================
+// skw_capture_checker.sv : frame release and descriptor assertions
+// ============================================================================
+module skw_capture_checker
+  import skw_pkg::*;
+#(
+    parameter int M               = 16,
+    parameter int N               = 12,
+    parameter int CAPTURE_LATENCY = 3
+) (
+    input logic                          clk_i,
+    input logic                          rst_ni,
+    input logic                          cap_sched_lock,
+    input logic       [ROT_W-1:0]        sched_cap_rot_q,
+    input skw_frame_t                    cap_og_frame_q,
+    input logic       [    M-1:0][N-1:0] cap_og_word_q,
+    input skw_mark_t  [    M-1:0]        cap_og_mark_q,
+    input logic                          cap_reg_rot_err,
+    input logic                          cap_reg_rot_fault,
+    input logic                          cap_reg_lock_timeout,
+    input logic                          cap_sup_stats_valid
+);
+
+  // verilog_format: off
+  localparam int SPAN      = SWAP_LEAD;
+  localparam int COUNT_W   = 8;
+  localparam int COUNT_SAT = (1 << COUNT_W) - 1;
+  // verilog_format: on
+
+  int unsigned fail_count;
+
+  initial fail_count = 0;
+
+  // ==========================================================================
+  // Frame numbering
+  // ==========================================================================
+  logic [COUNT_W-1:0] frame_count_q;
+  logic [        1:0] timeout_count_q;
+  logic               frame_past_valid_q;
+  logic               frame_past_bank_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_count_q      <= '0;
+      timeout_count_q    <= '0;
+      frame_past_valid_q <= 1'b0;
+      frame_past_bank_q  <= 1'b0;
+    end else begin
+      frame_past_valid_q <= cap_og_frame_q.valid;
+      frame_past_bank_q  <= cap_og_frame_q.bank;
+      if (cap_og_frame_q.valid && (frame_count_q != COUNT_W'(COUNT_SAT))) begin
+        frame_count_q <= frame_count_q + COUNT_W'(1);
+      end
+      if (cap_reg_lock_timeout && (timeout_count_q != 2'd3)) begin
+        timeout_count_q <= timeout_count_q + 2'd1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Bank span of measured frames
+  // ==========================================================================
+  // A bank change at frame g is legal only when no measured frame lies in
+  // g - SPAN to g + SPAN - 1, so the check waits SPAN - 1 frames after g.
+  logic [2*SPAN-1:0] measured_line_q;
+  logic [  SPAN-1:0] change_line_q;
+  logic              bank_change;
+
+  assign bank_change = cap_og_frame_q.valid && frame_past_valid_q &&
+                       (cap_og_frame_q.bank != frame_past_bank_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      measured_line_q <= '0;
+      change_line_q   <= '0;
+    end else begin
+      measured_line_q <= {
+        measured_line_q[2*SPAN-2:0], cap_og_frame_q.valid && cap_og_frame_q.measured
+      };
+      change_line_q <= {change_line_q[SPAN-2:0], bank_change};
+    end
+  end
+
+  // ==========================================================================
+  // Release order
+  // ==========================================================================
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cap_og_frame_q.valid |=> cap_og_frame_q.valid)
+  else begin
+    fail_count++;
+    $error("frame release stopped after lock");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cap_sched_lock |-> ##(CAPTURE_LATENCY - 1) (cap_og_frame_q.valid && !frame_past_valid_q))
+  else begin
+    fail_count++;
+    $error("frame 0 not released at t_0 + CAPTURE_LATENCY");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cap_og_frame_q.valid && !frame_past_valid_q) |-> $past(
+      cap_sched_lock, CAPTURE_LATENCY - 1
+  ))
+  else begin
+    fail_count++;
+    $error("frame released without lock");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cap_og_frame_q.valid |->
+      (cap_og_frame_q.out_en == (frame_count_q >= COUNT_W'(FIRST_OUTPUT_FRAME))))
+  else begin
+    fail_count++;
+    $error("out_en does not follow the frame number");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cap_og_frame_q.valid && (frame_count_q < COUNT_W'(FIRST_WINDOW_FRAME))) |->
+      (!cap_og_frame_q.measured && !cap_og_frame_q.skip))
+  else begin
+    fail_count++;
+    $error("measured or skip frame before the first window");
+  end
+
+  // ==========================================================================
+  // Rotation and skips
+  // ==========================================================================
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cap_og_frame_q.valid && !frame_past_valid_q) |-> (cap_og_frame_q.rot == '0))
+  else begin
+    fail_count++;
+    $error("frame 0 rotation not 0");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cap_og_frame_q.valid && frame_past_valid_q) |->
+      (cap_og_frame_q.rot == (cap_og_frame_q.skip ?
+        ROT_W'((int'($past(
+      cap_og_frame_q.rot
+  )) + 1) % M) : $past(
+      cap_og_frame_q.rot
+  ))))
+  else begin
+    fail_count++;
+    $error("rotation changed other than by one at a skip frame");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (cap_og_frame_q.valid && frame_past_valid_q) |->
+      (cap_og_frame_q.skip == $past(
+      cap_og_frame_q.skip_next
+  )))
+  else begin
+    fail_count++;
+    $error("skip disagrees with skip_next of the previous frame");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cap_og_frame_q.valid |-> (cap_og_frame_q.rot == $past(
+      sched_cap_rot_q
+  )))
+  else begin
+    fail_count++;
+    $error("descriptor rotation differs from the scheduler");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    change_line_q[SPAN-1] |-> (measured_line_q == '0))
+  else begin
+    fail_count++;
+    $error("bank changed within the filter span of a measured frame");
+  end
+
+  // ==========================================================================
+  // Tags and marks
+  // ==========================================================================
+  for (genvar p = 0; p < M; p++) begin : g_position
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_og_frame_q.valid |->
+        (cap_og_mark_q[p].tag == ROT_W'((p + int'(cap_og_frame_q.rot)) % M)))
+    else begin
+      fail_count++;
+      $error("position %0d carries the wrong tag", p);
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cap_og_frame_q.valid && cap_og_mark_q[p].missing) |->
+        ((cap_og_word_q[p] == '0) && cap_og_frame_q.bad && !cap_og_mark_q[p].clip))
+    else begin
+      fail_count++;
+      $error("missing word at position %0d not zeroed or frame not bad", p);
+    end
+  end
+
+  // ==========================================================================
+  // Status
+  // ==========================================================================
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cap_reg_rot_err |=> cap_reg_rot_fault)
+  else begin
+    fail_count++;
+    $error("rotation error did not latch the fault");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cap_reg_rot_fault |=> cap_reg_rot_fault)
+  else begin
+    fail_count++;
+    $error("rotation fault cleared without reset");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cap_reg_lock_timeout |-> (timeout_count_q == 2'd0) && !cap_og_frame_q.valid)
+  else begin
+    fail_count++;
+    $error("lock timeout repeated or after lock");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cap_sup_stats_valid |=> !cap_sup_stats_valid)
+  else begin
+    fail_count++;
+    $error("window statistics valid for more than one clock");
+  end
+
+endmodule

@@ -1,0 +1,324 @@
+// ============================================================================
+// skw_top.sv : Sekondi-TIADC calibration subsystem top level
+// ============================================================================
+module skw_top
+  import skw_pkg::*;
+#(
+    parameter int M = 16,
+    parameter int N = 12
+) (
+    input  logic                clk_i,
+    input  logic                rst_ni,
+    // sub-ADC lanes
+    input  logic [M-1:0][N-1:0] adc_skw_word_i,
+    input  logic [   M-1:0]     adc_skw_valid_i,
+    input  logic [   M-1:0]     adc_skw_early_i,
+    // ring divider
+    output logic                skw_div_skip_o,
+    // corrected stream
+    output logic [M*LANE_W-1:0] skw_axis_tdata_o,
+    output logic [     M-1:0]   skw_axis_tuser_o,
+    output logic                skw_axis_tvalid_o,
+    input  logic                axis_skw_tready_i,
+    // configuration
+    input  logic                apb_skw_psel_i,
+    input  logic                apb_skw_penable_i,
+    input  logic                apb_skw_pwrite_i,
+    input  logic [ADDR_W-1:0]   apb_skw_paddr_i,
+    input  logic [      31:0]   apb_skw_pwdata_i,
+    input  logic [       3:0]   apb_skw_pstrb_i,
+    input  logic [       2:0]   apb_skw_pprot_i,
+    output logic [      31:0]   skw_apb_prdata_o,
+    output logic                skw_apb_pready_o,
+    output logic                skw_apb_pslverr_o,
+    output logic                skw_irq_o
+);
+
+  // ==========================================================================
+  // Reset
+  // ==========================================================================
+  logic rst_sync_n;
+
+  skw_reset_sync u_reset_sync (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rst_sync_no(rst_sync_n)
+  );
+
+  // ==========================================================================
+  // Interconnect
+  // ==========================================================================
+  localparam int Y_W  = y_width(N);
+  localparam int YC_W = N + 8;
+  localparam int XF_W = N + 10;
+  localparam int YD_W = N + 8;
+
+  // capture and scheduler
+  logic                                 cap_sched_lock;
+  logic           [      ROT_W-1:0]     sched_cap_rot_q;
+  logic                                 sched_cap_skip_q;
+  logic                                 sched_cap_skip_next_q;
+  logic                                 sched_cap_measured_q;
+  logic                                 sched_cap_out_en_q;
+  logic                                 sched_cap_bank_q;
+  logic                                 sched_reg_sample;
+  logic                                 sched_reg_locked;
+  logic           [      ROT_W-1:0]     sched_reg_rot;
+  logic                                 sched_reg_bank;
+  logic                                 sched_store_decide;
+  logic                                 sched_store_swap;
+  logic                                 store_sched_swap;
+  logic           [$clog2(M+1)-1:0]     cap_reg_missing;
+  logic                                 cap_reg_et_err;
+  logic                                 cap_reg_rot_err;
+  logic                                 cap_reg_rot_fault;
+  logic                                 cap_reg_lock_timeout;
+  logic                                 cap_sup_stats_valid;
+  logic           [           16:0]     cap_sup_clip_count;
+  logic           [          M-1:0]     cap_sup_stuck;
+  logic                                 cap_sup_bad;
+
+  // main path
+  skw_frame_t                           cap_og_frame_q;
+  logic           [M-1:0][   N-1:0]     cap_og_word_q;
+  skw_mark_t      [M-1:0]               cap_og_mark_q;
+  skw_frame_t                           og_coarse_frame_q;
+  logic           [M-1:0][ Y_W-1:0]     og_coarse_y_q;
+  skw_frame_t                           coarse_fine_frame_q;
+  logic           [M-1:0][ Y_W-1:0]     coarse_fine_y_q;
+  logic           [M-1:0][YC_W-1:0]     coarse_fine_yc_q;
+  skw_frame_t                           fine_out_frame_q;
+  logic           [M-1:0][XF_W-1:0]     fine_out_xf_q;
+  logic           [M-1:0][YD_W-1:0]     fine_corr_yd_q;
+  logic           [M-1:0][LANE_W-1:0]   out_axis_tdata;
+  logic                                 out_reg_overflow;
+  skw_frame_t                           out_corr_frame_q;
+  logic           [M-1:0][   N-1:0]     out_corr_sample_q;
+
+  // registers, store and banks
+  skw_sched_cfg_t                       reg_sched_cfg;
+  skw_loop_cfg_t                        reg_loop_cfg;
+  logic                                 reg_store_load_pending;
+  logic                                 store_reg_load_taken;
+  logic           [M-1:0][ TAU_W-1:0]   reg_store_stage_skew;
+  logic           [M-1:0][ OFS_W-1:0]   reg_store_stage_ofs;
+  logic           [M-1:0][GAIN_W-1:0]   reg_store_stage_gain;
+  logic                                 store_reg_load_done;
+  logic                                 store_reg_load_refused;
+  skw_coef_t      [M-1:0]               store_reg_snap;
+  logic                                 store_bank_we;
+  logic                                 store_bank_sel;
+  logic           [      ROT_W-1:0]     store_bank_index;
+  skw_coef_t                            store_bank_entry;
+  skw_coef_t      [  1:0][   M-1:0]     bank_dp_coef;
+
+  // ==========================================================================
+  // Capture and scheduler
+  // ==========================================================================
+  skw_capture #(
+      .M(M),
+      .N(N)
+  ) u_capture (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_sync_n),
+      .adc_cap_word_i       (adc_skw_word_i),
+      .adc_cap_valid_i      (adc_skw_valid_i),
+      .adc_cap_early_i      (adc_skw_early_i),
+      .cap_sched_lock       (cap_sched_lock),
+      .sched_cap_rot_q      (sched_cap_rot_q),
+      .sched_cap_skip_q     (sched_cap_skip_q),
+      .sched_cap_skip_next_q(sched_cap_skip_next_q),
+      .sched_cap_measured_q (sched_cap_measured_q),
+      .sched_cap_out_en_q   (sched_cap_out_en_q),
+      .sched_cap_bank_q     (sched_cap_bank_q),
+      .cap_og_frame_q       (cap_og_frame_q),
+      .cap_og_word_q        (cap_og_word_q),
+      .cap_og_mark_q        (cap_og_mark_q),
+      .cap_reg_missing      (cap_reg_missing),
+      .cap_reg_et_err       (cap_reg_et_err),
+      .cap_reg_rot_err      (cap_reg_rot_err),
+      .cap_reg_rot_fault    (cap_reg_rot_fault),
+      .cap_reg_lock_timeout (cap_reg_lock_timeout),
+      .cap_sup_stats_valid  (cap_sup_stats_valid),
+      .cap_sup_clip_count   (cap_sup_clip_count),
+      .cap_sup_stuck        (cap_sup_stuck),
+      .cap_sup_bad          (cap_sup_bad)
+  );
+
+  skw_sched #(
+      .M(M)
+  ) u_sched (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_sync_n),
+      .cap_sched_lock       (cap_sched_lock),
+      .reg_sched_cfg        (reg_sched_cfg),
+      .store_sched_swap     (store_sched_swap),
+      .sched_div_skip_q     (skw_div_skip_o),
+      .sched_reg_sample     (sched_reg_sample),
+      .sched_reg_locked     (sched_reg_locked),
+      .sched_reg_rot        (sched_reg_rot),
+      .sched_reg_bank       (sched_reg_bank),
+      .sched_store_decide   (sched_store_decide),
+      .sched_store_swap     (sched_store_swap),
+      .sched_cap_rot_q      (sched_cap_rot_q),
+      .sched_cap_skip_q     (sched_cap_skip_q),
+      .sched_cap_skip_next_q(sched_cap_skip_next_q),
+      .sched_cap_measured_q (sched_cap_measured_q),
+      .sched_cap_out_en_q   (sched_cap_out_en_q),
+      .sched_cap_bank_q     (sched_cap_bank_q)
+  );
+
+  // ==========================================================================
+  // Correction path
+  // ==========================================================================
+  skw_og_cal #(
+      .M(M),
+      .N(N)
+  ) u_og_cal (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .cap_og_frame_q   (cap_og_frame_q),
+      .cap_og_word_q    (cap_og_word_q),
+      .cap_og_mark_q    (cap_og_mark_q),
+      .bank_dp_coef     (bank_dp_coef),
+      .og_coarse_frame_q(og_coarse_frame_q),
+      .og_coarse_y_q    (og_coarse_y_q)
+  );
+
+  skw_coarse_corr #(
+      .M(M),
+      .N(N)
+  ) u_coarse_corr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .og_coarse_frame_q  (og_coarse_frame_q),
+      .og_coarse_y_q      (og_coarse_y_q),
+      .bank_dp_coef       (bank_dp_coef),
+      .coarse_fine_frame_q(coarse_fine_frame_q),
+      .coarse_fine_y_q    (coarse_fine_y_q),
+      .coarse_fine_yc_q   (coarse_fine_yc_q)
+  );
+
+  skw_fine_corr #(
+      .M(M),
+      .N(N)
+  ) u_fine_corr (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .coarse_fine_frame_q(coarse_fine_frame_q),
+      .coarse_fine_y_q    (coarse_fine_y_q),
+      .coarse_fine_yc_q   (coarse_fine_yc_q),
+      .bank_dp_coef       (bank_dp_coef),
+      .fine_out_frame_q   (fine_out_frame_q),
+      .fine_out_xf_q      (fine_out_xf_q),
+      .fine_corr_yd_q     (fine_corr_yd_q)
+  );
+
+  skw_output #(
+      .M(M),
+      .N(N)
+  ) u_output (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_sync_n),
+      .fine_out_frame_q (fine_out_frame_q),
+      .fine_out_xf_q    (fine_out_xf_q),
+      .axis_skw_tready_i(axis_skw_tready_i),
+      .skw_axis_tdata_o (out_axis_tdata),
+      .skw_axis_tuser_o (skw_axis_tuser_o),
+      .skw_axis_tvalid_o(skw_axis_tvalid_o),
+      .out_reg_overflow (out_reg_overflow),
+      .out_corr_frame_q (out_corr_frame_q),
+      .out_corr_sample_q(out_corr_sample_q)
+  );
+
+  assign skw_axis_tdata_o = out_axis_tdata;
+
+  // ==========================================================================
+  // Registers, coefficient store and banks
+  // ==========================================================================
+  skw_regfile #(
+      .M(M),
+      .N(N)
+  ) u_regfile (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_sync_n),
+      .apb_skw_psel_i        (apb_skw_psel_i),
+      .apb_skw_penable_i     (apb_skw_penable_i),
+      .apb_skw_pwrite_i      (apb_skw_pwrite_i),
+      .apb_skw_paddr_i       (apb_skw_paddr_i),
+      .apb_skw_pwdata_i      (apb_skw_pwdata_i),
+      .apb_skw_pstrb_i       (apb_skw_pstrb_i),
+      .skw_apb_prdata_o      (skw_apb_prdata_o),
+      .skw_apb_pready_o      (skw_apb_pready_o),
+      .skw_apb_pslverr_o     (skw_apb_pslverr_o),
+      .skw_irq_o             (skw_irq_o),
+      .reg_sched_cfg         (reg_sched_cfg),
+      .reg_loop_cfg          (reg_loop_cfg),
+      .sched_reg_locked      (sched_reg_locked),
+      .sched_reg_rot         (sched_reg_rot),
+      .sched_reg_bank        (sched_reg_bank),
+      .cap_reg_missing       (cap_reg_missing),
+      .cap_reg_et_err        (cap_reg_et_err),
+      .cap_reg_rot_err       (cap_reg_rot_err),
+      .cap_reg_rot_fault     (cap_reg_rot_fault),
+      .cap_reg_lock_timeout  (cap_reg_lock_timeout),
+      .out_reg_overflow      (out_reg_overflow),
+      .reg_store_load_pending(reg_store_load_pending),
+      .store_reg_load_taken  (store_reg_load_taken),
+      .reg_store_stage_skew  (reg_store_stage_skew),
+      .reg_store_stage_ofs   (reg_store_stage_ofs),
+      .reg_store_stage_gain  (reg_store_stage_gain),
+      .store_reg_load_done   (store_reg_load_done),
+      .store_reg_load_refused(store_reg_load_refused),
+      .store_reg_snap        (store_reg_snap),
+      .bank_reg_coef         (bank_dp_coef),
+      // every decision ends a window, with or without the supervisor's verdict
+      .sup_reg_window_done   (sched_store_decide),
+      .sup_reg_reject        (1'b0),
+      .sup_reg_cause         ('0),
+      .sup_reg_deriv_exp     ('0),
+      .sup_reg_deriv_pos     (1'b0),
+      .sup_reg_residue       ('0),
+      .sup_reg_power_exp     ('0),
+      .sup_reg_gear          ('0),
+      .sup_reg_snapshot      (1'b0),
+      .store_reg_saturate    (1'b0),
+      .store_reg_rollback    (1'b0)
+  );
+
+  skw_coef_store #(
+      .M(M)
+  ) u_coef_store (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_sync_n),
+      .sched_store_decide    (sched_store_decide),
+      .sched_store_swap      (sched_store_swap),
+      .sched_reg_bank        (sched_reg_bank),
+      .store_sched_swap      (store_sched_swap),
+      .reg_store_load_pending(reg_store_load_pending),
+      .reg_store_stage_skew  (reg_store_stage_skew),
+      .reg_store_stage_ofs   (reg_store_stage_ofs),
+      .reg_store_stage_gain  (reg_store_stage_gain),
+      .store_reg_load_taken  (store_reg_load_taken),
+      .store_reg_load_done   (store_reg_load_done),
+      .store_reg_load_refused(store_reg_load_refused),
+      .store_reg_snap        (store_reg_snap),
+      .store_bank_we         (store_bank_we),
+      .store_bank_sel        (store_bank_sel),
+      .store_bank_index      (store_bank_index),
+      .store_bank_entry      (store_bank_entry)
+  );
+
+  skw_coef_banks #(
+      .M(M)
+  ) u_coef_banks (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_sync_n),
+      .store_bank_we   (store_bank_we),
+      .store_bank_sel  (store_bank_sel),
+      .store_bank_index(store_bank_index),
+      .store_bank_entry(store_bank_entry),
+      .bank_dp_coef    (bank_dp_coef)
+  );
+
+endmodule
