@@ -40,6 +40,9 @@ candidates() {
     while IFS= read -r text; do
       line=$((line + 1))
       [[ "$text" =~ ^[[:space:]]*(//|module|import|parameter|localparam|input|output|typedef|function|endfunction|\`) ]] && continue
+      # elaboration-time width checks and loop bounds change no hardware or
+      # only index past an array end
+      [[ "$text" =~ (longint\'|\$fatal|\$error|_BOUND|_bound|for\ \() ]] && continue
       mutate "$text" > /dev/null || continue
       if grep -qE "$control_words" <<< "$text"; then kind=control; else kind=data; fi
       [ "$kind" = "$class" ] && echo "$file:$line"
