@@ -26,8 +26,8 @@ n_of = $(word 2,$(subst _, ,$(1)))
 RTL_LIST   := rtl/skw.f
 RTL_FILES  := $(shell sed -e 's/\#.*//' $(RTL_LIST))
 VLT_WAIVE  := rtl/skw_lint.vlt
-VFLAGS_SIM := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL --x-initial unique --x-assign unique -O2 \
-              -CFLAGS -O1 -j $(JOBS)
+VFLAGS_SIM := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL --x-initial unique --x-assign unique \
+              -CFLAGS -O1 --output-split 4000 --output-split-cfuncs 1000 -j $(JOBS)
 
 .PHONY: all ci lint elab test formal mutants mutants-draw filters synth clean
 .DELETE_ON_ERROR:
@@ -113,9 +113,9 @@ $(RESULTS)/datapath_%.res:
 	  > $(RESULTS)/datapath_$*.txt 2>&1; scripts/result.sh $$? datapath_$* $(RESULTS)/datapath_$*.txt > $@
 
 # top level: one testbench build per configuration, every case against the model
-$(BUILD)/tb_%/Vskw_tb: $(RTL_FILES) $(RTL_LIST) dv/tb/tb.f $(wildcard dv/tb/*.sv) $(wildcard dv/checkers/*)
+$(BUILD)/tb_%/Vskw_tb: $(RTL_FILES) $(RTL_LIST) dv/tb/tb.f $(wildcard dv/tb/*.sv) dv/tb/skw_tb.vlt $(wildcard dv/checkers/*)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) -Irtl -Idv/tb $(VLT_WAIVE) -f $(RTL_LIST) -f dv/tb/tb.f -f dv/checkers/checkers.f \
+	$(VERILATOR) $(VFLAGS_SIM) -Irtl -Idv/tb $(VLT_WAIVE) dv/tb/skw_tb.vlt -f $(RTL_LIST) -f dv/tb/tb.f -f dv/checkers/checkers.f \
 	  --top-module skw_tb \
 	  -GM=$(call m_of,$*) -GN=$(call n_of,$*) -Mdir $(@D) -o Vskw_tb > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
