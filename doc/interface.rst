@@ -629,8 +629,8 @@ its bit fall in the same clock, the bit stays set.
 ========
 
 The block has one reset, ``rst_ni``. It is asserted asynchronously and released through a two-stage synchronizer. While
-it is asserted and until the second rising edge at which ``rst_ni`` is sampled high, PREADY and TVALID are low, the
-skip request is low and the lane inputs are ignored. An APB access whose setup phase falls in that time is extended
+it is asserted and until the second rising edge at which ``rst_ni`` is sampled high, PREADY, TVALID, the skip request
+and the interrupt are low and the lane inputs are ignored. An APB access whose setup phase falls in that time is extended
 with wait states and completes once the block is out of reset. Reset returns every register to its reset value, both
 banks, the store and the snapshot to zero, the bank bit and the rotation to 0, the counters to zero and the supervisor
 to its initial state, and capture relocks as in Section 4.2. Frame numbers, windows and the stream restart from frame

@@ -10,7 +10,7 @@
 set -u
 
 table=$1
-work=$2
+work=$(realpath -m "$2")
 jobs=${JOBS:-$(nproc)}
 mkdir -p "$work"
 root=$(pwd)
@@ -44,10 +44,13 @@ PY
     return
   fi
 
-  local status
-  case "$test_name" in
+  # a test runs at M = 4, N = 12 unless the row names its configuration
+  local status unit_test=${test_name%@*} config=4_12
+  [[ "$test_name" == *@* ]] && config=${test_name#*@}
+  case "$unit_test" in
     capture | regs | datapath)
-      (cd "$copy" && timeout 900 "dv/unit/$test_name/run.sh" "$copy/build/unit" 4 12 > "$copy/mutant_test.txt" 2>&1)
+      (cd "$copy" && timeout 900 "dv/unit/$unit_test/run.sh" "$copy/build/unit" "${config%_*}" "${config#*_}" \
+        > "$copy/mutant_test.txt" 2>&1)
       status=$?
       ;;
     *)

@@ -1388,6 +1388,7 @@ module skw_regs_tb
       expected_gain[m] = 0;
     end
     idle(3);
+    check(irq == 1'b0, "interrupt low while in reset");
     rst_n = 1'b1;
     idle(2);
 
