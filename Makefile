@@ -31,6 +31,7 @@ VFLAGS_SIM := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL --x-
 
 .PHONY: all ci lint elab test formal mutants mutants-draw filters synth clean
 .DELETE_ON_ERROR:
+.SECONDARY:
 
 all: lint elab test
 

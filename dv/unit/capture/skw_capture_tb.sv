@@ -315,8 +315,8 @@ module skw_capture_tb
     change_cfg(2609, 11, 1, 0, 1'b1);
     u_model.add_fault(FAULT_LOSE, 0, 1088);
     u_model.add_fault(FAULT_STUCK, 1, 2600, 3700, 0);
-    u_model.add_fault(FAULT_LOSE, 2, 2624);
-    u_model.add_fault(FAULT_LOSE, 2, 3000);
+    u_model.add_fault(FAULT_LOSE, 0, 2624);
+    u_model.add_fault(FAULT_LOSE, 0, 3000);
     repeat (3 + 2624 + 1024 + 40) @(posedge clk);
     require("double skips", u_scoreboard.double_skips, 100);
     require("rotation wraps", u_scoreboard.rot_wraps, 10);
