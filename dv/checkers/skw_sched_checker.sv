@@ -178,6 +178,52 @@ module skw_sched_checker
     $error("decision or swap inside the measured frames");
   end
 
+  // ==========================================================================
+  // One bank across every measured frame's filter span
+  // ==========================================================================
+  // The coarse and fine filters reach fewer than BANK_SPAN frames to either
+  // side at every configuration, so the bank of the frames presented to
+  // capture must hold for BANK_SPAN frames before a window's first measured
+  // frame and after its last one. The counts start at zero in the frame after
+  // the event, hence the comparison with BANK_SPAN - 1.
+  localparam int BANK_SPAN = 16;
+
+  logic [COUNT_W-1:0] since_bank_change_q;
+  logic [COUNT_W-1:0] since_measured_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_bank_change_q <= COUNT_W'(COUNT_SAT);
+      since_measured_q    <= COUNT_W'(COUNT_SAT);
+    end else begin
+      if (sched_cap_bank_q != $past(sched_cap_bank_q)) begin
+        since_bank_change_q <= '0;
+      end else if (since_bank_change_q != COUNT_W'(COUNT_SAT)) begin
+        since_bank_change_q <= since_bank_change_q + COUNT_W'(1);
+      end
+      if (sched_cap_measured_q) begin
+        since_measured_q <= '0;
+      end else if (since_measured_q != COUNT_W'(COUNT_SAT)) begin
+        since_measured_q <= since_measured_q + COUNT_W'(1);
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $rose(sched_cap_measured_q) |-> since_bank_change_q >= COUNT_W'(BANK_SPAN - 1))
+  else begin
+    fail_count++;
+    $error("bank changed within the filter span before a window's first measured frame");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (sched_cap_bank_q != $past(sched_cap_bank_q)) |->
+        (!sched_cap_measured_q && since_measured_q >= COUNT_W'(BANK_SPAN - 1)))
+  else begin
+    fail_count++;
+    $error("bank changed within the filter span after a window's last measured frame");
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sched_reg_sample |-> (sched_store_swap ||
                           (nominal_count_q == COUNT_W'(FIRST_WINDOW_FRAME - SWAP_LEAD))))
