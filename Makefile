@@ -35,7 +35,7 @@ VFLAGS_SIM := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL --x-
 
 all: lint elab test
 
-ci: lint elab test mutants
+ci: lint elab formal test mutants
 
 # ============================================================================
 # Lint

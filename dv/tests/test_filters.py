@@ -1,0 +1,268 @@
+#!/usr/bin/env python3
+# ============================================================================
+# test_filters.py : check of the generated filter package
+# ============================================================================
+
+import re
+import sys
+from pathlib import Path
+
+import numpy as np
+
+ROOT = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(ROOT / "scripts"))
+sys.dont_write_bytecode = True
+
+from filter_bounds import CONFIGURATIONS, check_grid, first_bound, kappa, second_bound
+
+PACKAGE = ROOT / "rtl" / "skw_filter_pkg.sv"
+CHECK_COUNT = 2 + 2 * len(CONFIGURATIONS)
+
+
+# ============================================================================
+# Package reader
+# ============================================================================
+
+class PackageError(Exception):
+    pass
+
+
+TOKEN = re.compile(r"\s*(-?\d+|\w+|[():;,])")
+
+
+def tokens(text):
+    position, found = 0, []
+    text = text.rstrip()
+    while position < len(text):
+        match = TOKEN.match(text, position)
+        if not match:
+            raise PackageError(f"unexpected text '{text[position:position + 20]}'")
+        found.append(match.group(1))
+        position = match.end()
+    return found
+
+
+def parse_statement(stream):
+    head = stream.pop(0)
+    if head == "return":
+        value = stream.pop(0)
+        if not re.fullmatch(r"-?\d+", value) or stream.pop(0) != ";":
+            raise PackageError(f"bad return '{value}'")
+        return ("return", int(value))
+    if head == "begin":
+        body = []
+        while stream[0] != "end":
+            body.append(parse_statement(stream))
+        stream.pop(0)
+        return ("block", body)
+    if head == "case":
+        if stream.pop(0) != "(":
+            raise PackageError("bad case")
+        selector = stream.pop(0)
+        if stream.pop(0) != ")":
+            raise PackageError("bad case")
+        items = {}
+        while stream[0] != "endcase":
+            label = stream.pop(0)
+            if stream.pop(0) != ":":
+                raise PackageError(f"bad case item '{label}'")
+            items[label if label == "default" else int(label)] = parse_statement(stream)
+        stream.pop(0)
+        return ("case", selector, items)
+    raise PackageError(f"unexpected '{head}'")
+
+
+def evaluate(statement, values):
+    kind = statement[0]
+    if kind == "return":
+        return statement[1]
+    if kind == "block":
+        for inner in statement[1]:
+            result = evaluate(inner, values)
+            if result is not None:
+                return result
+        return None
+    selected = statement[2].get(values[statement[1]], statement[2].get("default"))
+    return None if selected is None else evaluate(selected, values)
+
+
+def read_package(path):
+    text = re.sub(r"//[^\n]*", "", path.read_text())
+    if not re.search(r"package\s+skw_filter_pkg\s*;.*endpackage", text, re.S):
+        raise PackageError("package skw_filter_pkg not found")
+    parameters = {name: int(value) for name, value in
+                  re.findall(r"localparam\s+int\s+(\w+)\s*=\s*(-?\d+)\s*;", text)}
+
+    functions = {}
+    for name, arguments, body in re.findall(
+            r"function\s+automatic\s+int\s+(\w+)\s*\(([^)]*)\)\s*;(.*?)endfunction", text, re.S):
+        names = re.findall(r"input\s+int\s+(\w+)", arguments)
+        stream = tokens(body)
+        statement = parse_statement(stream)
+        if stream:
+            raise PackageError(f"{name}: trailing text '{' '.join(stream[:5])}'")
+        functions[name] = (names, statement)
+
+    def call(name, *values):
+        if name not in functions:
+            raise PackageError(f"function {name} missing")
+        names, statement = functions[name]
+        result = evaluate(statement, dict(zip(names, values)))
+        if result is None:
+            raise PackageError(f"{name}{values} returns nothing")
+        return result
+
+    return parameters, call
+
+
+# ============================================================================
+# Responses
+# ============================================================================
+
+def magnitude_error(coefficients, frac, order, w):
+    offsets = (len(coefficients) - 1) / 2 - np.arange(len(coefficients))
+    response = np.exp(1j * np.outer(w, offsets)) @ (np.asarray(coefficients, dtype=float) * 2.0**-frac)
+    return np.abs((1j * w) ** order - response)
+
+
+def worst_ratio(error, bound):
+    bound = np.broadcast_to(bound, error.shape)
+    ratio = np.where(bound > 0, error / np.where(bound > 0, bound, 1.0), np.where(error > 0, np.inf, 0.0))
+    return float(ratio.max())
+
+
+def fits(coefficients, width):
+    return all(-(2 ** (width - 1)) <= c <= 2 ** (width - 1) - 1 for c in coefficients)
+
+
+def read_filter(call, order, m, n):
+    prefix = f"h{order}"
+    taps = call(f"{prefix}_taps", m, n)
+    frac = call(f"{prefix}_frac", m, n)
+    width = call(f"{prefix}_width", m, n)
+    if taps < 3 or taps % 2 == 0 or frac < 0 or not 2 <= width <= 32:
+        raise PackageError(f"L={taps} b={frac} W={width} not usable")
+    return taps, frac, width, [call(f"{prefix}_coef", m, n, k) for k in range(taps)]
+
+
+# ============================================================================
+# Checks
+# ============================================================================
+
+def check_package(parameters, call):
+    faults = []
+    for name, value in (("HC_TAPS", 9), ("HC_WIDTH", 4)):
+        if parameters.get(name) != value:
+            faults.append(f"{name} is {parameters.get(name)}, not {value}")
+    for order in (1, 2):
+        longest = max(call(f"h{order}_taps", m, n) for m, n in CONFIGURATIONS)
+        stated = parameters.get(f"H{order}_TAPS_MAX")
+        if stated != longest:
+            faults.append(f"H{order}_TAPS_MAX is {stated}, longest filter {longest}")
+        for field in ("taps", "frac", "width"):
+            if call(f"h{order}_{field}", 3, 12) != 0 or call(f"h{order}_{field}", 8, 11) != 0:
+                faults.append(f"h{order}_{field} not 0 for an unsupported configuration")
+    return faults, "interface"
+
+
+def check_coarse(parameters, call, grid):
+    faults = []
+    frac = parameters.get("HC_FRAC")
+    if frac is None or frac < 0:
+        raise PackageError("HC_FRAC missing")
+    taps = [call("hc_coef", k) for k in range(9)]
+    if taps[4] != 0 or any(taps[k] != -taps[8 - k] for k in range(4)):
+        faults.append(f"taps {taps} not antisymmetric with a zero centre")
+    if not fits(taps, 4):
+        faults.append(f"taps {taps} exceed 4 bits")
+
+    positive = grid[1:]
+    relative = magnitude_error(taps, frac, 1, positive) / positive
+    above = positive[relative >= 1.0] / np.pi
+    where = "nowhere"
+    if above.size:
+        where = f"at {above.size} points in w/pi {above[0]:.4f} .. {above[-1]:.4f}"
+    return faults, f"b={frac} taps {taps} worst |nu_c(w)|/w {relative.max():.4f}, |nu_c(w)| >= w {where}"
+
+
+def check_first(call, m, n, grid):
+    taps, frac, width, coefficients = read_filter(call, 1, m, n)
+    faults = []
+    mirrored = all(coefficients[k] == -coefficients[taps - 1 - k] for k in range(taps // 2))
+    if coefficients[taps // 2] != 0 or not mirrored:
+        faults.append("not antisymmetric with a zero centre")
+    if not fits(coefficients, width):
+        faults.append(f"taps exceed {width} bits")
+    error = magnitude_error(coefficients, frac, 1, grid)
+    ratio = worst_ratio(error, first_bound(m, n))
+    if not ratio <= 1.0:
+        faults.append("magnitude error above bound")
+    return faults, f"L={taps} W={width} b={frac} worst error/bound {ratio:.4f}", error
+
+
+def check_second(call, m, n, grid, first_error, kappa_m):
+    taps, frac, width, coefficients = read_filter(call, 2, m, n)
+    faults = []
+    if any(coefficients[k] != coefficients[taps - 1 - k] for k in range(taps // 2)) or sum(coefficients) != 0:
+        faults.append("not symmetric with a zero sum")
+    if not fits(coefficients, width):
+        faults.append(f"taps exceed {width} bits")
+    error = magnitude_error(coefficients, frac, 2, grid)
+    ratio = worst_ratio(error, second_bound(m, n, first_error, kappa_m))
+    if not ratio <= 1.0:
+        faults.append("magnitude error above bound")
+    return faults, f"L={taps} W={width} b={frac} worst error/bound {ratio:.4f}"
+
+
+def report(label, outcome):
+    faults, summary = outcome
+    print(f"{label:<16} {summary} {'FAIL: ' + '; '.join(faults) if faults else 'pass'}")
+    return not faults
+
+
+# ============================================================================
+# Main
+# ============================================================================
+
+def main():
+    try:
+        parameters, call = read_package(PACKAGE)
+    except Exception as error:
+        print(f"package          cannot be read: {error}")
+        print(f"filters: 0 passed, {CHECK_COUNT} failed")
+        return 1
+
+    grid = check_grid()
+    kappas = {}
+    passed = failed = 0
+
+    def run(label, check, *arguments):
+        nonlocal passed, failed
+        try:
+            outcome = check(*arguments)
+            good = report(label, outcome[:2])
+        except Exception as error:
+            print(f"{label:<16} cannot be checked: {error!r} FAIL")
+            outcome, good = None, False
+        passed, failed = passed + good, failed + (not good)
+        return outcome
+
+    run("package", check_package, parameters, call)
+    run("hc", check_coarse, parameters, call, grid)
+    for m, n in CONFIGURATIONS:
+        label = f"M={m:<2} N={n}"
+        first = run(f"{label} h1", check_first, call, m, n, grid)
+        if first is None:
+            print(f"{label + ' h2':<16} cannot be checked without h1 FAIL")
+            failed += 1
+            continue
+        if m not in kappas:
+            kappas[m] = kappa(m)
+        run(f"{label} h2", check_second, call, m, n, grid, first[2], kappas[m])
+
+    print(f"filters: {passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed == CHECK_COUNT else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
