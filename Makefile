@@ -29,7 +29,7 @@ VLT_WAIVE  := rtl/skw_lint.vlt
 VFLAGS_SIM := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL --x-initial unique --x-assign unique \
               -CFLAGS -O1 --output-split 4000 --output-split-cfuncs 1000 -j $(JOBS)
 
-.PHONY: all ci lint elab test formal mutants mutants-draw filters synth clean
+.PHONY: all ci lint elab test formal mutants mutants-draw filters synth clean FORCE
 .DELETE_ON_ERROR:
 .SECONDARY:
 
@@ -69,7 +69,7 @@ $(BUILD)/elab/%.ok: $(RTL_FILES) $(RTL_LIST) syn/elab.tcl
 # ============================================================================
 RESULTS := $(BUILD)/results
 
-PY_TESTS := filters model float_model
+PY_TESTS := filters model float_model float_package
 py_res = $(RESULTS)/py_$(1).res
 
 UNIT_RES := $(foreach c,$(UNIT_CAPTURE_CONFIGS),$(RESULTS)/capture_$(c).res) \
@@ -83,32 +83,37 @@ test-py: $(foreach t,$(PY_TESTS),$(call py_res,$(t)))
 test-unit: $(UNIT_RES)
 test-top: $(foreach c,$(CONFIGS),$(RESULTS)/top_$(c).done)
 
-$(RESULTS)/py_filters.res:
+$(RESULTS)/py_filters.res: FORCE
 	@mkdir -p $(@D)
 	@$(PYTHON) dv/tests/test_filters.py > $(RESULTS)/py_filters.txt 2>&1; \
 	  scripts/result.sh $$? py_filters $(RESULTS)/py_filters.txt > $@
 
-$(RESULTS)/py_model.res:
+$(RESULTS)/py_model.res: FORCE
 	@mkdir -p $(@D)
 	@$(PYTHON) dv/model/test_model.py > $(RESULTS)/py_model.txt 2>&1; \
 	  scripts/result.sh $$? py_model $(RESULTS)/py_model.txt > $@
 
-$(RESULTS)/py_float_model.res:
+$(RESULTS)/py_float_model.res: FORCE
 	@mkdir -p $(@D)
-	@$(PYTHON) dv/tests/test_float_model.py > $(RESULTS)/py_float_model.txt 2>&1; \
+	@$(PYTHON) dv/tests/test_float_model.py --group model > $(RESULTS)/py_float_model.txt 2>&1; \
 	  scripts/result.sh $$? py_float_model $(RESULTS)/py_float_model.txt > $@
 
-$(RESULTS)/capture_%.res:
+$(RESULTS)/py_float_package.res: FORCE
+	@mkdir -p $(@D)
+	@$(PYTHON) dv/tests/test_float_model.py --group package > $(RESULTS)/py_float_package.txt 2>&1; \
+	  scripts/result.sh $$? py_float_package $(RESULTS)/py_float_package.txt > $@
+
+$(RESULTS)/capture_%.res: FORCE
 	@mkdir -p $(@D)
 	@dv/unit/capture/run.sh $(BUILD)/unit_capture_$* $(call m_of,$*) $(call n_of,$*) \
 	  > $(RESULTS)/capture_$*.txt 2>&1; scripts/result.sh $$? capture_$* $(RESULTS)/capture_$*.txt > $@
 
-$(RESULTS)/regs_%.res:
+$(RESULTS)/regs_%.res: FORCE
 	@mkdir -p $(@D)
 	@dv/unit/regs/run.sh $(BUILD)/unit_regs_$* $(call m_of,$*) $(call n_of,$*) \
 	  > $(RESULTS)/regs_$*.txt 2>&1; scripts/result.sh $$? regs_$* $(RESULTS)/regs_$*.txt > $@
 
-$(RESULTS)/datapath_%.res:
+$(RESULTS)/datapath_%.res: FORCE
 	@mkdir -p $(@D)
 	@dv/unit/datapath/run.sh $(BUILD)/unit_datapath_$* $(call m_of,$*) $(call n_of,$*) \
 	  > $(RESULTS)/datapath_$*.txt 2>&1; scripts/result.sh $$? datapath_$* $(RESULTS)/datapath_$*.txt > $@
@@ -121,7 +126,7 @@ $(BUILD)/tb_%/Vskw_tb: $(RTL_FILES) $(RTL_LIST) dv/tb/tb.f $(wildcard dv/tb/*.sv
 	  -GM=$(call m_of,$*) -GN=$(call n_of,$*) -Mdir $(@D) -o Vskw_tb > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
-$(RESULTS)/top_%.done: $(BUILD)/tb_%/Vskw_tb
+$(RESULTS)/top_%.done: $(BUILD)/tb_%/Vskw_tb FORCE
 	@mkdir -p $(@D) $(BUILD)/top_$*
 	@M=$(call m_of,$*) N=$(call n_of,$*) BUILD=$(BUILD) RESULTS=$(RESULTS) PYTHON=$(PYTHON) \
 	  scripts/run_top.sh $* $(TOP_CASES)
@@ -151,6 +156,8 @@ filters:
 
 clean:
 	rm -rf $(BUILD)
+
+FORCE:
 
 # ============================================================================
 # Synthesis

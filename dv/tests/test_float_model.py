@@ -229,10 +229,13 @@ def test_spur_coincident():
 def main():
     parser = argparse.ArgumentParser(description="Self-test of the floating-point model.")
     parser.add_argument("--package", help="filter package to test instead of rtl/skw_filter_pkg.sv")
+    parser.add_argument("--group", choices=("all", "model", "package"), default="all",
+                        help="model: the equations and the loop, package: the filter package's correction")
     arguments = parser.parse_args()
-    tests = [test_pseudo_inverse, test_ideal_filters, test_mitchell, test_quantization_sndr, test_noise_sndr,
-             test_window, test_skew_degradation, test_genie, lambda: test_package(arguments.package),
-             test_loop_sine, test_spur_coincident]
+    model_tests = [test_pseudo_inverse, test_ideal_filters, test_mitchell, test_quantization_sndr, test_noise_sndr,
+                   test_window, test_skew_degradation, test_genie, test_loop_sine, test_spur_coincident]
+    package_tests = [lambda: test_package(arguments.package)]
+    tests = {"all": model_tests + package_tests, "model": model_tests, "package": package_tests}[arguments.group]
     for test in tests:
         try:
             test()
