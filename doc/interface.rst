@@ -307,7 +307,19 @@ while the block is in reset.
 -----------
 
 The latency is counted from the nominal clock t_f of a frame to the clock in which its beat is first presented. It is
-constant for a configuration, identical for skip frames and every other frame, and at most 40 clocks.
+constant for a configuration, identical for skip frames and every other frame, and at most 40 clocks. The table below
+gives the latency of each built configuration.
+
+========  =======
+(M, N)    Clocks
+========  =======
+(16, 12)  20
+(8, 12)   21
+(4, 12)   22
+(2, 12)   26
+(16, 10)  19
+(16, 14)  20
+========  =======
 
 8 Calibration windows
 =====================
