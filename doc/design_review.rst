@@ -136,7 +136,9 @@ The table below lists the cases of the second review of the plan.
      - The supervisor raises the effective skew shift by one gear after each run of windows in which the residue
        stops falling, up to SKEW_SHIFT_MAX, and returns to the base shift after reset, rollback or host load
        (Section 10.2).
-     - Not built yet. Planned: convergence on a tone, then low-passed noise, with the skew spread measured.
+     - Not built yet. The floating-point model shows that the rule as written rarely raises the gear on low-passed
+       noise, which is listed among the known issues. Planned: convergence on a tone, then low-passed noise, with the
+       skew spread measured.
    * - S3
      - A divider glitch that skips once without a request leaves the divider one rotation ahead. At the next skip only
        two flags differ from the expected pattern, so a majority check misses it and frames stay misordered.

@@ -2,8 +2,8 @@
 
 Sekondi-TIADC is the digital background calibration subsystem of a 16-way, 12-bit time-interleaved SAR ADC. It takes
 one word per sub-ADC and clock, corrects offset, gain and time skew per sub-ADC, and delivers M corrected samples per
-clock on an AXI4-Stream master. It runs on one clock, equal to the conversion rate of one sub-ADC (533 MHz on ASAP7 in
-the reference flow), with an APB4 slave for configuration.
+clock on an AXI4-Stream master. It runs on one clock equal to the conversion rate of one sub-ADC, designed for 533 MHz
+on ASAP7, with an APB4 slave on the same clock for configuration.
 
 ```
  lanes[M] --> CAPTURE --> OFFSET/GAIN --> COARSE --> FINE --> OUTPUT --> AXI4-Stream
