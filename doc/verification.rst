@@ -73,7 +73,8 @@ equations. The register unit test covers the whole map, legality, PSTRB, status 
 exactly once, at its frame and position, with the right tag and marks, under free skip decisions, lane errors and
 resets. The scheduler proof shows by k-induction that the bank bit changes only at the swap frame and that the decision,
 swap and sampling events fall on the frames of the specification. The capture proof runs at N = 8 because N = 12 did
-not converge within five minutes.
+not converge within five minutes. Its simulation twin in the capture checker compares every delivered word, its
+missing mark and its early mark with the lane inputs of its arrival clock, in every simulation at every configuration.
 
 5 Not yet covered
 =================

@@ -11,6 +11,9 @@ module skw_capture_checker
     input logic                          clk_i,
     input logic                          rst_ni,
     input logic                          cap_sched_lock,
+    input logic       [    M-1:0][N-1:0] adc_cap_word_i,
+    input logic       [    M-1:0]        adc_cap_valid_i,
+    input logic       [    M-1:0]        adc_cap_early_i,
     input logic       [ROT_W-1:0]        sched_cap_rot_q,
     input skw_frame_t                    cap_og_frame_q,
     input logic       [    M-1:0][N-1:0] cap_og_word_q,
@@ -190,6 +193,57 @@ module skw_capture_checker
     else begin
       fail_count++;
       $error("missing word at position %0d not zeroed or frame not bad", p);
+    end
+  end
+
+  // ==========================================================================
+  // Word delivery
+  // ==========================================================================
+  // The simulation twin of the re-sequencer proof. The word of frame f taken by
+  // sub-ADC s arrives on lane s in t_f + d_s and leaves at position
+  // (s - rot_f) mod M in t_f + CAPTURE_LATENCY, filled when it came flagged and
+  // zero when it did not come.
+  localparam int UNRESOLVED = unresolved_bits(M, N);
+
+  logic [CAPTURE_LATENCY:1][M-1:0][N-1:0] lane_word_line_q;
+  logic [CAPTURE_LATENCY:1][M-1:0]        lane_valid_line_q;
+  logic [CAPTURE_LATENCY:1][M-1:0]        lane_early_line_q;
+
+  always_ff @(posedge clk_i) begin
+    lane_word_line_q  <= {lane_word_line_q[CAPTURE_LATENCY-1:1], adc_cap_word_i};
+    lane_valid_line_q <= {lane_valid_line_q[CAPTURE_LATENCY-1:1], adc_cap_valid_i};
+    lane_early_line_q <= {lane_early_line_q[CAPTURE_LATENCY-1:1], adc_cap_early_i};
+  end
+
+  for (genvar p = 0; p < M; p++) begin : g_delivery
+    int           lane;
+    int           age;
+    logic [N-1:0] arrived_word;
+    logic         arrived_valid;
+    logic         arrived_early;
+    logic [N-1:0] expected_word;
+
+    always_comb begin
+      lane          = (p + int'(cap_og_frame_q.rot)) % M;
+      age           = CAPTURE_LATENCY - lane_delay(lane, M);
+      arrived_word  = lane_word_line_q[age][lane];
+      arrived_valid = lane_valid_line_q[age][lane];
+      arrived_early = lane_early_line_q[age][lane];
+      expected_word = arrived_word;
+      if (!arrived_valid) expected_word = '0;
+      else if (arrived_early) begin
+        expected_word = (arrived_word >> UNRESOLVED) << UNRESOLVED;
+        expected_word[UNRESOLVED-1] = 1'b1;
+      end
+    end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_og_frame_q.valid |->
+        ((cap_og_word_q[p] == expected_word) && (cap_og_mark_q[p].missing == !arrived_valid) &&
+         (!arrived_valid || (cap_og_mark_q[p].early == arrived_early))))
+    else begin
+      fail_count++;
+      $error("position %0d does not carry the word of sub-ADC %0d that arrived for its frame", p, lane);
     end
   end
 
