@@ -7,110 +7,112 @@ module skw_top
     parameter int M = 16,
     parameter int N = 12
 ) (
-    input  logic                clk_i,
-    input  logic                rst_ni,
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
     // sub-ADC lanes
-    input  logic [M-1:0][N-1:0] adc_skw_word_i,
-    input  logic [   M-1:0]     adc_skw_valid_i,
-    input  logic [   M-1:0]     adc_skw_early_i,
+    input  logic [       M-1:0][N-1:0] adc_skw_word_i,
+    input  logic [       M-1:0]        adc_skw_valid_i,
+    input  logic [       M-1:0]        adc_skw_early_i,
     // ring divider
-    output logic                skw_div_skip_o,
+    output logic                       skw_div_skip_o,
     // corrected stream
-    output logic [M*LANE_W-1:0] skw_axis_tdata_o,
-    output logic [     M-1:0]   skw_axis_tuser_o,
-    output logic                skw_axis_tvalid_o,
-    input  logic                axis_skw_tready_i,
+    output logic [M*LANE_W-1:0]        skw_axis_tdata_o,
+    output logic [       M-1:0]        skw_axis_tuser_o,
+    output logic                       skw_axis_tvalid_o,
+    input  logic                       axis_skw_tready_i,
     // configuration
-    input  logic                apb_skw_psel_i,
-    input  logic                apb_skw_penable_i,
-    input  logic                apb_skw_pwrite_i,
-    input  logic [ADDR_W-1:0]   apb_skw_paddr_i,
-    input  logic [      31:0]   apb_skw_pwdata_i,
-    input  logic [       3:0]   apb_skw_pstrb_i,
-    input  logic [       2:0]   apb_skw_pprot_i,
-    output logic [      31:0]   skw_apb_prdata_o,
-    output logic                skw_apb_pready_o,
-    output logic                skw_apb_pslverr_o,
-    output logic                skw_irq_o
+    input  logic                       apb_skw_psel_i,
+    input  logic                       apb_skw_penable_i,
+    input  logic                       apb_skw_pwrite_i,
+    input  logic [  ADDR_W-1:0]        apb_skw_paddr_i,
+    input  logic [        31:0]        apb_skw_pwdata_i,
+    input  logic [         3:0]        apb_skw_pstrb_i,
+    input  logic [         2:0]        apb_skw_pprot_i,
+    output logic [        31:0]        skw_apb_prdata_o,
+    output logic                       skw_apb_pready_o,
+    output logic                       skw_apb_pslverr_o,
+    output logic                       skw_irq_o
 );
 
   // ==========================================================================
   // Reset
   // ==========================================================================
   logic rst_sync_n;
+  logic reset_reg_ready;
 
   skw_reset_sync u_reset_sync (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .rst_sync_no(rst_sync_n)
+      .rst_sync_no(rst_sync_n),
+      .rst_ready_o(reset_reg_ready)
   );
 
   // ==========================================================================
   // Interconnect
   // ==========================================================================
-  localparam int Y_W  = y_width(N);
+  localparam int Y_W = y_width(N);
   localparam int YC_W = N + 8;
   localparam int XF_W = N + 10;
   localparam int YD_W = N + 8;
 
   // capture and scheduler
-  logic                                 cap_sched_lock;
-  logic           [      ROT_W-1:0]     sched_cap_rot_q;
-  logic                                 sched_cap_skip_q;
-  logic                                 sched_cap_skip_next_q;
-  logic                                 sched_cap_measured_q;
-  logic                                 sched_cap_out_en_q;
-  logic                                 sched_cap_bank_q;
-  logic                                 sched_reg_sample;
-  logic                                 sched_reg_locked;
-  logic           [      ROT_W-1:0]     sched_reg_rot;
-  logic                                 sched_reg_bank;
-  logic                                 sched_store_decide;
-  logic                                 sched_store_swap;
-  logic                                 store_sched_swap;
-  logic           [$clog2(M+1)-1:0]     cap_reg_missing;
-  logic                                 cap_reg_et_err;
-  logic                                 cap_reg_rot_err;
-  logic                                 cap_reg_rot_fault;
-  logic                                 cap_reg_lock_timeout;
-  logic                                 cap_sup_stats_valid;
-  logic           [           16:0]     cap_sup_clip_count;
-  logic           [          M-1:0]     cap_sup_stuck;
-  logic                                 cap_sup_bad;
+  logic                                         cap_sched_lock;
+  logic           [      ROT_W-1:0]             sched_cap_rot_q;
+  logic                                         sched_cap_skip_q;
+  logic                                         sched_cap_skip_next_q;
+  logic                                         sched_cap_measured_q;
+  logic                                         sched_cap_out_en_q;
+  logic                                         sched_cap_bank_q;
+  logic                                         sched_reg_sample;
+  logic                                         sched_reg_locked;
+  logic           [      ROT_W-1:0]             sched_reg_rot;
+  logic                                         sched_reg_bank;
+  logic                                         sched_store_decide;
+  logic                                         sched_store_swap;
+  logic                                         store_sched_swap;
+  logic           [$clog2(M+1)-1:0]             cap_reg_missing;
+  logic                                         cap_reg_et_err;
+  logic                                         cap_reg_rot_err;
+  logic                                         cap_reg_rot_fault;
+  logic                                         cap_reg_lock_timeout;
+  logic                                         cap_sup_stats_valid;
+  logic           [           16:0]             cap_sup_clip_count;
+  logic           [          M-1:0]             cap_sup_stuck;
+  logic                                         cap_sup_bad;
 
   // main path
-  skw_frame_t                           cap_og_frame_q;
-  logic           [M-1:0][   N-1:0]     cap_og_word_q;
-  skw_mark_t      [M-1:0]               cap_og_mark_q;
-  skw_frame_t                           og_coarse_frame_q;
-  logic           [M-1:0][ Y_W-1:0]     og_coarse_y_q;
-  skw_frame_t                           coarse_fine_frame_q;
-  logic           [M-1:0][ Y_W-1:0]     coarse_fine_y_q;
-  logic           [M-1:0][YC_W-1:0]     coarse_fine_yc_q;
-  skw_frame_t                           fine_out_frame_q;
-  logic           [M-1:0][XF_W-1:0]     fine_out_xf_q;
-  logic           [M-1:0][YD_W-1:0]     fine_corr_yd_q;
-  logic           [M-1:0][LANE_W-1:0]   out_axis_tdata;
-  logic                                 out_reg_overflow;
-  skw_frame_t                           out_corr_frame_q;
-  logic           [M-1:0][   N-1:0]     out_corr_sample_q;
+  skw_frame_t                                   cap_og_frame_q;
+  logic           [          M-1:0][     N-1:0] cap_og_word_q;
+  skw_mark_t      [          M-1:0]             cap_og_mark_q;
+  skw_frame_t                                   og_coarse_frame_q;
+  logic           [          M-1:0][   Y_W-1:0] og_coarse_y_q;
+  skw_frame_t                                   coarse_fine_frame_q;
+  logic           [          M-1:0][   Y_W-1:0] coarse_fine_y_q;
+  logic           [          M-1:0][  YC_W-1:0] coarse_fine_yc_q;
+  skw_frame_t                                   fine_out_frame_q;
+  logic           [          M-1:0][  XF_W-1:0] fine_out_xf_q;
+  logic           [          M-1:0][  YD_W-1:0] fine_corr_yd_q;
+  logic           [          M-1:0][LANE_W-1:0] out_axis_tdata;
+  logic                                         out_reg_overflow;
+  skw_frame_t                                   out_corr_frame_q;
+  logic           [          M-1:0][     N-1:0] out_corr_sample_q;
 
   // registers, store and banks
-  skw_sched_cfg_t                       reg_sched_cfg;
-  skw_loop_cfg_t                        reg_loop_cfg;
-  logic                                 reg_store_load_pending;
-  logic                                 store_reg_load_taken;
-  logic           [M-1:0][ TAU_W-1:0]   reg_store_stage_skew;
-  logic           [M-1:0][ OFS_W-1:0]   reg_store_stage_ofs;
-  logic           [M-1:0][GAIN_W-1:0]   reg_store_stage_gain;
-  logic                                 store_reg_load_done;
-  logic                                 store_reg_load_refused;
-  skw_coef_t      [M-1:0]               store_reg_snap;
-  logic                                 store_bank_we;
-  logic                                 store_bank_sel;
-  logic           [      ROT_W-1:0]     store_bank_index;
-  skw_coef_t                            store_bank_entry;
-  skw_coef_t      [  1:0][   M-1:0]     bank_dp_coef;
+  skw_sched_cfg_t                               reg_sched_cfg;
+  skw_loop_cfg_t                                reg_loop_cfg;
+  logic                                         reg_store_load_pending;
+  logic                                         store_reg_load_taken;
+  logic           [          M-1:0][ TAU_W-1:0] reg_store_stage_skew;
+  logic           [          M-1:0][ OFS_W-1:0] reg_store_stage_ofs;
+  logic           [          M-1:0][GAIN_W-1:0] reg_store_stage_gain;
+  logic                                         store_reg_load_done;
+  logic                                         store_reg_load_refused;
+  skw_coef_t      [          M-1:0]             store_reg_snap;
+  logic                                         store_bank_we;
+  logic                                         store_bank_sel;
+  logic           [      ROT_W-1:0]             store_bank_index;
+  skw_coef_t                                    store_bank_entry;
+  skw_coef_t      [            1:0][     M-1:0] bank_dp_coef;
 
   // ==========================================================================
   // Capture and scheduler
@@ -242,6 +244,7 @@ module skw_top
   ) u_regfile (
       .clk_i                 (clk_i),
       .rst_ni                (rst_sync_n),
+      .reset_reg_ready       (reset_reg_ready),
       .apb_skw_psel_i        (apb_skw_psel_i),
       .apb_skw_penable_i     (apb_skw_penable_i),
       .apb_skw_pwrite_i      (apb_skw_pwrite_i),
