@@ -22,11 +22,24 @@ run_one() {
   mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
-  local current
+  # a line that moved since the draw is found again as the nearest line with
+  # its text; no match or two equally near ones count as gone
+  local current moved
   current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^[[:space:]]+//')
   if [ "$current" != "$old" ]; then
-    echo "$id LINE-GONE $file:$line"
-    return
+    moved=$(awk -v old="$old" -v drawn="$line" '
+      { text = $0; sub(/^[ \t]+/, "", text) }
+      text == old {
+        distance = FNR > drawn ? FNR - drawn : drawn - FNR
+        if (best == "" || distance < best) { best = distance; found = FNR; tie = 0 }
+        else if (distance == best) { tie = 1 }
+      }
+      END { if (best != "" && !tie) print found }' "$copy/$file")
+    if [ -z "$moved" ]; then
+      echo "$id LINE-GONE $file:$line"
+      return
+    fi
+    line=$moved
   fi
   local indent
   indent=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^([[:space:]]*).*/\1/')
