@@ -174,5 +174,5 @@ $(BUILD)/synth_%/done: $(RTL_FILES) syn/config.mk syn/constraint.sdc
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(abspath $(@D)) NUM_CORES=$(JOBS) floorplan > flow.log 2>&1 \
 	  || { tail -30 $(@D)/flow.log; exit 1; }
-	@$(PYTHON) scripts/synth_report.py $(@D)
+	@FLOW_HOME=$(FLOW_HOME) $(PYTHON) scripts/synth_report.py $(@D) | tee $(@D)/report.txt
 	@touch $@

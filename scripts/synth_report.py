@@ -1,34 +1,41 @@
 #!/usr/bin/env python3
 # ============================================================================
-# synth_report.py : cell count and slack of a flow run
+# synth_report.py : cell count and clock-group slack of a flow run
 # ============================================================================
-import json
+import os
 import pathlib
+import re
+import subprocess
 import sys
 
 work = pathlib.Path(sys.argv[1])
-metrics = sorted(work.glob("logs/**/2_1_floorplan.json")) + sorted(work.glob("logs/**/1_2_yosys.json"))
+script = pathlib.Path(__file__).resolve().parents[1] / "syn" / "report_timing.tcl"
+
 stat = sorted(work.glob("reports/**/synth_stat.txt"))
-if not stat:
-    print(f"synth: no synthesis report under {work}")
+odb = sorted(work.glob("results/**/2_floorplan.odb"))
+sdc = sorted(work.glob("results/**/2_floorplan.sdc"))
+if not (stat and odb and sdc):
+    print(f"synth: flow results missing under {work}")
     sys.exit(1)
 
 cells = None
 for line in stat[0].read_text().splitlines():
-    words = line.split()
-    if len(words) >= 2 and words[-1] == "cells" and words[0].isdigit():
-        cells = int(words[0])
-    elif "Number of cells" in line:
-        cells = int(words[-1])
-print(f"synth: {stat[0].parent.name} cells {cells}")
-
-found = False
-for path in metrics:
-    data = json.loads(path.read_text())
-    for key, value in sorted(data.items()):
-        if "ws" in key or "slack" in key:
-            print(f"synth: {path.name} {key} = {value}")
-            found = True
-if not found:
-    print("synth: no slack figure found in the flow metrics")
+    match = re.match(r"\s*(\d+)\s+\S+\s+cells\s*$", line)
+    if match:
+        cells = int(match.group(1))
+if cells is None:
+    print(f"synth: no cell count in {stat[0]}")
     sys.exit(1)
+
+environment = dict(os.environ, SKW_ODB=str(odb[0]), SKW_SDC=str(sdc[0]))
+run = subprocess.run(["openroad", "-no_init", "-exit", str(script)], env=environment,
+                     capture_output=True, text=True, timeout=1800)
+slacks = re.findall(r"^\S+.*\s(-?\d+\.\d+) \((?:MET|VIOLATED)\)\s*$", run.stdout, re.MULTILINE)
+if run.returncode != 0 or len(slacks) != 2:
+    print(f"synth: timing report could not be read (exit {run.returncode})")
+    print(run.stdout[-2000:], run.stderr[-2000:])
+    sys.exit(1)
+
+print(f"synth: {odb[0].parent.parent.name} cells {cells}")
+print(f"synth: clk group worst setup slack {slacks[0]} ps (slow corner), worst hold slack {slacks[1]} ps "
+      f"(fast corner), before placement with ideal clocks")
