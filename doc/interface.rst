@@ -356,8 +356,10 @@ are therefore corrected with one bank.
 -------------
 
 Banks A and B hold the coefficients. The bank bit of a frame selects one of them as active. The other bank is the
-shadow. At a decision that changes a coefficient, the new values are written into the shadow bank, and the bank bit
-toggles from the swap frame of the same window on. A decision that changes nothing leaves the bank bit alone. The bank
+shadow. A decision writes the store when it carries out a host load, restores the snapshot, or applies the update of at
+least one loop. The store's values are then written into the shadow bank, and the bank bit toggles from the swap frame
+of the same window on, even when no value differs from the active bank. A decision that writes nothing (a refused load,
+a frozen or disabled loop, a rejected window, or updates all held by saturation) leaves the bank bit alone. The bank
 bit changes at no other frame. After reset both banks and the store hold zero and the bank bit is 0.
 
 9 Estimation and loop arithmetic

@@ -110,6 +110,7 @@ class Decision:
     action:       str
     events:       list = field(default_factory=list)
     changed:      bool = False
+    written:      bool = False
     snapshot:     bool = False
     store:        Coefficients = None
     snapshot_values: Coefficients = None
@@ -216,7 +217,8 @@ class Loop:
             decision.action = "update"
             self.update(settings, measurement, solution, decision)
 
-        decision.changed = self.store != before
+        # the shadow bank is written, and the bank bit toggles, whenever the store is written
+        decision.changed = decision.written or decision.action in ("load", "rollback")
         decision.store = self.store.copy()
         decision.snapshot_values = self.snapshot.copy()
         decision.gear = state.gear
@@ -228,6 +230,7 @@ class Loop:
             skew = [t + v for t, v in zip(self.store.skew, solution["v"])]
             if in_range(skew, SKEW_WIDTH):
                 self.store.skew = skew
+                decision.written = True
             else:
                 decision.events.append("SATURATE")
         if settings.offset_enable:
@@ -236,6 +239,7 @@ class Loop:
                                                            settings.offset_shift))]
             if in_range(offset, OFFSET_WIDTH):
                 self.store.offset = offset
+                decision.written = True
             else:
                 decision.events.append("SATURATE")
         if settings.gain_enable:
@@ -244,6 +248,7 @@ class Loop:
                                                      settings.gain_shift))]
             if in_range(gain, GAIN_WIDTH):
                 self.store.gain = gain
+                decision.written = True
             else:
                 decision.events.append("SATURATE")
 
