@@ -57,6 +57,8 @@ Case                   Purpose
 ``window_reject``      The window with those lane errors is rejected and reported
 ``host_load_refused``  A load refused by the projection range, then a legal load during traffic
 ``apb_errors``         Unmapped, misaligned and out-of-range accesses, read-only writes, illegal values, PSTRB
+``random_mix``         Random input, PERIOD and PHASE, lane faults, TREADY stretches, register traffic, host loads
+                       and a reset in mid-traffic, on a fixed seed
 =====================  ==============================================================================================
 
 4 Unit tests and proofs
