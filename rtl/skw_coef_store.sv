@@ -44,6 +44,8 @@ module skw_coef_store
   localparam int TAU1_SH    = TAU_FRAC - TAU1_FRAC;
   localparam int TAU2_SH    = 2 * TAU_FRAC + 1 - TAU2_FRAC;
   localparam int TAU2_SH_HI = TAU2_SH - SPLIT;
+
+  localparam logic signed [SQ_LO_W-1:0] ROUND_LO = SQ_LO_W'(2 ** (TAU2_SH - 1));
   // verilog_format: on
 
   // ==========================================================================
@@ -311,18 +313,18 @@ module skw_coef_store
       square_ofs_q   <= read_ofs_q;
       square_gain_q  <= read_gain_q;
       square_hi_q    <= read_tau_q * $signed(read_tau_q[TAU_W-1:SPLIT]);
-      square_lo_q    <= read_tau_q * $signed({1'b0, read_tau_q[SPLIT-1:0]});
+      square_lo_q    <= read_tau_q * $signed({1'b0, read_tau_q[SPLIT-1:0]}) + ROUND_LO;
     end
   end
 
-  // tau2 = round(tau * tau, TAU2_SH), folded onto the upper partial square
+  // tau2 = round(tau * tau, TAU2_SH), the rounding constant riding in the
+  // lower partial square so that the sum below has two operands
   logic signed [SQ_SUM_W-1:0] square_sum;
   logic                       bank_we_q;
   logic        [ INDEX_W-1:0] bank_index_q;
   skw_coef_t                  bank_entry_q;
 
-  assign square_sum = SQ_SUM_W'(square_hi_q) + SQ_SUM_W'(square_lo_q >>> SPLIT) +
-      SQ_SUM_W'(2 ** (TAU2_SH_HI - 1));
+  assign square_sum = SQ_SUM_W'(square_hi_q) + SQ_SUM_W'(square_lo_q >>> SPLIT);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
