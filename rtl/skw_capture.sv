@@ -4,9 +4,8 @@
 module skw_capture
   import skw_pkg::*;
 #(
-    parameter  int M            = 16,
-    parameter  int N            = 12,
-    localparam int CLIP_COUNT_W = 17
+    parameter int M = 16,
+    parameter int N = 12
 ) (
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
@@ -45,8 +44,8 @@ module skw_capture
   localparam int TIMEOUT_W   = $clog2(LOCK_TIMEOUT_CLOCKS);
   // verilog_format: on
 
-  // Frame f is released in clock t_f + CAPTURE_LATENCY. The datapath and the
-  // checkers read it from outside.
+  // Frame f is released in clock t_f + CAPTURE_LATENCY. Only the checker
+  // binding reads it.
   /* verilator lint_off UNUSEDPARAM */
   localparam int CAPTURE_LATENCY = 3;
   /* verilator lint_on UNUSEDPARAM */
@@ -304,18 +303,18 @@ module skw_capture
   // ==========================================================================
   // Window statistics
   // ==========================================================================
-  logic                           stat_measured;
-  logic                           stat_first;
-  logic                           stat_after;
-  logic                           stat_measured_q3;
-  logic                           stat_first_q3;
-  logic                           stat_after_q3;
-  logic [   MISSING_W-1:0]        stat_clip_q3;
+  logic                                    stat_measured;
+  logic                                    stat_first;
+  logic                                    stat_after;
+  logic                                    stat_measured_q3;
+  logic                                    stat_first_q3;
+  logic                                    stat_after_q3;
+  logic [   MISSING_W-1:0]                 stat_clip_q3;
   logic [           M-1:0][N-1:UNRESOLVED] stuck_word_q;
-  logic [           M-1:0]        stuck_differ_q;
-  logic [CLIP_COUNT_W-1:0]        clip_total_q;
-  logic [  CLIP_COUNT_W:0]        clip_sum;
-  logic                           bad_total_q;
+  logic [           M-1:0]                 stuck_differ_q;
+  logic [CLIP_COUNT_W-1:0]                 clip_total_q;
+  logic [  CLIP_COUNT_W:0]                 clip_sum;
+  logic                                    bad_total_q;
 
   assign stat_measured = frame_valid && sched_cap_measured_q;
   assign stat_first    = stat_measured && !stat_measured_q3;

@@ -6,15 +6,18 @@ package skw_pkg;
   // ==========================================================================
   // Configuration limits
   // ==========================================================================
+  // verilog_format: off
   localparam int M_MAX       = 16;
   localparam int N_MIN       = 10;
   localparam int N_MAX       = 14;
   localparam int ROT_W       = 4;
   localparam int LANE_W      = 16;
+  // verilog_format: on
 
   // ==========================================================================
   // Sample and coefficient formats
   // ==========================================================================
+  // verilog_format: off
   localparam int Y_FRAC      = 4;
   localparam int OFS_W       = 16;
   localparam int OFS_FRAC    = 6;
@@ -26,10 +29,12 @@ package skw_pkg;
   localparam int TAU1_FRAC   = 18;
   localparam int TAU2_W      = 16;
   localparam int TAU2_FRAC   = 22;
+  // verilog_format: on
 
   // ==========================================================================
   // Frame and window timing
   // ==========================================================================
+  // verilog_format: off
   localparam int SKIP_LEAD           = 4;
   localparam int LOCK_TIMEOUT_CLOCKS = 1024;
   localparam int FIRST_OUTPUT_FRAME  = 16;
@@ -41,6 +46,14 @@ package skw_pkg;
   localparam int LOG2_L_MAX          = 16;
   localparam int LOG2_L_RESET        = 13;
   localparam int RESET_SYNC_STAGES   = 2;
+  // verilog_format: on
+
+  // One bit wider than CLIP_MAX, so a count past the largest legal CLIP_MAX
+  // still saturates above it
+  // verilog_format: off
+  localparam int CLIP_MAX_W          = 17;
+  localparam int CLIP_COUNT_W        = CLIP_MAX_W + 1;
+  // verilog_format: on
 
   // ==========================================================================
   // Frame descriptor
@@ -56,7 +69,9 @@ package skw_pkg;
     logic [ROT_W-1:0] rot;
   } skw_frame_t;
 
+  // verilog_format: off
   localparam skw_frame_t FRAME_IDLE = '0;
+  // verilog_format: on
 
   // ==========================================================================
   // Per-position sample marks from capture
@@ -74,7 +89,7 @@ package skw_pkg;
   typedef struct packed {
     logic signed [TAU_W-1:0]  tau;
     logic signed [TAU1_W-1:0] tau1;
-    logic        [TAU2_W-1:0] tau2;
+    logic [TAU2_W-1:0]        tau2;
     logic signed [OFS_W-1:0]  ofs;
     logic signed [GAIN_W-1:0] gain;
   } skw_coef_t;
@@ -124,6 +139,7 @@ package skw_pkg;
   // ==========================================================================
   // Register map
   // ==========================================================================
+  // verilog_format: off
   localparam int ADDR_W = 12;
 
   localparam logic [ADDR_W-1:0] REG_ID           = 12'h000;
@@ -163,8 +179,10 @@ package skw_pkg;
   localparam logic [ADDR_W-1:0] REG_SNAP_GAIN    = 12'h380;
 
   localparam logic [15:0] ID_MAGIC = 16'h534B;
+  // verilog_format: on
 
   // status and interrupt bit positions
+  // verilog_format: off
   localparam int ST_LOCK_TIMEOUT = 0;
   localparam int ST_MISSING      = 1;
   localparam int ST_ET_ERR       = 2;
@@ -178,6 +196,7 @@ package skw_pkg;
   localparam int ST_ROLLBACK     = 10;
   localparam int ST_SNAPSHOT     = 11;
   localparam int STATUS_W        = 12;
+  // verilog_format: on
 
   // ==========================================================================
   // Elaboration-time helpers

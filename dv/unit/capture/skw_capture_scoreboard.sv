@@ -23,7 +23,7 @@ module skw_capture_scoreboard
     input logic                                    cap_reg_rot_fault,
     input logic                                    cap_reg_lock_timeout,
     input logic                                    cap_sup_stats_valid,
-    input logic           [           16:0]        cap_sup_clip_count,
+    input logic           [CLIP_COUNT_W-1:0]        cap_sup_clip_count,
     input logic           [          M-1:0]        cap_sup_stuck,
     input logic                                    cap_sup_bad,
     input logic                                    sched_div_skip_q,
@@ -358,7 +358,7 @@ module skw_capture_scoreboard
       if (stats_pending) fail("window statistics of the previous window never came");
       stats_pending  = 1'b1;
       stats_deadline = clock + STATUS_DELAY;
-      stats_clip     = (stats.clip_count > 131071) ? 131071 : stats.clip_count;
+      stats_clip     = (stats.clip_count > 262143) ? 262143 : stats.clip_count;
       stats_stuck    = ~stats.differ;
       stats_bad      = stats.bad || bad;
     end
@@ -453,7 +453,7 @@ module skw_capture_scoreboard
         if (!stats_pending) begin
           fail("window statistics without a window");
         end else begin
-          if (cap_sup_clip_count !== 17'(stats_clip) || cap_sup_stuck !== stats_stuck ||
+          if (cap_sup_clip_count !== CLIP_COUNT_W'(stats_clip) || cap_sup_stuck !== stats_stuck ||
               cap_sup_bad !== stats_bad) begin
             fail($sformatf(
                  "window statistics clip %0d stuck %b bad %0b, expected %0d %b %0b",

@@ -57,7 +57,7 @@ module skw_capture_tb
   logic                              cap_reg_rot_fault;
   logic                              cap_reg_lock_timeout;
   logic                              cap_sup_stats_valid;
-  logic       [         16:0]        cap_sup_clip_count;
+  logic       [CLIP_COUNT_W-1:0]        cap_sup_clip_count;
   logic       [        M-1:0]        cap_sup_stuck;
   logic                              cap_sup_bad;
   logic                              sched_div_skip_q;
