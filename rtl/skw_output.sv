@@ -22,7 +22,7 @@ module skw_output
 );
 
   localparam int ROUND_W = XF_W - Y_FRAC + 1;
-  // Read by the top level and the checkers for the latency budget
+  // Read by the checkers for the latency budget
   // verilator lint_off UNUSEDPARAM
   localparam int OUT_LATENCY = 2;
   // verilator lint_on UNUSEDPARAM

@@ -487,6 +487,9 @@ module skw_regfile
 
   assign access_capture = apb_skw_psel_i && (!apb_skw_penable_i || !out_of_reset_q);
 
+  // The access registers keep capturing while the block is in reset, so an
+  // access held by reset completes with its effect in the first clock out of
+  // reset. They carry no reset for that reason.
   always_ff @(posedge clk_i) begin
     if (access_capture) begin
       access_error_q  <= setup_error;

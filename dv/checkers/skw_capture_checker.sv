@@ -243,7 +243,8 @@ module skw_capture_checker
          (!arrived_valid || (cap_og_mark_q[p].early == arrived_early))))
     else begin
       fail_count++;
-      $error("position %0d does not carry the word of sub-ADC %0d that arrived for its frame", p, lane);
+      $error("position %0d does not carry the word of sub-ADC %0d that arrived for its frame", p,
+             lane);
     end
   end
 

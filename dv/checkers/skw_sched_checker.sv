@@ -209,16 +209,17 @@ module skw_sched_checker
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $rose(sched_cap_measured_q) |-> since_bank_change_q >= COUNT_W'(BANK_SPAN - 1))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      sched_cap_measured_q
+  ) |-> since_bank_change_q >= COUNT_W'(BANK_SPAN - 1))
   else begin
     fail_count++;
     $error("bank changed within the filter span before a window's first measured frame");
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (sched_cap_bank_q != $past(sched_cap_bank_q)) |->
-        (!sched_cap_measured_q && since_measured_q >= COUNT_W'(BANK_SPAN - 1)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (sched_cap_bank_q != $past(
+      sched_cap_bank_q
+  )) |-> (!sched_cap_measured_q && since_measured_q >= COUNT_W'(BANK_SPAN - 1)))
   else begin
     fail_count++;
     $error("bank changed within the filter span after a window's last measured frame");
