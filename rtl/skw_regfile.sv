@@ -9,7 +9,6 @@ module skw_regfile
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
-    input  logic                                         reset_reg_ready,
     // APB4 slave
     input  logic                                         apb_skw_psel_i,
     input  logic                                         apb_skw_penable_i,
@@ -503,15 +502,15 @@ module skw_regfile
     end
   end
 
-  // PREADY rises with the synchronized reset, from a copy of its last stage
-  assign skw_apb_pready_o = reset_reg_ready;
-  assign skw_apb_pslverr_o = apb_skw_psel_i && apb_skw_penable_i && reset_reg_ready && access_error_q;
-  assign skw_apb_prdata_o = access_rdata_q[sched_reg_bank];
+  // PREADY is the synchronized reset itself, so no flop is needed to end the wait states
+  assign skw_apb_pready_o  = rst_ni;
+  assign skw_apb_pslverr_o = apb_skw_psel_i && apb_skw_penable_i && rst_ni && access_error_q;
+  assign skw_apb_prdata_o  = access_rdata_q[sched_reg_bank];
 
   // registers under reset ignore the commit, so it needs no PREADY term
-  assign access_commit = apb_skw_psel_i && apb_skw_penable_i && access_write_q;
+  assign access_commit    = apb_skw_psel_i && apb_skw_penable_i && access_write_q;
   assign access_byte_mask = expand_strobe(access_strobe_q);
-  assign access_set_bits = access_wdata_q & access_byte_mask;
+  assign access_set_bits  = access_wdata_q & access_byte_mask;
 
   // ==========================================================================
   // Configuration and staging registers

@@ -6,8 +6,7 @@ module skw_reset_sync
 (
     input  logic clk_i,
     input  logic rst_ni,
-    output logic rst_sync_no,
-    output logic rst_ready_o
+    output logic rst_sync_no
 );
 
   logic [RESET_SYNC_STAGES-1:0] sync_stage_q;
@@ -20,19 +19,6 @@ module skw_reset_sync
     end
   end
 
-  // A copy of the last stage reports the end of reset at the ports, so that
-  // no port output hangs on the high-fanout reset net.
-  logic ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= sync_stage_q[RESET_SYNC_STAGES-2];
-    end
-  end
-
   assign rst_sync_no = sync_stage_q[RESET_SYNC_STAGES-1];
-  assign rst_ready_o = ready_q;
 
 endmodule

@@ -38,13 +38,11 @@ module skw_top
   // Reset
   // ==========================================================================
   logic rst_sync_n;
-  logic reset_reg_ready;
 
   skw_reset_sync u_reset_sync (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .rst_sync_no(rst_sync_n),
-      .rst_ready_o(reset_reg_ready)
+      .rst_sync_no(rst_sync_n)
   );
 
   // ==========================================================================
@@ -244,7 +242,6 @@ module skw_top
   ) u_regfile (
       .clk_i                 (clk_i),
       .rst_ni                (rst_sync_n),
-      .reset_reg_ready       (reset_reg_ready),
       .apb_skw_psel_i        (apb_skw_psel_i),
       .apb_skw_penable_i     (apb_skw_penable_i),
       .apb_skw_pwrite_i      (apb_skw_pwrite_i),

@@ -83,13 +83,10 @@ module skw_regs_tb
   skw_coef_t                               bank_entry;
   skw_coef_t      [       1:0][     M-1:0] bank_coef;
 
-  logic reset_ready;
-
   skw_reset_sync u_reset_sync (
       .clk_i      (clk),
       .rst_ni     (rst_n),
-      .rst_sync_no(rst_sync_n),
-      .rst_ready_o(reset_ready)
+      .rst_sync_no(rst_sync_n)
   );
 
   skw_regfile #(
@@ -98,7 +95,6 @@ module skw_regs_tb
   ) u_regfile (
       .clk_i                 (clk),
       .rst_ni                (rst_sync_n),
-      .reset_reg_ready       (reset_ready),
       .apb_skw_psel_i        (apb_psel),
       .apb_skw_penable_i     (apb_penable),
       .apb_skw_pwrite_i      (apb_pwrite),
