@@ -31,11 +31,11 @@ environment = dict(os.environ, SKW_ODB=str(odb[0]), SKW_SDC=str(sdc[0]))
 run = subprocess.run(["openroad", "-no_init", "-exit", str(script)], env=environment,
                      capture_output=True, text=True, timeout=1800)
 slacks = re.findall(r"^\S+.*\s(-?\d+\.\d+) \((?:MET|VIOLATED)\)\s*$", run.stdout, re.MULTILINE)
-if run.returncode != 0 or len(slacks) != 2:
+if run.returncode != 0 or len(slacks) != 3:
     print(f"synth: timing report could not be read (exit {run.returncode})")
     print(run.stdout[-2000:], run.stderr[-2000:])
     sys.exit(1)
 
 print(f"synth: {odb[0].parent.parent.name} cells {cells}")
-print(f"synth: clk group worst setup slack {slacks[0]} ps (slow corner), worst hold slack {slacks[1]} ps "
-      f"(fast corner), before placement with ideal clocks")
+print(f"synth: worst setup slack {slacks[0]} ps, register to register {slacks[1]} ps (slow corner), "
+      f"worst hold slack {slacks[2]} ps (fast corner), before placement with ideal clocks")

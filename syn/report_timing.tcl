@@ -12,4 +12,6 @@ foreach corner {SS FF} {
 }
 read_sdc $::env(SKW_SDC)
 report_checks -path_delay max -path_group clk -format end -group_path_count 1 -corner SS
+report_checks -path_delay max -path_group clk -from [all_registers] -to [all_registers] -format end \
+  -group_path_count 1 -corner SS
 report_checks -path_delay min -path_group clk -format end -group_path_count 1 -corner FF
