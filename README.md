@@ -93,3 +93,7 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
 - The capture proof runs at N = 8, because N = 12 did not converge within five minutes.
 - Place and route has not been run, and timing has only been taken before placement at M = 2.
 - Coverage has not been measured.
+- The bound checkers leave some rules to the model comparison and the unit scoreboards: the outcome table of the
+  early-termination check, the skip schedule against PERIOD and PHASE, the projected value of each host-load entry,
+  counter increments and saturation, and PSTRB handling, which the register checker reads from RTL internals.
+- PSLVERR is combinational from PSEL and PENABLE, so that path uses both the input and the output port budget.
