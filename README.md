@@ -36,7 +36,7 @@ and the tests that cover them are in `doc/design_review.rst`.
 | --- | --- |
 | `rtl/` | Design sources, `skw.f` file list, lint waivers |
 | `dv/` | Testbenches, bound checkers, Python models, test cases, planted-fault table |
-| `doc/` | Specification and review record |
+| `doc/` | Specification, verification plan and review record |
 | `formal/` | SymbiYosys proofs |
 | `syn/` | Elaboration checks and synthesis configuration |
 | `include/` | C register header |
@@ -44,9 +44,11 @@ and the tests that cover them are in `doc/design_review.rst`.
 
 ## Running
 
-The test command is `make -j"$(nproc)" ci`. It runs `make lint` (Verilator `-Wall` and slang at every configuration), `make elab`
-(Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net), `make test` (Python checks,
-unit testbenches and the top-level cases against the transaction model at every configuration) and `make mutants`.
+The test command is `make -j"$(nproc)" ci`. It runs `make lint` (Verilator `-Wall` and slang at every
+configuration), `make elab` (Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net),
+`make formal` (the two SymbiYosys proofs), `make test` (Python checks, unit testbenches and the top-level cases against
+the transaction model at every configuration) and `make mutants` (the planted faults of `dv/mutants/mutants.tsv`).
+`make synth` and `make filters` run outside CI.
 Python 3 with NumPy and SciPy is needed. The configurations built are (M, N) = (16, 12), (8, 12), (4, 12), (2, 12),
 (16, 10) and (16, 14).
 
@@ -67,9 +69,17 @@ the transaction model, and the floating-point yardstick agrees within 0.1 dB.
 | (16, 10) | 19 | 33.3 dB | 53.9 dB | 77.7 dB |
 | (16, 14) | 20 | 32.7 dB | 67.0 dB | 96.4 dB |
 
-Synthesis on ASAP7 with the stock OpenROAD flow (`make synth SYN_CONFIGS=2_12`, which runs to the floorplan stage)
-gives 43,148 cells at M = 2, N = 12, with a worst setup slack of +77 ps and a worst hold slack of +1 ps at 1876 ps on
-the slow corner, before placement and with ideal clocks. Place and route has not been run.
+Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
+named in `SYN_CONFIGS`. The table below gives its figures at 1876 ps, before placement and with ideal clocks. Setup is
+taken at the slow corner and hold at the fast corner.
+
+| (M, N) | Cells | Worst setup slack | Register to register | Worst hold slack |
+| --- | --- | --- | --- | --- |
+| (2, 12) | 43,360 | +77 ps | +623 ps | +10 ps |
+| (16, 12) | 302,400 | -269 ps | +522 ps | +10 ps |
+
+The worst setup path at both sizes runs from the reset synchronizer through the reset net to PSLVERR. Before placement
+that net is a single unbuffered net of over 5,000 loads at M = 16. Place and route has not been run.
 
 ## Known issues
 
@@ -91,7 +101,9 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
 - A tone at `k*fs/M + fs/(M^2*PERIOD)` looks like a per-sub-ADC offset to the offset and gain estimators under strictly
   periodic skips. No countermeasure is specified yet.
 - The capture proof runs at N = 8, because N = 12 did not converge within five minutes.
-- Place and route has not been run, and timing has only been taken before placement at M = 2.
+- Place and route has not been run. Before placement, `make synth SYN_CONFIGS=16_12` misses 533 MHz by 269 ps on the
+  port path from the reset net to PSLVERR, while every register-to-register path meets it with at least 522 ps to
+  spare. A copy of the last synchronizer stage to drive PREADY was tried and merged back by synthesis.
 - Coverage has not been measured.
 - The bound checkers leave some rules to the model comparison and the unit scoreboards: the outcome table of the
   early-termination check, the skip schedule against PERIOD and PHASE, the projected value of each host-load entry,
