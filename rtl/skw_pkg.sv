@@ -198,6 +198,20 @@ package skw_pkg;
   localparam int STATUS_W        = 12;
   // verilog_format: on
 
+  // counters in map order from WINDOW_CNT on
+  // verilog_format: off
+  localparam int CNT_WINDOW   = 0;
+  localparam int CNT_MISSING  = 1;
+  localparam int CNT_ET_ERR   = 2;
+  localparam int CNT_ROT_ERR  = 3;
+  localparam int CNT_OVERFLOW = 4;
+  localparam int CNT_REJECT   = 5;
+  localparam int CNT_SAT      = 6;
+  localparam int CNT_ROLLBACK = 7;
+  localparam int CNT_REFUSED  = 8;
+  localparam int CNT_NUM      = 9;
+  // verilog_format: on
+
   // ==========================================================================
   // Elaboration-time helpers
   // ==========================================================================

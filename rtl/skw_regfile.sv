@@ -68,7 +68,6 @@ module skw_regfile
   localparam int DATA_W  = 32;
   localparam int WORD_W  = ADDR_W - 2;
   localparam int BLOCK_W = ADDR_W - 6;
-  localparam int CNT_NUM = 9;
 
   // field positions
   localparam int CTRL_SKEW_EN        = 0;
@@ -100,17 +99,6 @@ module skw_regfile
   localparam int STATE_ROT           = 4;
   localparam int STATE_GEAR          = 8;
   localparam int DIAG_DERIV_POS      = 8;
-
-  // counter order follows the map from WINDOW_CNT on
-  localparam int CNT_WINDOW   = 0;
-  localparam int CNT_MISSING  = 1;
-  localparam int CNT_ET_ERR   = 2;
-  localparam int CNT_ROT_ERR  = 3;
-  localparam int CNT_OVERFLOW = 4;
-  localparam int CNT_REJECT   = 5;
-  localparam int CNT_SAT      = 6;
-  localparam int CNT_ROLLBACK = 7;
-  localparam int CNT_REFUSED  = 8;
   // verilog_format: on
 
   localparam skw_sched_cfg_t SCHED_CFG_RESET = '{

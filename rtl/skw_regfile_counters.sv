@@ -31,7 +31,7 @@ module skw_regfile_counters
     input  logic                         reg_cnt_count_clear,
     input  logic [   STATUS_W-1:0]       reg_cnt_irq_en,
     output logic [   STATUS_W-1:0]       cnt_reg_status,
-    output logic [            8:0][31:0] cnt_reg_count,
+    output logic [    CNT_NUM-1:0][31:0] cnt_reg_count,
     output logic [            5:0]       cnt_reg_deriv_exp,
     output logic                         cnt_reg_deriv_pos,
     output logic [           31:0]       cnt_reg_residue,
@@ -43,18 +43,6 @@ module skw_regfile_counters
   // verilog_format: off
   localparam int DATA_W       = 32;
   localparam int MISS_W       = $clog2(M + 1);
-  localparam int CNT_NUM      = 9;
-
-  // counter order follows the map from WINDOW_CNT on
-  localparam int CNT_WINDOW   = 0;
-  localparam int CNT_MISSING  = 1;
-  localparam int CNT_ET_ERR   = 2;
-  localparam int CNT_ROT_ERR  = 3;
-  localparam int CNT_OVERFLOW = 4;
-  localparam int CNT_REJECT   = 5;
-  localparam int CNT_SAT      = 6;
-  localparam int CNT_ROLLBACK = 7;
-  localparam int CNT_REFUSED  = 8;
   // verilog_format: on
 
   // ==========================================================================
