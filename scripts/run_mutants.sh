@@ -22,20 +22,13 @@ run_one() {
   mkdir -p "$copy"
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
-  # a line that moved since the draw is found again as the nearest line with
-  # its text; no match or two equally near ones count as gone
+  # a line that moved since the table was last updated is found again by its
+  # text, when that text is unique in the file
   local current moved
   current=$(sed -n "${line}p" "$copy/$file" | sed -E 's/^[[:space:]]+//')
   if [ "$current" != "$old" ]; then
-    moved=$(awk -v old="$old" -v drawn="$line" '
-      { text = $0; sub(/^[ \t]+/, "", text) }
-      text == old {
-        distance = FNR > drawn ? FNR - drawn : drawn - FNR
-        if (best == "" || distance < best) { best = distance; found = FNR; tie = 0 }
-        else if (distance == best) { tie = 1 }
-      }
-      END { if (best != "" && !tie) print found }' "$copy/$file")
-    if [ -z "$moved" ]; then
+    moved=$(awk -v old="$old" '{ text = $0; sub(/^[ \t]+/, "", text) } text == old { print FNR }' "$copy/$file")
+    if [ "$(wc -w <<< "$moved")" -ne 1 ]; then
       echo "$id LINE-GONE $file:$line"
       return
     fi
