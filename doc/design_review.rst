@@ -9,8 +9,8 @@ Design review record
 1 Scope
 =======
 
-The architecture was reviewed before design work by reviewers who had no part in it and who read only the requirements
-and the plan. Each finding below was shown with a concrete failing case, and the plan was changed as stated. A second
+The architecture was reviewed before design work, independently of its writing and from the requirements and the plan
+alone. Each finding below was shown with a concrete failing case, and the plan was changed as stated. A second
 review of the plan added the cases of Section 3. The covering test or run is named by its make target and case. A
 finding whose covering test does not exist yet says so.
 

@@ -9,8 +9,8 @@ Sekondi-TIADC verification plan
 1 Approach
 ==========
 
-Expected values come from a bit-accurate transaction model written from the interface specification by engineers who
-did not read the RTL. The model takes the same scenario file that the testbench replays, predicts every stream beat,
+Expected values come from a bit-accurate transaction model written from the interface specification alone, without
+reference to the RTL. The model takes the same scenario file that the testbench replays, predicts every stream beat,
 every skip request, every APB response and the interrupt, and a checker compares them with the simulation log. Where
 the model and the RTL disagree, the specification decides which one is fixed. A NumPy floating-point model of the
 correction and estimation equations is the yardstick for SNDR, SFDR and skew spur levels.
