@@ -83,40 +83,23 @@ test-py: $(foreach t,$(PY_TESTS),$(call py_res,$(t)))
 test-unit: $(UNIT_RES)
 test-top: $(foreach c,$(CONFIGS),$(RESULTS)/top_$(c).done)
 
-$(RESULTS)/py_filters.res: FORCE
-	@mkdir -p $(@D)
-	@$(PYTHON) dv/tests/test_filters.py > $(RESULTS)/py_filters.txt 2>&1; \
-	  scripts/result.sh $$? py_filters $(RESULTS)/py_filters.txt > $@
+# each Python check is one script run
+PY_CMD_filters       := dv/tests/test_filters.py
+PY_CMD_model         := dv/model/test_model.py
+PY_CMD_float_model   := dv/tests/test_float_model.py --group model
+PY_CMD_float_package := dv/tests/test_float_model.py --group package
 
-$(RESULTS)/py_model.res: FORCE
+$(RESULTS)/py_%.res: FORCE
+	$(if $(PY_CMD_$*),,$(error no Python check is named py_$*))
 	@mkdir -p $(@D)
-	@$(PYTHON) dv/model/test_model.py > $(RESULTS)/py_model.txt 2>&1; \
-	  scripts/result.sh $$? py_model $(RESULTS)/py_model.txt > $@
+	@$(PYTHON) $(PY_CMD_$*) > $(RESULTS)/py_$*.txt 2>&1; \
+	  scripts/result.sh $$? py_$* $(RESULTS)/py_$*.txt > $@
 
-$(RESULTS)/py_float_model.res: FORCE
+# a unit result is named unit_M_N and runs that unit's testbench at M, N
+$(UNIT_RES): $(RESULTS)/%.res: FORCE
 	@mkdir -p $(@D)
-	@$(PYTHON) dv/tests/test_float_model.py --group model > $(RESULTS)/py_float_model.txt 2>&1; \
-	  scripts/result.sh $$? py_float_model $(RESULTS)/py_float_model.txt > $@
-
-$(RESULTS)/py_float_package.res: FORCE
-	@mkdir -p $(@D)
-	@$(PYTHON) dv/tests/test_float_model.py --group package > $(RESULTS)/py_float_package.txt 2>&1; \
-	  scripts/result.sh $$? py_float_package $(RESULTS)/py_float_package.txt > $@
-
-$(RESULTS)/capture_%.res: FORCE
-	@mkdir -p $(@D)
-	@dv/unit/capture/run.sh $(BUILD)/unit_capture_$* $(call m_of,$*) $(call n_of,$*) \
-	  > $(RESULTS)/capture_$*.txt 2>&1; scripts/result.sh $$? capture_$* $(RESULTS)/capture_$*.txt > $@
-
-$(RESULTS)/regs_%.res: FORCE
-	@mkdir -p $(@D)
-	@dv/unit/regs/run.sh $(BUILD)/unit_regs_$* $(call m_of,$*) $(call n_of,$*) \
-	  > $(RESULTS)/regs_$*.txt 2>&1; scripts/result.sh $$? regs_$* $(RESULTS)/regs_$*.txt > $@
-
-$(RESULTS)/datapath_%.res: FORCE
-	@mkdir -p $(@D)
-	@dv/unit/datapath/run.sh $(BUILD)/unit_datapath_$* $(call m_of,$*) $(call n_of,$*) \
-	  > $(RESULTS)/datapath_$*.txt 2>&1; scripts/result.sh $$? datapath_$* $(RESULTS)/datapath_$*.txt > $@
+	@dv/unit/$(word 1,$(subst _, ,$*))/run.sh $(BUILD)/unit_$* $(word 2,$(subst _, ,$*)) \
+	  $(word 3,$(subst _, ,$*)) > $(RESULTS)/$*.txt 2>&1; scripts/result.sh $$? $* $(RESULTS)/$*.txt > $@
 
 # top level: one testbench build per configuration, every case against the model
 $(BUILD)/tb_%/Vskw_tb: $(RTL_FILES) $(RTL_LIST) dv/tb/tb.f $(wildcard dv/tb/*.sv) dv/tb/skw_tb.vlt $(wildcard dv/checkers/*)

@@ -8,5 +8,7 @@ log=$3
 if [ "$status" -eq 0 ]; then
   echo "PASS $name"
 else
-  echo "FAIL $name $(grep -m1 -iE 'fail|error' "$log" | cut -c1-160)"
+  # the first line that reports a failure, else the first that mentions one
+  reason=$(grep -m1 -E '^FAIL' "$log" || grep -m1 -iE 'fail|error' "$log")
+  echo "FAIL $name $(cut -c1-160 <<< "$reason")"
 fi
