@@ -206,15 +206,20 @@ reset the divider and the block both start with rotation 0.
 5.2 Schedule
 ------------
 
-Skips are scheduled on the frame number. Frame f is a skip frame when f >= 64, the window that contains f has
-intervention enabled, and ``f mod PERIOD = PHASE`` with the PERIOD and PHASE of that window, where
-``PERIOD = 2^LOG2_PERIOD``. Frames 64 and later belong to windows (Section 8). Frames before 64 are never skip frames.
-With M*PERIOD dividing L, every L consecutive frames hold the same whole number of rotation cycles, so every sub-ADC is
-skipped equally often within a window and every pair correlator sees the same number of pairs.
+Skips are scheduled on the frame number. Windows are numbered w = 0, 1, 2 and so on from lock (Section 8), and
+window w has the rate ``rate_w = w mod 3`` and the skip period ``P_w = 2^(LOG2_PERIOD - rate_w)``, with the LOG2_PERIOD
+of that window. The skip period therefore cycles through PERIOD, PERIOD/2 and PERIOD/4 in successive windows, where
+``PERIOD = 2^LOG2_PERIOD``. Frame f is a skip frame when f >= 64, the window that contains f has intervention enabled,
+and ``f mod P_w = PHASE mod P_w`` with the PHASE of that window. A window contains its measured frames and its gap.
+Frames before 64 are never skip frames. With M*PERIOD dividing L, every L consecutive frames hold a whole number of
+rotation cycles at each of the three periods, so every sub-ADC is skipped equally often within a window and every pair
+correlator sees the same number of pairs.
 
-A tone at ``k*fs/M + fs/(M^2*PERIOD)`` keeps an almost constant phase on each sub-ADC, because each skip takes back the
-phase drift of the preceding PERIOD frames. Such a tone appears to the offset and gain estimators as a per-sub-ADC
-offset. This is a limitation of the schedule.
+Any fixed skip period makes one tone near each k*fs/M look stationary to every sub-ADC. At period P that is the tone
+at ``k*fs/M + fs/(M^2*P)``, because each skip takes back the phase drift of the preceding P frames. Such a tone appears
+to the offset and gain estimators as a per-sub-ADC offset, and to the pair correlators as skew. A tone that is
+stationary, or drifts by half a cycle per window, at one of the three periods drifts by at least one whole cycle per
+window at another. The agreement check of Section 9.7 uses this to hold a loop whose estimate is biased by such a tone.
 
 6 Correction arithmetic
 =======================
@@ -345,12 +350,16 @@ L+256                     Next window start
 The settings of window 0 are sampled at frame 48. A value is sampled in the nominal clock of the frame named, and an
 APB write whose access phase ends before that clock is seen. A write whose access phase ends in that clock or later is
 seen at the next sampling. The settings sampled for a window are LOG2_L, LOG2_PERIOD, PHASE, all CTRL bits, all STEP
-fields, all REJECT fields, CLIP_MAX and all SUPV fields. They apply to the measurement of that window and to its
+fields, all REJECT fields, CLIP_MAX, all SUPV fields and AGREE_SHIFT. They apply to the measurement of that window and to its
 decision.
 
 The swap frame lies 16 frames before the next window start, more than the combined look-back of the coarse and fine
 filters, and more than 200 frames after the last measured frame. Every measured frame and every sample its filters reach
 are therefore corrected with one bank.
+
+The settings sampled for window w+1 are compared with those of window w. A change of LOG2_L, LOG2_PERIOD, PHASE,
+INTV_EN or any STEP field restarts the agreement history of Section 9.7, and a change of any STEP field also returns
+the gear of Section 10.2 to zero. Both take effect before the decision of window w+1.
 
 8.2 Bank swap
 -------------
@@ -360,7 +369,8 @@ shadow. A decision writes the store when it carries out a host load, restores th
 least one loop. The store's values are then written into the shadow bank, and the bank bit toggles from the swap frame
 of the same window on, even when no value differs from the active bank. A decision that writes nothing (a refused load,
 a frozen or disabled loop, a rejected window, or updates all held by saturation) leaves the bank bit alone. The bank
-bit changes at no other frame. After reset both banks and the store hold zero and the bank bit is 0.
+bit changes at no other frame. After reset both banks and the store hold zero and the bank bit is 0. The swap clock is the
+nominal clock of the swap frame, the first clock in which the new bank is active.
 
 9 Estimation and loop arithmetic
 ================================
@@ -400,22 +410,26 @@ At the end of the measurement, with indices modulo M::
     e_m  = C_m - C_(m-1)
     k    = clog2(S)
     sh0  = k + clog2(M) + 4 - 24
-    sh   = sh0 + SKEW_SHIFT + gear
-    E_m  = e_m >>> sh                  (e_m << -sh when sh < 0)
+    sh   = sh0 + min(SKEW_SHIFT + gear, SKEW_SHIFT_MAX)
+    E_m  = sat(e_m >>> sh, 24)         (e_m << -sh when sh < 0)
     v_m  = sum over j of u(|m - j| circular) * E_j
     u(d) = (M^2 - 1) - 6 * d * (M - d)
 
 The entries u(d) are 12M times the pseudo-inverse of U (the skew paper, Appendix A), and every row of them sums to zero,
-so v sums to zero for any E. The common denominator 12M is replaced by ``2^(clog2(M) + 4)``. The update of the skew
-store is ``tau_m + v_m``. The residue of the window is ``RES = sum over m of |e_m >>> sh0|`` (``e_m << -sh0`` when
-sh0 < 0), saturated to 32 bits. The solver's arithmetic is only used when S > 0.
+so v sums to zero for any E, saturated or not. The common denominator 12M is replaced by ``2^(clog2(M) + 4)``. The
+update of the skew store is ``tau_m + v_m``. The solver's arithmetic is only used when S > 0.
+
+The residue vector of the window is ``rho_m = sat(e_m >>> sh0, 32)`` (``e_m << -sh0`` when sh0 < 0), which does not
+depend on the step, and the residue is ``RES = sat(sum over m of |rho_m|, 32)``, an unsigned 32-bit value. The direction
+product of two windows a and b is ``D = sum over m of sat(rho_m(a), 16) * sat(rho_m(b), 16)``, carried at full width.
 
 9.4 Saturation
 --------------
 
 An update of a store is applied whole or not at all. If any updated entry would leave the range of its format
-(Section 6.1), the store keeps its previous values, SATURATE is set and SAT_CNT counts one. The skew, offset and gain
-stores are judged separately.
+(Section 6.1), that store keeps its previous values. The skew, offset and gain stores are judged separately, and only a
+loop that would otherwise apply its update (Section 11) is judged. SATURATE is set, and SAT_CNT counts one, for every
+decision in which at least one loop was held by saturation.
 
 9.5 Offset and gain loops
 -------------------------
@@ -444,6 +458,36 @@ frame. The skews are projected to zero mean exactly, with ``T`` the sum of the s
 staged gains are written into the store, the snapshot and the shadow bank. Otherwise the load is refused whole and
 nothing changes.
 
+9.7 Agreement check
+-------------------
+
+With intervention enabled for a window, each loop applies its update only when its estimate agrees with those of the
+last accepted windows at the two other rates of Section 5.2. The estimate of a loop is measured by a norm, listed in
+the table below. Every norm is an unsigned 32-bit value.
+
+=========  ==========================================
+Loop       Norm
+=========  ==========================================
+Skew       ``RES`` (Section 9.3)
+Offset     ``NO = sat(sum over m of |dO_m|, 32)``
+Gain       ``NG = sat(sum over m of |dG_m|, 32)``
+=========  ==========================================
+
+The agreement history holds one entry per rate, each with a valid flag and the three norms. A loop agrees in window w
+when the entries of both other rates are valid and, for each of them, the loop's norm in window w is at most its norm
+in that entry shifted left by AGREE_SHIFT, compared at full width. The history is read before the window writes its
+own entry. Every accepted window writes its three norms into the entry of its rate and makes it valid, whatever the
+outcome of the check, the loop enables and FREEZE. A rejected window leaves the history alone. All three entries
+become invalid after reset, a carried-out host load, a rollback and a settings change of Section 8.1, so every loop
+holds until it has seen a window at each rate again.
+
+A loop that does not agree is held for the window and its hold bit in DIAG_CAUSE is set (Section 10.1). With
+intervention disabled for the window every loop agrees and no hold bit is set.
+
+Static mismatch gives the same estimate at every rate, and an estimate that shrinks while a loop converges stays
+inside the check. A tone stationary at one rate gives a large estimate at that rate and a small one at a rate where it
+drifts by whole cycles, so the loop is held in the window of the biased rate.
+
 10 Supervisor
 =============
 
@@ -463,27 +507,54 @@ Bit    Cause        Condition
 5      DERIVATIVE   S <= 0, k < DEXP_MIN or k > DEXP_MAX
 =====  ===========  ==================================================================================
 
+Bits 6 to 8 of DIAG_CAUSE report the agreement check of Section 9.7 for an accepted window. They hold a loop but do
+not reject the window. The table below lists them.
+
+=====  ===========  ==================================================================================
+Bit    Cause        Condition
+=====  ===========  ==================================================================================
+6      SKEW_HOLD    The skew loop does not agree
+7      OFS_HOLD     The offset loop does not agree
+8      GAIN_HOLD    The gain loop does not agree
+=====  ===========  ==================================================================================
+
+A rejected window has bits 6 to 8 clear.
+
 Under silence the power check rejects every window, and under full-scale clipping the clip check does, so no
 coefficient moves.
 
 10.2 Residue watch
 ------------------
 
-The supervisor keeps a reference residue REF, a good run count, a growth run count and a gear, all zero after reset.
-REF is invalid after reset, a rollback and a host load. The next accepted window only sets REF to its RES and skips
-the steps below. Every other accepted window updates it as ``REF = REF + ((RES - REF) >>> REF_SHIFT)``. For each accepted window, in this order:
+The supervisor keeps a reference residue REF with a valid flag, a good run, a growth run, a gear run, a gear and the
+residue vector of the last applied window. After reset they are zero and REF is invalid. The skew update of a window
+is applied when the window is accepted, no host load is pending, FREEZE is clear, SKEW_EN is set, the skew loop agrees
+(Section 9.7) and the skew update does not saturate (Section 9.4). Only applied windows change these values. Each of
+them goes through the steps below in order, and every comparison uses REF as it stood before the window.
 
-1. A window with ``RES <= 2*REF`` adds one to the good run, and any other clears it. When the good run reaches
+1. If REF is invalid, REF is set to RES and made valid, and the remaining steps are skipped.
+2. The window is a jump when ``RES > REF << GROWTH_SHIFT``, and a growth window when it is a jump and the direction
+   product D of its residue vector with that of the last applied window is positive (Section 9.3).
+3. A jump that is not a growth window sets REF to RES, clears the good run and the growth run, and skips the
+   remaining steps. The gear and the gear run are left alone.
+4. A window with ``RES <= 2*REF`` adds one to the good run, and any other clears it. When the good run reaches
    SNAP_RUN, the store values in effect during the window are copied into the snapshot, SNAPSHOT is set and the good
    run restarts from zero.
-2. A window with ``RES > REF << GROWTH_SHIFT`` adds one to the growth run, and any other clears it. When the growth run
-   reaches ROLL_RUN, a rollback is ordered and the growth run restarts from zero.
-3. A window with ``RES >= REF`` adds one to the gear run, and any other clears it. When the gear run reaches GEAR_RUN,
-   it restarts from zero, and the gear grows by one if ``SKEW_SHIFT + gear < SKEW_SHIFT_MAX``. The gear
-   returns to zero after reset, a rollback and a host load.
+5. A growth window adds one to the growth run and returns the gear and the gear run to zero. Any other window clears
+   the growth run. When the growth run reaches ROLL_RUN, a rollback is ordered and the growth run restarts from zero.
+6. A window that is not a growth window and has ``RES >= REF`` adds one to the gear run. Other windows leave the gear
+   run as it is, so the run counts such windows whether they are consecutive or not. When the gear run reaches
+   GEAR_RUN, it restarts from zero, and the gear grows by one if ``SKEW_SHIFT + gear < SKEW_SHIFT_MAX``.
+7. REF is updated as ``REF = REF + ((RES - REF) >>> REF_SHIFT)``.
 
-The comparisons use REF before the window's own update of it. A rejected window changes none of these values. While
-the loop is frozen or the skew loop is disabled, the supervisor's counts, REF and the gear hold.
+Every applied window keeps its residue vector as the last applied one, including a window that stops at step 1 or 3.
+REF becomes invalid after a rollback and a carried-out host load. The gear and the gear run return to zero after
+reset, a rollback, a carried-out host load and a change of any STEP field (Section 8.1). The solver of a window uses
+the gear left by the previous decision, after any such return to zero.
+
+A window whose skew update is not applied changes none of these values, because its residue did not fall only
+because nothing moved. A residue jump without a consistent direction, such as a change from a clean tone to wideband
+input, therefore restarts REF without dropping the gear.
 
 11 Decision order
 =================
@@ -491,14 +562,17 @@ the loop is frozen or the skew loop is disabled, the supervisor's counts, REF an
 At the decision frame of every window the action is chosen in the order below. The first case that applies decides.
 
 1. A host load is pending. The load of Section 9.6 is carried out or refused, the window's own update is discarded,
-   and the pending request is cleared. LOAD_DONE or LOAD_REFUSED is set.
+   and the pending request is cleared. LOAD_DONE or LOAD_REFUSED is set. A carried-out load also makes REF invalid,
+   returns the gear to zero and clears the agreement history.
 2. FREEZE is set, or SKEW_EN, OFS_EN and GAIN_EN are all clear. Nothing changes.
-3. A rollback was ordered by this window. The snapshot is written to the store and the shadow bank. ROLLBACK is set.
-4. The window was accepted. Each enabled loop (SKEW_EN, OFS_EN, GAIN_EN) applies its update subject to Section 9.4.
+3. A rollback was ordered by this window (Section 10.2). The snapshot is written to the store and the shadow bank.
+   ROLLBACK is set. REF becomes invalid, the gear returns to zero and the agreement history is cleared.
+4. The window was accepted. Each loop whose enable bit is set and that agrees (Section 9.7) applies its update,
+   subject to Section 9.4. A snapshot ordered by this window copies the store before the update.
 5. Otherwise nothing changes.
 
 A host load is therefore the only thing that moves a coefficient while the loop is frozen. WIN_DONE is set at every
-decision and WIN_REJECT for every rejected window.
+decision, WIN_REJECT for every rejected window, and HOLD for every window with a hold bit set.
 
 12 Register map
 ===============
@@ -507,6 +581,11 @@ decision and WIN_REJECT for every rejected window.
 -----------------
 
 Registers are 32 bits at word addresses. Every access completes without wait states once the block is out of reset.
+No APB output depends combinationally on an APB input. PREADY, PRDATA and PSLVERR come from flops. The response of an
+access is sampled at the end of every clock in which PSEL is high, PREADY is low and the block is out of reset, and
+PREADY is high in the following clock, in which the access completes. A read therefore returns the state at the end of
+its setup clock. A write takes effect at the end of its completing clock, and its PSLVERR is judged in its setup clock
+on the register values of that clock. PRDATA is zero in the completing clock of a write and of an access with PSLVERR.
 PSLVERR is raised, and the access has no effect, for an address that is not listed or is not word aligned, for an
 entry index m >= M in the coefficient arrays, for a write to a read-only register and for a write whose value is
 illegal for a field. Bytes with PSTRB low keep their value, and legality is judged on the merged word. In STATUS and
@@ -534,6 +613,7 @@ Offset  Name              Access  Fields
 0x01C   CLIP_MAX          RW      [16:0] CLIP_MAX
 0x020   SUPV              RW      [3:0] REF_SHIFT, [11:8] SNAP_RUN, [19:16] ROLL_RUN, [26:24] GROWTH_SHIFT,
                                   [31:28] GEAR_RUN
+0x024   AGREE             RW      [3:0] AGREE_SHIFT
 0x040   STATUS            RW1C    Sticky event bits, Section 13
 0x044   IRQ_EN            RW      Interrupt enables, same bit positions as STATUS
 0x048   STATE             RO      [0] LOCKED, [1] LOAD_PENDING, [2] BANK, [3] ROT_FAULT, [7:4] ROT,
@@ -549,7 +629,7 @@ Offset  Name              Access  Fields
 0x06C   REFUSED_CNT       RO      Refused host loads
 0x070   DIAG_DERIV        RO      Last window: [5:0] k, [8] S > 0
 0x074   DIAG_RESIDUE      RO      Last window: RES
-0x078   DIAG_CAUSE        RO      Last window: reject causes, Section 10.1
+0x078   DIAG_CAUSE        RO      Last window: [5:0] reject causes, [8:6] hold causes, Section 10.1
 0x07C   DIAG_POWER        RO      Last window: [5:0] EP
 0x100   STAGE_SKEW[m]     RW      Staged skew, signed 22 bits
 0x140   STAGE_OFS[m]      RW      Staged offset, signed 16 bits
@@ -578,7 +658,7 @@ GAIN_EN         1              0, 1
 INTV_EN         1              0, 1
 FREEZE          0              0, 1
 LOG2_L          13             10 to 16, and LOG2_L >= LOG2_PERIOD + LM
-LOG2_PERIOD     13 - LM        0 to LOG2_L - LM
+LOG2_PERIOD     13 - LM        2 to LOG2_L - LM
 PHASE           0              0 to 2^LOG2_PERIOD - 1
 SKEW_SHIFT      1              1 to 15
 SKEW_SHIFT_MAX  9              SKEW_SHIFT to 15
@@ -593,6 +673,7 @@ SNAP_RUN        4              1 to 15
 ROLL_RUN        3              1 to 15
 GROWTH_SHIFT    2              1 to 7
 GEAR_RUN        8              1 to 15
+AGREE_SHIFT     1              0 to 15
 IRQ_EN bits     0              0, 1
 ==============  =============  ===========================================================
 
@@ -630,6 +711,7 @@ Bit  Name          Set by                                                 Action
 9    LOAD_REFUSED  A host load with a projected skew out of range         Nothing changes, REFUSED_CNT
 10   ROLLBACK      A rollback                                             Snapshot restored, ROLLBACK_CNT
 11   SNAPSHOT      A snapshot taken                                       Snapshot updated
+12   HOLD          A loop held by the agreement check                     That loop keeps its coefficients
 ===  ============  =====================================================  ===============================================
 
 A STATUS bit and its counter show an event at most 8 clocks after the clock of the lane word, frame, beat or decision
@@ -644,8 +726,10 @@ its bit fall in the same clock, the bit stays set.
 
 The block has one reset, ``rst_ni``. It is asserted asynchronously and released through a two-stage synchronizer. While
 it is asserted and until the second rising edge at which ``rst_ni`` is sampled high, PREADY, TVALID, the skip request
-and the interrupt are low and the lane inputs are ignored. An APB access whose setup phase falls in that time is extended
-with wait states and completes once the block is out of reset. Reset returns every register to its reset value, both
+and the interrupt are low and the lane inputs are ignored. The first clock after that edge is the first clock out of
+reset. An APB access whose setup phase falls in reset is extended with wait states. Its response is sampled at the end
+of the first clock out of reset and it completes in the clock after, with the response of a block out of reset. An
+access whose setup clock is the first clock out of reset completes without a wait state. Reset returns every register to its reset value, both
 banks, the store and the snapshot to zero, the bank bit and the rotation to 0, the counters to zero and the supervisor
 to its initial state, and capture relocks as in Section 4.2. Frame numbers, windows and the stream restart from frame
 0 of the new lock.
@@ -663,8 +747,8 @@ Host load while FREEZE is set                                  The load is carri
 LOAD written in the clock of the decision frame                Taken at the next decision
 Staging written in the clock of the decision frame or later    Kept for the next load
 Window setting written in its sampling clock                   Seen at the next sampling
-ACT read whose access phase ends in the swap clock or later     Returns the new bank
-ACT read whose access phase ends before the swap clock         Returns the old bank
+ACT read whose setup clock is the swap clock or later          Returns the new bank
+ACT read whose setup clock is before the swap clock            Returns the old bank
 STATUS event and write-one-to-clear of that bit in one clock   The bit stays set
 Counter event and CMD.CLEAR in one clock                       The counter holds the events of that clock
 Write of LOG2_L or LOG2_PERIOD that breaks M*PERIOD <= L       PSLVERR, no effect

@@ -56,6 +56,39 @@ package skw_pkg;
   // verilog_format: on
 
   // ==========================================================================
+  // Loop arithmetic
+  // ==========================================================================
+  // verilog_format: off
+  localparam int RATE_NUM     = 3;
+  localparam int RATE_W       = 2;
+  localparam int EXP_W        = 6;
+  localparam int POWER_EXP_W  = 7;
+  localparam int RES_W        = 32;
+  localparam int NORM_W       = 32;
+  localparam int E_W          = 24;
+  localparam int DIR_W        = 16;
+  localparam int GEAR_W       = 4;
+  localparam int CAUSE_W      = 9;
+  localparam int TAU_UPD_W    = TAU_W + 2;
+  localparam int OFS_UPD_W    = OFS_W + 2;
+  localparam int GAIN_UPD_W   = GAIN_W + 2;
+  // verilog_format: on
+
+  // reject and hold cause bits of DIAG_CAUSE
+  // verilog_format: off
+  localparam int CAUSE_BAD_FRAME  = 0;
+  localparam int CAUSE_ROTATION   = 1;
+  localparam int CAUSE_LOW_POWER  = 2;
+  localparam int CAUSE_CLIP       = 3;
+  localparam int CAUSE_STUCK      = 4;
+  localparam int CAUSE_DERIVATIVE = 5;
+  localparam int CAUSE_SKEW_HOLD  = 6;
+  localparam int CAUSE_OFS_HOLD   = 7;
+  localparam int CAUSE_GAIN_HOLD  = 8;
+  localparam int REJECT_CAUSES    = 6;
+  // verilog_format: on
+
+  // ==========================================================================
   // Frame descriptor
   // ==========================================================================
   typedef struct packed {
@@ -66,6 +99,7 @@ package skw_pkg;
     logic             skip_next;
     logic             bank;
     logic             bad;
+    logic [RATE_W-1:0] rate;
     logic [ROT_W-1:0] rot;
   } skw_frame_t;
 
@@ -122,7 +156,35 @@ package skw_pkg;
     logic [3:0]  roll_run;
     logic [2:0]  growth_shift;
     logic [3:0]  gear_run;
+    logic [3:0]  agree_shift;
   } skw_loop_cfg_t;
+
+  // ==========================================================================
+  // Settings in effect for one window
+  // ==========================================================================
+  // restart clears the agreement history and step_changed also returns the
+  // gear to zero, both from a comparison with the previous window's settings
+  typedef struct packed {
+    skw_loop_cfg_t     loop;
+    logic [4:0]        log2_l;
+    logic              intv_en;
+    logic [RATE_W-1:0] rate;
+    logic              restart;
+    logic              step_changed;
+  } skw_window_t;
+
+  // ==========================================================================
+  // Supervisor verdict, carried out by the coefficient store
+  // ==========================================================================
+  typedef struct packed {
+    logic valid;
+    logic rollback;
+    logic snapshot;
+    logic saturate;
+    logic skew;
+    logic ofs;
+    logic gain;
+  } skw_decision_t;
 
   // ==========================================================================
   // Action taken at a window decision
@@ -151,6 +213,7 @@ package skw_pkg;
   localparam logic [ADDR_W-1:0] REG_REJECT       = 12'h018;
   localparam logic [ADDR_W-1:0] REG_CLIP_MAX     = 12'h01C;
   localparam logic [ADDR_W-1:0] REG_SUPV         = 12'h020;
+  localparam logic [ADDR_W-1:0] REG_AGREE        = 12'h024;
   localparam logic [ADDR_W-1:0] REG_STATUS       = 12'h040;
   localparam logic [ADDR_W-1:0] REG_IRQ_EN       = 12'h044;
   localparam logic [ADDR_W-1:0] REG_STATE        = 12'h048;
@@ -195,7 +258,8 @@ package skw_pkg;
   localparam int ST_LOAD_REFUSED = 9;
   localparam int ST_ROLLBACK     = 10;
   localparam int ST_SNAPSHOT     = 11;
-  localparam int STATUS_W        = 12;
+  localparam int ST_HOLD         = 12;
+  localparam int STATUS_W        = 13;
   // verilog_format: on
 
   // counters in map order from WINDOW_CNT on
