@@ -1,5 +1,5 @@
 # ============================================================================
-# sched.sby : unbounded bank swap and timeline proof at M = 4
+# sched.sby : unbounded timeline, skip schedule and bank proof at M = 4
 # ============================================================================
 [tasks]
 prove

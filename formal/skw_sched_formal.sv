@@ -1,5 +1,5 @@
 // ============================================================================
-// skw_sched_formal.sv : window timeline and bank swap harness
+// skw_sched_formal.sv : window timeline, skip schedule and bank harness
 // ============================================================================
 module skw_sched_formal
   import skw_pkg::*;
@@ -10,6 +10,7 @@ module skw_sched_formal
     input logic           rst_ni,
     input logic           lock_i,
     input skw_sched_cfg_t reg_sched_cfg,
+    input skw_loop_cfg_t  reg_loop_cfg,
     input logic           store_sched_swap
 );
 
@@ -21,19 +22,21 @@ module skw_sched_formal
   localparam int SAMPLE_FRAME  = FIRST_WINDOW_FRAME - SWAP_LEAD;
   localparam int DECIDE_OFFSET = GAP_FRAMES - DECIDE_LEAD;
   localparam int SWAP_OFFSET   = GAP_FRAMES - SWAP_LEAD;
+  localparam int FRAME_W       = 16;
   // verilog_format: on
 
   // ==========================================================================
   // Design
   // ==========================================================================
-  logic             cap_sched_lock;
-  logic             sched_div_skip_q;
-  logic             sched_reg_sample;
-  logic             sched_reg_locked;
-  logic [ROT_W-1:0] sched_reg_rot;
-  logic             sched_reg_bank;
-  logic             sched_store_decide;
-  logic             sched_store_swap;
+  logic                    cap_sched_lock;
+  logic                    sched_div_skip_q;
+  logic                    sched_reg_sample;
+  logic                    sched_reg_locked;
+  logic        [ROT_W-1:0] sched_reg_rot;
+  logic                    sched_reg_bank;
+  logic                    sched_store_decide;
+  logic                    sched_store_swap;
+  skw_window_t             sched_loop_window_q;
 
   /* verilator lint_off PINCONNECTEMPTY */
   skw_sched #(
@@ -43,6 +46,7 @@ module skw_sched_formal
       .rst_ni               (rst_ni),
       .cap_sched_lock       (cap_sched_lock),
       .reg_sched_cfg        (reg_sched_cfg),
+      .reg_loop_cfg         (reg_loop_cfg),
       .store_sched_swap     (store_sched_swap),
       .sched_div_skip_q     (sched_div_skip_q),
       .sched_reg_sample     (sched_reg_sample),
@@ -56,7 +60,9 @@ module skw_sched_formal
       .sched_cap_skip_next_q(),
       .sched_cap_measured_q (),
       .sched_cap_out_en_q   (),
-      .sched_cap_bank_q     ()
+      .sched_cap_bank_q     (),
+      .sched_cap_rate_q     (),
+      .sched_loop_window_q  (sched_loop_window_q)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -145,6 +151,76 @@ module skw_sched_formal
   end
 
   // ==========================================================================
+  // Reference skip schedule and window settings
+  // ==========================================================================
+  // The rate counts windows from window 0 modulo three, and a lookahead frame
+  // is a skip frame when it lies PHASE frames past a multiple of the period
+  // of its window's rate. A LOG2_PERIOD below the rate is illegal and is taken
+  // as a period of one frame.
+  logic           [FRAME_W-1:0] lead_number_q;
+  skw_sched_cfg_t               next_settings_q;
+  skw_loop_cfg_t                next_loop_q;
+  skw_sched_cfg_t               settings_q;
+  skw_loop_cfg_t                loop_q;
+  logic           [ RATE_W-1:0] rate_q;
+  logic                         restart_q;
+  logic                         step_changed_q;
+  logic                         skip_q;
+  logic                         window_start;
+  logic                         first_start;
+  logic           [        4:0] period_log2;
+  logic           [FRAME_W-1:0] period_mask;
+  logic                         lead_skip;
+  logic                         step_differs;
+  logic                         settings_differ;
+
+  assign first_start = seen_lock_q && !in_window_q && frame_q == COUNT_W'(FIRST_WINDOW_FRAME - 1);
+  assign window_start = first_start || window_last;
+  assign period_log2 = (settings_q.log2_period >= 5'(rate_q)) ?
+      settings_q.log2_period - 5'(rate_q) : '0;
+  assign period_mask = (FRAME_W'(1) << period_log2) - FRAME_W'(1);
+  assign lead_skip = in_window_q && settings_q.intv_en &&
+      (((lead_number_q - FRAME_W'(settings_q.phase)) & period_mask) == '0);
+  assign step_differs = next_loop_q.skew_shift != loop_q.skew_shift ||
+      next_loop_q.skew_shift_max != loop_q.skew_shift_max ||
+      next_loop_q.ofs_shift != loop_q.ofs_shift || next_loop_q.gain_shift != loop_q.gain_shift;
+  assign settings_differ = next_settings_q.log2_l != settings_q.log2_l ||
+      next_settings_q.log2_period != settings_q.log2_period ||
+      next_settings_q.phase != settings_q.phase || next_settings_q.intv_en != settings_q.intv_en;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_number_q   <= '0;
+      next_settings_q <= '0;
+      next_loop_q     <= '0;
+      settings_q      <= '0;
+      loop_q          <= '0;
+      rate_q          <= '0;
+      restart_q       <= 1'b0;
+      step_changed_q  <= 1'b0;
+      skip_q          <= 1'b0;
+    end else begin
+      skip_q <= lead_skip;
+      if (cap_sched_lock) begin
+        lead_number_q <= FRAME_W'(LOCK_SEEN + 1 + LOOKAHEAD);
+      end else begin
+        lead_number_q <= lead_number_q + FRAME_W'(1);
+      end
+      if (nominal.sample) begin
+        next_settings_q <= reg_sched_cfg;
+        next_loop_q     <= reg_loop_cfg;
+      end
+      if (window_start) begin
+        settings_q     <= next_settings_q;
+        loop_q         <= next_loop_q;
+        rate_q         <= (first_start || rate_q == RATE_W'(RATE_NUM - 1)) ? '0 : rate_q + 1'b1;
+        restart_q      <= !first_start && (step_differs || settings_differ);
+        step_changed_q <= !first_start && step_differs;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Assumptions
   // ==========================================================================
   always_comb begin
@@ -190,6 +266,16 @@ module skw_sched_formal
       for (int k = 0; k < LOOKAHEAD; k++) begin
         assert (u_sched.event_q[k] == event_q[k+1]);
       end
+      assert (!seen_lock_q || (u_sched.lead_frame_q == lead_number_q));
+      assert (u_sched.next_cfg_q == next_settings_q);
+      assert (u_sched.next_loop_q == next_loop_q);
+      assert (rate_q < RATE_W'(RATE_NUM));
+      assert (!in_window_q || (u_sched.window_log2_period_q == settings_q.log2_period));
+      assert (!in_window_q || (u_sched.window_phase_q == settings_q.phase));
+      assert (!in_window_q || (u_sched.window_period_mask_q == period_mask));
+      assert (!in_window_q || (u_sched.window_skip_phase_q == (FRAME_W'(settings_q.phase) &
+                                                              period_mask)));
+      assert (in_window_q || (sched_loop_window_q.intv_en == 1'b0));
     end
   end
 
@@ -204,6 +290,13 @@ module skw_sched_formal
       assert ((sched_reg_bank == bank_q) || nominal.swap);
       assert (!nominal.swap || ((sched_reg_bank != bank_q) == store_q));
       assert (!sched_div_skip_q || in_window_q);
+      assert (sched_div_skip_q == skip_q);
+      assert (!in_window_q || (sched_loop_window_q.rate == rate_q));
+      assert (!in_window_q || (sched_loop_window_q.loop == loop_q));
+      assert (!in_window_q || (sched_loop_window_q.log2_l == settings_q.log2_l));
+      assert (!in_window_q || (sched_loop_window_q.intv_en == settings_q.intv_en));
+      assert (!in_window_q || (sched_loop_window_q.restart == restart_q));
+      assert (!in_window_q || (sched_loop_window_q.step_changed == step_changed_q));
       cover (nominal.sample && seen_lock_q);
     end
   end

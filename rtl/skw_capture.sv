@@ -19,6 +19,7 @@ module skw_capture
     input  logic                                 sched_cap_measured_q,
     input  logic                                 sched_cap_out_en_q,
     input  logic                                 sched_cap_bank_q,
+    input  logic       [      RATE_W-1:0]        sched_cap_rate_q,
     output skw_frame_t                           cap_og_frame_q,
     output logic       [           M-1:0][N-1:0] cap_og_word_q,
     output skw_mark_t  [           M-1:0]        cap_og_mark_q,
@@ -292,6 +293,7 @@ module skw_capture
         cap_og_frame_q.bank      <= sched_cap_bank_q;
         cap_og_frame_q.bad       <= (~&align_valid) || et_err;
         cap_og_frame_q.rot       <= sched_cap_rot_q;
+        cap_og_frame_q.rate      <= sched_cap_rate_q;
       end
       cap_reg_missing   <= frame_valid ? missing_count : '0;
       cap_reg_et_err    <= et_err;

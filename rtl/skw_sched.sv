@@ -6,24 +6,27 @@ module skw_sched
 #(
     parameter int M = 16
 ) (
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
-    input  logic                       cap_sched_lock,
-    input  skw_sched_cfg_t             reg_sched_cfg,
-    input  logic                       store_sched_swap,
-    output logic                       sched_div_skip_q,
-    output logic                       sched_reg_sample,
-    output logic                       sched_reg_locked,
-    output logic           [ROT_W-1:0] sched_reg_rot,
-    output logic                       sched_reg_bank,
-    output logic                       sched_store_decide,
-    output logic                       sched_store_swap,
-    output logic           [ROT_W-1:0] sched_cap_rot_q,
-    output logic                       sched_cap_skip_q,
-    output logic                       sched_cap_skip_next_q,
-    output logic                       sched_cap_measured_q,
-    output logic                       sched_cap_out_en_q,
-    output logic                       sched_cap_bank_q
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        cap_sched_lock,
+    input  skw_sched_cfg_t              reg_sched_cfg,
+    input  skw_loop_cfg_t               reg_loop_cfg,
+    input  logic                        store_sched_swap,
+    output logic                        sched_div_skip_q,
+    output logic                        sched_reg_sample,
+    output logic                        sched_reg_locked,
+    output logic           [ ROT_W-1:0] sched_reg_rot,
+    output logic                        sched_reg_bank,
+    output logic                        sched_store_decide,
+    output logic                        sched_store_swap,
+    output logic           [ ROT_W-1:0] sched_cap_rot_q,
+    output logic                        sched_cap_skip_q,
+    output logic                        sched_cap_skip_next_q,
+    output logic                        sched_cap_measured_q,
+    output logic                        sched_cap_out_en_q,
+    output logic                        sched_cap_bank_q,
+    output logic           [RATE_W-1:0] sched_cap_rate_q,
+    output skw_window_t                 sched_loop_window_q
 );
 
   // ==========================================================================
@@ -46,6 +49,7 @@ module skw_sched
   localparam logic [OFFSET_W-1:0] DECIDE_OFFSET   = OFFSET_W'(GAP_FRAMES - DECIDE_LEAD);
   localparam logic [OFFSET_W-1:0] SWAP_OFFSET     = OFFSET_W'(GAP_FRAMES - SWAP_LEAD);
   localparam logic [OFFSET_W-1:0] LAST_OFFSET     = OFFSET_W'(GAP_FRAMES - 1);
+  localparam logic [  RATE_W-1:0] LAST_RATE       = RATE_W'(RATE_NUM - 1);
   // verilog_format: on
 
   typedef enum logic [1:0] {
@@ -55,10 +59,11 @@ module skw_sched
   } sched_state_e;
 
   typedef struct packed {
-    logic             skip;
-    logic [ROT_W-1:0] rot;
-    logic             measured;
-    logic             out_en;
+    logic              skip;
+    logic [ROT_W-1:0]  rot;
+    logic              measured;
+    logic              out_en;
+    logic [RATE_W-1:0] rate;
   } frame_info_t;
 
   typedef struct packed {
@@ -78,14 +83,20 @@ module skw_sched
   logic           [OFFSET_W-1:0] lead_offset_q;
   logic           [         4:0] window_log2_period_q;
   logic           [        15:0] window_phase_q;
-  logic                          window_intv_en_q;
+  logic           [ FRAME_W-1:0] window_period_mask_q;
+  logic           [ FRAME_W-1:0] window_skip_phase_q;
   skw_sched_cfg_t                next_cfg_q;
+  skw_loop_cfg_t                 next_loop_q;
   logic           [OFFSET_W-1:0] window_len_q;
   logic           [OFFSET_W-1:0] window_decide_q;
   logic           [OFFSET_W-1:0] window_swap_q;
   logic           [OFFSET_W-1:0] window_last_q;
   logic           [OFFSET_W-1:0] next_len;
-  logic           [ FRAME_W-1:0] period_mask;
+  logic           [  RATE_W-1:0] next_rate;
+  logic           [         4:0] next_period_log2;
+  logic           [ FRAME_W-1:0] next_period_mask;
+  logic                          next_step_changed;
+  logic                          next_restart;
   logic                          running;
   logic                          pre_window;
   logic                          phase_match;
@@ -101,11 +112,10 @@ module skw_sched
   assign window_end  = running && (lead_offset_q == window_last_q);
   assign load_window = (pre_window && (lead_frame_q == LAST_PRE_FRAME)) || window_end;
   assign next_len    = OFFSET_W'(1) << next_cfg_q.log2_l;
-  assign period_mask = ~({FRAME_W{1'b1}} << window_log2_period_q);
-  assign phase_match = (lead_frame_q & period_mask) == window_phase_q;
+  assign phase_match = (lead_frame_q & window_period_mask_q) == window_skip_phase_q;
 
   always_comb begin
-    lead_skip         = running && window_intv_en_q && phase_match;
+    lead_skip         = running && sched_loop_window_q.intv_en && phase_match;
     lead_measured     = running && (lead_offset_q < window_len_q);
     lead_out_en       = running || (pre_window && (lead_frame_q >= OUTPUT_FRAME));
     lead_event.decide = running && (lead_offset_q == window_decide_q);
@@ -141,24 +151,58 @@ module skw_sched
     end
   end
 
-  // window settings in effect and their derived offsets
+  // ==========================================================================
+  // Window settings
+  // ==========================================================================
+  // The rate counts windows modulo three from window 0, and the skip period
+  // of a window is PERIOD shifted down by its rate. LOG2_PERIOD below 2 is
+  // illegal, and the shift saturates at a period of one frame so the schedule
+  // stays defined. The settings of a window take effect LOOKAHEAD clocks
+  // before its first frame and hold until the same point of the next window,
+  // which lies 43 clocks after the decision.
+  assign next_rate = (pre_window || (sched_loop_window_q.rate == LAST_RATE)) ?
+      '0 : sched_loop_window_q.rate + RATE_W'(1);
+  assign next_period_log2 = (next_cfg_q.log2_period > 5'(next_rate)) ?
+      next_cfg_q.log2_period - 5'(next_rate) : '0;
+  assign next_period_mask = ~({FRAME_W{1'b1}} << next_period_log2);
+
+  // settings compared with those of the window in effect
+  assign next_step_changed = (next_loop_q.skew_shift != sched_loop_window_q.loop.skew_shift) ||
+      (next_loop_q.skew_shift_max != sched_loop_window_q.loop.skew_shift_max) ||
+      (next_loop_q.ofs_shift != sched_loop_window_q.loop.ofs_shift) ||
+      (next_loop_q.gain_shift != sched_loop_window_q.loop.gain_shift);
+  assign next_restart = next_step_changed ||
+      (next_cfg_q.log2_l != sched_loop_window_q.log2_l) ||
+      (next_cfg_q.log2_period != window_log2_period_q) ||
+      (next_cfg_q.phase != window_phase_q) ||
+      (next_cfg_q.intv_en != sched_loop_window_q.intv_en);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       window_log2_period_q <= '0;
       window_phase_q       <= '0;
-      window_intv_en_q     <= 1'b0;
+      window_period_mask_q <= '0;
+      window_skip_phase_q  <= '0;
       window_len_q         <= '0;
       window_decide_q      <= '0;
       window_swap_q        <= '0;
       window_last_q        <= '0;
+      sched_loop_window_q  <= '0;
     end else if (load_window) begin
-      window_log2_period_q <= next_cfg_q.log2_period;
-      window_phase_q       <= next_cfg_q.phase;
-      window_intv_en_q     <= next_cfg_q.intv_en;
-      window_len_q         <= next_len;
-      window_decide_q      <= next_len + DECIDE_OFFSET;
-      window_swap_q        <= next_len + SWAP_OFFSET;
-      window_last_q        <= next_len + LAST_OFFSET;
+      window_log2_period_q             <= next_cfg_q.log2_period;
+      window_phase_q                   <= next_cfg_q.phase;
+      window_period_mask_q             <= next_period_mask;
+      window_skip_phase_q              <= FRAME_W'(next_cfg_q.phase) & next_period_mask;
+      window_len_q                     <= next_len;
+      window_decide_q                  <= next_len + DECIDE_OFFSET;
+      window_swap_q                    <= next_len + SWAP_OFFSET;
+      window_last_q                    <= next_len + LAST_OFFSET;
+      sched_loop_window_q.loop         <= next_loop_q;
+      sched_loop_window_q.log2_l       <= next_cfg_q.log2_l;
+      sched_loop_window_q.intv_en      <= next_cfg_q.intv_en;
+      sched_loop_window_q.rate         <= next_rate;
+      sched_loop_window_q.restart      <= !pre_window && next_restart;
+      sched_loop_window_q.step_changed <= !pre_window && next_step_changed;
     end
   end
 
@@ -186,6 +230,7 @@ module skw_sched
       info_q[0].skip     <= lead_skip;
       info_q[0].measured <= lead_measured;
       info_q[0].out_en   <= lead_out_en;
+      info_q[0].rate     <= sched_loop_window_q.rate;
       if (lead_skip) begin
         info_q[0].rot <= ROT_W'(rot_next);
       end
@@ -212,9 +257,11 @@ module skw_sched
   // settings of the next window
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      next_cfg_q <= '0;
+      next_cfg_q  <= '0;
+      next_loop_q <= '0;
     end else if (nominal_event.sample) begin
-      next_cfg_q <= reg_sched_cfg;
+      next_cfg_q  <= reg_sched_cfg;
+      next_loop_q <= reg_loop_cfg;
     end
   end
 
@@ -234,5 +281,6 @@ module skw_sched
   assign sched_cap_measured_q  = info_q[INFO_DEPTH].measured;
   assign sched_cap_out_en_q    = info_q[INFO_DEPTH].out_en;
   assign sched_cap_bank_q      = bank_delay_q[CAPTURE_LAG];
+  assign sched_cap_rate_q      = info_q[INFO_DEPTH].rate;
 
 endmodule

@@ -29,6 +29,8 @@ bind skw_sched skw_sched_checker #(
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .cap_sched_lock       (cap_sched_lock),
+    .reg_sched_cfg        (reg_sched_cfg),
+    .reg_loop_cfg         (reg_loop_cfg),
     .store_sched_swap     (store_sched_swap),
     .sched_div_skip_q     (sched_div_skip_q),
     .sched_reg_sample     (sched_reg_sample),
@@ -41,5 +43,7 @@ bind skw_sched skw_sched_checker #(
     .sched_cap_skip_q     (sched_cap_skip_q),
     .sched_cap_skip_next_q(sched_cap_skip_next_q),
     .sched_cap_measured_q (sched_cap_measured_q),
-    .sched_cap_bank_q     (sched_cap_bank_q)
+    .sched_cap_bank_q     (sched_cap_bank_q),
+    .sched_cap_rate_q     (sched_cap_rate_q),
+    .sched_loop_window_q  (sched_loop_window_q)
 );

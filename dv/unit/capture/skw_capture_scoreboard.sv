@@ -7,32 +7,32 @@ module skw_capture_scoreboard
     parameter int M = 16,
     parameter int N = 12
 ) (
-    input logic                                    clk_i,
-    input logic                                    rst_ni,
-    input logic           [          M-1:0][N-1:0] adc_word_i,
-    input logic           [          M-1:0]        adc_valid_i,
-    input logic           [          M-1:0]        adc_early_i,
-    input skw_sched_cfg_t                          reg_sched_cfg,
-    input logic                                    store_sched_swap,
-    input skw_frame_t                              cap_og_frame_q,
-    input logic           [          M-1:0][N-1:0] cap_og_word_q,
-    input skw_mark_t      [          M-1:0]        cap_og_mark_q,
-    input logic           [$clog2(M+1)-1:0]        cap_reg_missing,
-    input logic                                    cap_reg_et_err,
-    input logic                                    cap_reg_rot_err,
-    input logic                                    cap_reg_rot_fault,
-    input logic                                    cap_reg_lock_timeout,
-    input logic                                    cap_sup_stats_valid,
+    input logic                                     clk_i,
+    input logic                                     rst_ni,
+    input logic           [           M-1:0][N-1:0] adc_word_i,
+    input logic           [           M-1:0]        adc_valid_i,
+    input logic           [           M-1:0]        adc_early_i,
+    input skw_sched_cfg_t                           reg_sched_cfg,
+    input logic                                     store_sched_swap,
+    input skw_frame_t                               cap_og_frame_q,
+    input logic           [           M-1:0][N-1:0] cap_og_word_q,
+    input skw_mark_t      [           M-1:0]        cap_og_mark_q,
+    input logic           [ $clog2(M+1)-1:0]        cap_reg_missing,
+    input logic                                     cap_reg_et_err,
+    input logic                                     cap_reg_rot_err,
+    input logic                                     cap_reg_rot_fault,
+    input logic                                     cap_reg_lock_timeout,
+    input logic                                     cap_sup_stats_valid,
     input logic           [CLIP_COUNT_W-1:0]        cap_sup_clip_count,
-    input logic           [          M-1:0]        cap_sup_stuck,
-    input logic                                    cap_sup_bad,
-    input logic                                    sched_div_skip_q,
-    input logic                                    sched_reg_sample,
-    input logic                                    sched_reg_locked,
-    input logic           [      ROT_W-1:0]        sched_reg_rot,
-    input logic                                    sched_reg_bank,
-    input logic                                    sched_store_decide,
-    input logic                                    sched_store_swap
+    input logic           [           M-1:0]        cap_sup_stuck,
+    input logic                                     cap_sup_bad,
+    input logic                                     sched_div_skip_q,
+    input logic                                     sched_reg_sample,
+    input logic                                     sched_reg_locked,
+    input logic           [       ROT_W-1:0]        sched_reg_rot,
+    input logic                                     sched_reg_bank,
+    input logic                                     sched_store_decide,
+    input logic                                     sched_store_swap
 );
 
   // verilog_format: off
@@ -44,6 +44,7 @@ module skw_capture_scoreboard
   localparam int DECIDE_OFFSET = 208;
   localparam int SWAP_OFFSET   = 240;
   localparam int WINDOW_GAP    = 256;
+  localparam int PERIOD_MIN    = 2;
   // verilog_format: on
 
   typedef struct {
@@ -52,6 +53,7 @@ module skw_capture_scoreboard
     int log2_period;
     int phase;
     bit intv_en;
+    int rate;
   } window_t;
 
   typedef struct {
@@ -105,6 +107,7 @@ module skw_capture_scoreboard
   int unsigned                  bank_changes;
   int unsigned                  stuck_windows;
   int unsigned                  bad_windows;
+  int unsigned                  rate_windows     [   3];
 
   initial begin
     seen_reset  = 1'b0;
@@ -123,6 +126,7 @@ module skw_capture_scoreboard
     bank_changes     = 0;
     stuck_windows    = 0;
     bad_windows      = 0;
+    rate_windows     = '{0, 0, 0};
     expected_missing = 0;
     expected_et      = 0;
     expected_rot     = 0;
@@ -147,7 +151,7 @@ module skw_capture_scoreboard
 
   function automatic string describe(skw_frame_t frame);
     return $sformatf(
-        "valid %0b out_en %0b measured %0b skip %0b skip_next %0b bank %0b bad %0b rot %0d",
+        "valid %0b out_en %0b measured %0b skip %0b skip_next %0b bank %0b bad %0b rate %0d rot %0d",
         frame.valid,
         frame.out_en,
         frame.measured,
@@ -155,6 +159,7 @@ module skw_capture_scoreboard
         frame.skip_next,
         frame.bank,
         frame.bad,
+        frame.rate,
         frame.rot
     );
   endfunction
@@ -177,15 +182,30 @@ module skw_capture_scoreboard
     return -1;
   endfunction
 
+  // Window w has rate w mod 3 and skips every 2^(LOG2_PERIOD - rate) frames,
+  // with PHASE taken modulo that period.
   function automatic bit frame_skip(int frame);
     int w;
+    int period;
     if (frame < FIRST_WINDOW_FRAME) return 1'b0;
     w = window_of(frame);
     if (w < 0) begin
       fail($sformatf("frame %0d has no window settings", frame));
       return 1'b0;
     end
-    return windows[w].intv_en && ((frame % (1 << windows[w].log2_period)) == windows[w].phase);
+    if (windows[w].log2_period < PERIOD_MIN) begin
+      fail($sformatf("window %0d has the illegal LOG2_PERIOD %0d", w, windows[w].log2_period));
+      return 1'b0;
+    end
+    period = 1 << (windows[w].log2_period - windows[w].rate);
+    return windows[w].intv_en && ((frame % period) == (windows[w].phase % period));
+  endfunction
+
+  // frames before window 0 carry rate 0
+  function automatic int rate_of(int frame);
+    int w;
+    w = window_of(frame);
+    return (w < 0) ? 0 : windows[w].rate;
   endfunction
 
   function automatic int offset_of(int frame);
@@ -228,6 +248,7 @@ module skw_capture_scoreboard
     entry.log2_period = int'(reg_sched_cfg.log2_period);
     entry.phase       = int'(reg_sched_cfg.phase);
     entry.intv_en     = reg_sched_cfg.intv_en;
+    entry.rate        = windows.size() % 3;
     windows.push_back(entry);
   endfunction
 
@@ -282,6 +303,7 @@ module skw_capture_scoreboard
     expect_frame.skip_next = skip_next;
     expect_frame.bank      = bank_of[frame];
     expect_frame.bad       = bad;
+    expect_frame.rate      = RATE_W'(rate_of(frame));
     expect_frame.rot       = ROT_W'(rot);
     if (cap_og_frame_q != expect_frame) begin
       fail($sformatf(
@@ -338,6 +360,7 @@ module skw_capture_scoreboard
       if (rot == 0) rot_wraps++;
     end
     if (frame > 0 && bank_of[frame] != bank_of[frame-1]) bank_changes++;
+    if (offset_of(frame) == 0) rate_windows[rate_of(frame)]++;
 
     // window statistics
     if (frame_measured(frame)) begin

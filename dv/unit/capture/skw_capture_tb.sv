@@ -22,12 +22,18 @@ module skw_capture_tb
     skw_sched_cfg_t cfg;
   } cfg_change_t;
 
+  typedef struct {
+    int            frame;
+    skw_loop_cfg_t cfg;
+  } loop_change_t;
+
   // ==========================================================================
   // Clock, reset and stimulus
   // ==========================================================================
   logic clk;
   logic rst_n;
   skw_sched_cfg_t reg_sched_cfg;
+  skw_loop_cfg_t reg_loop_cfg;
   logic store_sched_swap;
 
   initial begin
@@ -48,6 +54,8 @@ module skw_capture_tb
   logic                              sched_cap_measured_q;
   logic                              sched_cap_out_en_q;
   logic                              sched_cap_bank_q;
+  logic       [   RATE_W-1:0]        sched_cap_rate_q;
+  skw_window_t                       sched_loop_window_q;
   skw_frame_t                        cap_og_frame_q;
   logic       [        M-1:0][N-1:0] cap_og_word_q;
   skw_mark_t  [        M-1:0]        cap_og_mark_q;
@@ -96,6 +104,7 @@ module skw_capture_tb
       .sched_cap_measured_q (sched_cap_measured_q),
       .sched_cap_out_en_q   (sched_cap_out_en_q),
       .sched_cap_bank_q     (sched_cap_bank_q),
+      .sched_cap_rate_q     (sched_cap_rate_q),
       .cap_og_frame_q       (cap_og_frame_q),
       .cap_og_word_q        (cap_og_word_q),
       .cap_og_mark_q        (cap_og_mark_q),
@@ -117,6 +126,7 @@ module skw_capture_tb
       .rst_ni               (rst_n),
       .cap_sched_lock       (cap_sched_lock),
       .reg_sched_cfg        (reg_sched_cfg),
+      .reg_loop_cfg         (reg_loop_cfg),
       .store_sched_swap     (store_sched_swap),
       .sched_div_skip_q     (sched_div_skip_q),
       .sched_reg_sample     (sched_reg_sample),
@@ -130,7 +140,9 @@ module skw_capture_tb
       .sched_cap_skip_next_q(sched_cap_skip_next_q),
       .sched_cap_measured_q (sched_cap_measured_q),
       .sched_cap_out_en_q   (sched_cap_out_en_q),
-      .sched_cap_bank_q     (sched_cap_bank_q)
+      .sched_cap_bank_q     (sched_cap_bank_q),
+      .sched_cap_rate_q     (sched_cap_rate_q),
+      .sched_loop_window_q  (sched_loop_window_q)
   );
 
   skw_capture_scoreboard #(
@@ -205,6 +217,40 @@ module skw_capture_tb
     return cfg;
   endfunction
 
+  // The loop settings start from the register reset values. Only their
+  // sampling and the window comparison are under test here.
+  loop_change_t loop_changes[$];
+
+  function automatic skw_loop_cfg_t reset_loop_cfg();
+    skw_loop_cfg_t cfg;
+    cfg                = '0;
+    cfg.skew_en        = 1'b1;
+    cfg.ofs_en         = 1'b1;
+    cfg.gain_en        = 1'b1;
+    cfg.skew_shift     = 4'd1;
+    cfg.skew_shift_max = 4'd9;
+    cfg.ofs_shift      = 4'd2;
+    cfg.gain_shift     = 4'd2;
+    cfg.pwr_min_exp    = 6'(2 * N - 14);
+    cfg.dexp_min       = 6'd8;
+    cfg.dexp_max       = 6'd63;
+    cfg.clip_max       = 17'd64;
+    cfg.ref_shift      = 4'd3;
+    cfg.snap_run       = 4'd4;
+    cfg.roll_run       = 4'd3;
+    cfg.growth_shift   = 3'd2;
+    cfg.gear_run       = 4'd8;
+    cfg.agree_shift    = 4'd1;
+    return cfg;
+  endfunction
+
+  function automatic void change_loop(int frame, skw_loop_cfg_t cfg);
+    loop_change_t entry;
+    entry.frame = frame;
+    entry.cfg   = cfg;
+    loop_changes.push_back(entry);
+  endfunction
+
   function automatic void change_cfg(int frame, int log2_l, int log2_period, int phase,
                                      bit intv_en);
     cfg_change_t entry;
@@ -219,6 +265,9 @@ module skw_capture_tb
     if (rst_n) begin
       foreach (cfg_changes[i]) begin
         if (cfg_changes[i].frame == nominal) reg_sched_cfg = cfg_changes[i].cfg;
+      end
+      foreach (loop_changes[i]) begin
+        if (loop_changes[i].frame == nominal) reg_loop_cfg = loop_changes[i].cfg;
       end
     end
   end
@@ -254,7 +303,9 @@ module skw_capture_tb
     u_model.send_previous = 1'b1;
     u_model.data_seed     = $urandom;
     cfg_changes.delete();
+    loop_changes.delete();
     reg_sched_cfg = make_cfg(log2_l, log2_period, phase, intv_en);
+    reg_loop_cfg  = reset_loop_cfg();
     store_pattern = pattern;
     u_scoreboard.clear_case();
     repeat (3) @(posedge clk);
@@ -300,36 +351,80 @@ module skw_capture_tb
   // ==========================================================================
   // Cases
   // ==========================================================================
-  // The first window holds a skip every fourth frame, so the skipped sub-ADC
-  // walks over every lane and wraps, and a word is lost in the frame after its
-  // last measured frame. The second skips in every frame, and the third runs
-  // without intervention with one sub-ADC stuck at 0 and two words of another lost.
+  // Window 0 skips every fourth frame, so the skipped sub-ADC walks over every
+  // lane and wraps, and a word is lost in the frame after its last measured
+  // frame. Window 1 runs without intervention, with one sub-ADC stuck at 0 and
+  // a word of another lost after its last measured frame. Window 2 has rate 2
+  // and LOG2_PERIOD 2, so it skips in every frame. The settings change again
+  // one clock after window 1 samples them.
   task automatic case_schedule();
     int unsigned e0 = u_scoreboard.error_count;
     int unsigned c0 = checker_failures();
     begin_case(3, 10, 2, 3, 1'b1, 32'b01);
-    change_cfg(200, 10, 1, 0, 1'b1);
-    change_cfg(1328, 10, 0, 0, 1'b1);
-    change_cfg(1329, 10, 1, 1, 1'b0);
-    change_cfg(1400, 10, LM, 0, 1'b0);
-    change_cfg(2609, 11, 1, 0, 1'b1);
+    change_cfg(200, 10, 3, 1, 1'b1);
+    change_cfg(1328, 10, 2, 0, 1'b0);
+    change_cfg(1329, 10, 3, 1, 1'b1);
+    change_cfg(1400, 10, 2, 1, 1'b1);
+    change_cfg(2609, 11, 2, 0, 1'b1);
     u_model.add_fault(FAULT_LOSE, 0, 1088);
-    u_model.add_fault(FAULT_STUCK, 1, 2600, 3700, 0);
-    u_model.add_fault(FAULT_LOSE, 0, 2624);
+    u_model.add_fault(FAULT_STUCK, 1, 1300, 2400, 0);
+    u_model.add_fault(FAULT_LOSE, 0, 2368);
     u_model.add_fault(FAULT_LOSE, 0, 3000);
     repeat (3 + 2624 + 1024 + 40) @(posedge clk);
     require("double skips", u_scoreboard.double_skips, 100);
     require("rotation wraps", u_scoreboard.rot_wraps, 10);
     require("bank changes", u_scoreboard.bank_changes, 1);
     require("stuck windows", u_scoreboard.stuck_windows, 1);
-    require("bad windows", u_scoreboard.bad_windows, 2);
+    require("bad windows", u_scoreboard.bad_windows, 3);
     end_case("schedule", 0, 3600, 3, 1'b0, 3, 0, 0, e0, c0);
+  endtask
+
+  // Four windows cycle through the three rates with a PHASE above half the
+  // shorter periods. Window 1 changes a loop setting outside STEP, window 2 a
+  // STEP field and window 3 PHASE, so only windows 2 and 3 restart and only
+  // window 2 has a STEP change.
+  logic [3:0] restart_seen;
+  logic [3:0] step_seen;
+  int         decisions_seen;
+
+  always @(posedge clk) begin
+    if (sched_store_decide && decisions_seen < 4) begin
+      restart_seen[decisions_seen] = sched_loop_window_q.restart;
+      step_seen[decisions_seen]    = sched_loop_window_q.step_changed;
+      decisions_seen++;
+    end
+  end
+
+  task automatic case_rates();
+    int unsigned   e0 = u_scoreboard.error_count;
+    int unsigned   c0 = checker_failures();
+    skw_loop_cfg_t loop;
+    begin_case(4, 10, 3, 6, 1'b1, 32'b0110);
+    decisions_seen = 0;
+    loop           = reset_loop_cfg();
+    loop.clip_max  = 17'd1000;
+    change_loop(300, loop);
+    loop.gain_shift = 4'd5;
+    change_loop(1400, loop);
+    change_cfg(2700, 10, 3, 7, 1'b1);
+    repeat (4 + 64 + 4 * 1280 + 40) @(posedge clk);
+    for (int r = 0; r < 3; r++) require($sformatf("windows at rate %0d", r),
+                                       u_scoreboard.rate_windows[r], 1);
+    if (decisions_seen != 4 || restart_seen != 4'b1100 || step_seen != 4'b0100) begin
+      u_scoreboard.fail($sformatf(
+                        "decisions %0d restart %b step change %b, expected 4 1100 0100",
+                        decisions_seen,
+                        restart_seen,
+                        step_seen
+                        ));
+    end
+    end_case("rates", 0, 5000, 4, 1'b0, 0, 0, 0, e0, c0);
   endtask
 
   task automatic case_lane_errors();
     int unsigned e0 = u_scoreboard.error_count;
     int unsigned c0 = checker_failures();
-    begin_case(20, 10, 1, 1, 1'b1, 32'b0);
+    begin_case(20, 10, 2, 1, 1'b1, 32'b0);
     u_model.add_fault(FAULT_SPURIOUS, 1, 5);
     u_model.add_fault(FAULT_SPURIOUS, LAST_LANE, 12);
     u_model.add_fault(FAULT_LOSE, GROUP_LANE, 70);
@@ -382,19 +477,20 @@ module skw_capture_tb
   task automatic case_lock_edge(int start_delay, bit expect_timeout);
     int unsigned e0 = u_scoreboard.error_count;
     int unsigned c0 = checker_failures();
-    begin_case(start_delay, 10, 0, 0, 1'b1, 32'b0);
+    begin_case(start_delay, 10, 2, 0, 1'b1, 32'b0);
     end_case($sformatf("lock_at_%0d", start_delay), start_delay + 100, 90, 0, expect_timeout, 0, 0,
              0, e0, c0);
   endtask
 
-  // Traffic with a skip in every frame, so the divider is away from rotation 0
-  // with requests pending when reset hits. Lane words are present in the first
-  // clock after reset.
+  // Traffic with a skip every fourth frame, so a request is always pending
+  // when reset hits and the divider is away from rotation 0. Lane words are
+  // present in the first clock after reset.
   task automatic case_reset_traffic();
     int unsigned e0 = u_scoreboard.error_count;
     int unsigned c0 = checker_failures();
-    begin_case(0, 10, 0, 0, 1'b1, 32'b0);
+    begin_case(0, 10, 2, 1, 1'b1, 32'b0);
     repeat (64 + 37) @(posedge clk);
+    if (sched_reg_rot == '0) u_scoreboard.fail("rotation 0 when reset hit");
     #3 rst_n = 1'b0;
     repeat (2) @(posedge clk);
     rst_n <= 1'b1;
@@ -409,9 +505,11 @@ module skw_capture_tb
     #1 rst_n = 1'b0;
     store_pattern = 0;
     reg_sched_cfg = make_cfg(13, 13 - LM, 0, 1'b1);
+    reg_loop_cfg  = reset_loop_cfg();
     u_scoreboard.latency = u_capture.CAPTURE_LATENCY;
 
     case_schedule();
+    case_rates();
     case_lane_errors();
     case_rotation_slip();
     case_spontaneous_skip();
