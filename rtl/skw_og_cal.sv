@@ -1,5 +1,5 @@
 // ============================================================================
-// skw_og_cal.sv : per-sub-ADC offset and gain correction
+// skw_og_cal.sv : per-sub-ADC offset and gain correction and loops
 // ============================================================================
 module skw_og_cal
   import skw_pkg::*;
@@ -8,18 +8,26 @@ module skw_og_cal
     parameter  int N   = 12,
     localparam int Y_W = y_width(N)
 ) (
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  skw_frame_t                  cap_og_frame_q,
-    input  logic       [M-1:0][  N-1:0] cap_og_word_q,
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  skw_frame_t                                    cap_og_frame_q,
+    input  logic        [          M-1:0][         N-1:0] cap_og_word_q,
     // The application path reads no sample mark
     // verilator lint_off UNUSEDSIGNAL
-    input  skw_mark_t  [M-1:0]          cap_og_mark_q,
+    input  skw_mark_t   [          M-1:0]                 cap_og_mark_q,
     // Each stage reads only its own fields of a bank entry
-    input  skw_coef_t  [  1:0][  M-1:0] bank_dp_coef,
+    input  skw_coef_t   [            1:0][         M-1:0] bank_dp_coef,
+    // The loops read only L and their own step shifts
+    input  skw_window_t                                   sched_loop_window_q,
     // verilator lint_on UNUSEDSIGNAL
-    output skw_frame_t                  og_coarse_frame_q,
-    output logic       [M-1:0][Y_W-1:0] og_coarse_y_q
+    output skw_frame_t                                    og_coarse_frame_q,
+    output logic        [          M-1:0][       Y_W-1:0] og_coarse_y_q,
+    output logic                                          og_sup_done_q,
+    output logic signed [POWER_EXP_W-1:0]                 og_sup_power_exp_q,
+    output logic        [     NORM_W-1:0]                 og_sup_norm_ofs_q,
+    output logic        [     NORM_W-1:0]                 og_sup_norm_gain_q,
+    output logic        [          M-1:0][ OFS_UPD_W-1:0] og_store_ofs_update_q,
+    output logic        [          M-1:0][GAIN_UPD_W-1:0] og_store_gain_update_q
 );
 
   // ==========================================================================
@@ -165,5 +173,59 @@ module skw_og_cal
       og_coarse_y_q[p] <= sum_tree + sum_tree_carry;
     end
   end
+
+  // ==========================================================================
+  // Window sums and loops
+  // ==========================================================================
+  // Sums of rounded samples and of their squares hold 2^16 frames of the
+  // largest |yi| without a wrap.
+  // verilog_format: off
+  localparam longint YI_BOUND = (Y_BOUND + (1 << Y_FRAC) - 1) >>> Y_FRAC;
+  localparam int     MAG_W    = $clog2(YI_BOUND + 1);
+  localparam int     SUM1_W   = MAG_W + 1 + LOG2_L_MAX;
+  localparam int     SUM2_W   = 2 * MAG_W + LOG2_L_MAX;
+  // verilog_format: on
+
+  logic                     stats_loop_valid_q;
+  logic [M-1:0][SUM1_W-1:0] stats_loop_sum1_q;
+  logic [M-1:0][SUM2_W-1:0] stats_loop_sum2_q;
+
+  skw_og_stats #(
+      .M     (M),
+      .Y_W   (Y_W),
+      .MAG_W (MAG_W),
+      .SUM1_W(SUM1_W),
+      .SUM2_W(SUM2_W)
+  ) u_stats (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .og_stats_measured (og_coarse_frame_q.measured),
+      .og_stats_rot      (og_coarse_frame_q.rot[LM-1:0]),
+      .og_stats_y        (og_coarse_y_q),
+      .stats_loop_valid_q(stats_loop_valid_q),
+      .stats_loop_sum1_q (stats_loop_sum1_q),
+      .stats_loop_sum2_q (stats_loop_sum2_q)
+  );
+
+  skw_og_loop #(
+      .M     (M),
+      .SUM1_W(SUM1_W),
+      .SUM2_W(SUM2_W)
+  ) u_loop (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .sched_loop_log2_l     (sched_loop_window_q.log2_l),
+      .sched_loop_ofs_shift  (sched_loop_window_q.loop.ofs_shift),
+      .sched_loop_gain_shift (sched_loop_window_q.loop.gain_shift),
+      .stats_loop_valid_q    (stats_loop_valid_q),
+      .stats_loop_sum1_q     (stats_loop_sum1_q),
+      .stats_loop_sum2_q     (stats_loop_sum2_q),
+      .og_sup_done_q         (og_sup_done_q),
+      .og_sup_power_exp_q    (og_sup_power_exp_q),
+      .og_sup_norm_ofs_q     (og_sup_norm_ofs_q),
+      .og_sup_norm_gain_q    (og_sup_norm_gain_q),
+      .og_store_ofs_update_q (og_store_ofs_update_q),
+      .og_store_gain_update_q(og_store_gain_update_q)
+  );
 
 endmodule

@@ -21,6 +21,8 @@ sources=(
   rtl/skw_csa_mult.sv
   rtl/skw_csa_fir.sv
   rtl/skw_coef_rotate.sv
+  rtl/skw_og_stats.sv
+  rtl/skw_og_loop.sv
   rtl/skw_og_cal.sv
   rtl/skw_coarse_corr.sv
   rtl/skw_fine_corr.sv

@@ -79,9 +79,17 @@ module skw_datapath_tb
       .cap_og_frame_q   (cap_og_frame_q),
       .cap_og_word_q    (cap_og_word_q),
       .cap_og_mark_q    (cap_og_mark_q),
-      .bank_dp_coef     (bank_dp_coef),
-      .og_coarse_frame_q(og_coarse_frame_q),
-      .og_coarse_y_q    (og_coarse_y_q)
+      .bank_dp_coef          (bank_dp_coef),
+      .og_coarse_frame_q     (og_coarse_frame_q),
+      .og_coarse_y_q         (og_coarse_y_q),
+      // the loop outputs are not part of this testbench
+      .sched_loop_window_q   ('0),
+      .og_sup_done_q         (),
+      .og_sup_power_exp_q    (),
+      .og_sup_norm_ofs_q     (),
+      .og_sup_norm_gain_q    (),
+      .og_store_ofs_update_q (),
+      .og_store_gain_update_q()
   );
 
   skw_coarse_corr #(

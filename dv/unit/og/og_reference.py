@@ -1,0 +1,221 @@
+# ============================================================================
+# og_reference.py : offset and gain loop stimulus and expected results
+# ============================================================================
+
+import argparse
+import pathlib
+import sys
+
+import numpy as np
+
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "model"))
+
+from skw_model_arith import (clog2, gain_update, offset_gain, offset_update, power_exponent,  # noqa: E402
+                             round_shift, saturate)
+
+PRE_FRAMES = 8
+GAP_FRAMES = 248
+DECIDE_OFFSET = 205
+SETTINGS_CHANGE = 12
+RESET_CLOCKS = 3
+LONG_LENGTH = 1 << 16
+OFFSET_UPDATE_WIDTH = 18
+GAIN_UPDATE_WIDTH = 18
+NORM_LIMIT = 2**32 - 1
+
+
+class Writer:
+    def __init__(self, path, m, n):
+        self.file = open(path, "w")
+        self.m = m
+        self.n = n
+
+    def window(self, log2_length, offset_shift, gain_shift, bank, coefficients):
+        self.file.write(f"W {log2_length} {offset_shift} {gain_shift} {bank}\n")
+        values = [int(v) for b in range(2) for v in (*coefficients[b][0], *coefficients[b][1])]
+        self.file.write("C " + " ".join(map(str, values)) + "\n")
+
+    def frames(self, repeat, measured, rotation, words, event=0):
+        self.file.write(f"F {repeat} {int(measured)} {rotation} {event} " + " ".join(map(str, words)) + "\n")
+
+    def expected(self, result):
+        values = [result["power"], result["norm_offset"], result["norm_gain"], *result["offset"], *result["gain"]]
+        self.file.write("X " + " ".join(map(str, values)) + "\n")
+
+    def reset(self):
+        self.file.write(f"R {RESET_CLOCKS}\n")
+
+    def close(self):
+        self.file.write("Q\n")
+        self.file.close()
+
+
+# ============================================================================
+# Expected results of one window
+# ============================================================================
+
+def window_result(words, rotations, coefficients, bank, m, log2_length, offset_shift, gain_shift):
+    offsets, gains = (np.asarray(c, dtype=np.int64) for c in coefficients[bank])
+    positions = np.arange(m)
+    tags = (positions[None, :] + rotations[:, None]) % m
+    y = offset_gain(words, offsets[tags], gains[tags])
+    rounded = round_shift(y, 4)
+    first_sums = np.zeros(m, dtype=np.int64)
+    second_sums = np.zeros(m, dtype=np.int64)
+    np.add.at(first_sums, tags, rounded)
+    np.add.at(second_sums, tags, rounded * rounded)
+
+    offset = offset_update(first_sums, m, log2_length, offset_shift)
+    gain = gain_update(second_sums, m, log2_length, gain_shift)
+    return {
+        "power": power_exponent(second_sums, m, log2_length),
+        "norm_offset": min(sum(abs(d) for d in offset), NORM_LIMIT),
+        "norm_gain": min(sum(abs(d) for d in gain), NORM_LIMIT),
+        "offset": [saturate(d, OFFSET_UPDATE_WIDTH) for d in offset],
+        "gain": [saturate(d, GAIN_UPDATE_WIDTH) for d in gain],
+        "clamped": any(abs(d) >= 1 << (OFFSET_UPDATE_WIDTH - 1) for d in offset)
+                   or any(abs(d) >= 1 << (GAIN_UPDATE_WIDTH - 1) for d in gain),
+        "log_power": clog2(int(second_sums.sum())),
+    }
+
+
+# ============================================================================
+# Window kinds
+# ============================================================================
+
+def random_coefficients(rng, m, scale):
+    offsets = rng.integers(-scale[0], scale[0], m, endpoint=True)
+    gains = rng.integers(-scale[1], scale[1], m, endpoint=True)
+    return offsets, gains
+
+
+def stimulus(rng, kind, m, n, length):
+    low, high = -(1 << (n - 1)), (1 << (n - 1)) - 1
+    rotations = rng.integers(0, m, length)
+    coefficients = [random_coefficients(rng, m, (32768 - 1, 32768 - 1)) for _ in range(2)]
+    if kind == "uniform":
+        words = rng.integers(low, high, (length, m), endpoint=True)
+    elif kind == "small":
+        words = rng.integers(-20, 20, (length, m), endpoint=True)
+        coefficients = [random_coefficients(rng, m, (2000, 3000)) for _ in range(2)]
+    elif kind == "tone":
+        samples = np.arange(length * m)
+        frequency = rng.uniform(0.01, 0.49)
+        amplitude = rng.uniform(0.05, 0.95) * high
+        tone = amplitude * np.sin(2 * np.pi * frequency * samples + rng.uniform(0, 2 * np.pi))
+        words = np.clip(np.round(tone), low, high).astype(np.int64).reshape(length, m)
+        coefficients = [random_coefficients(rng, m, (3000, 2000)) for _ in range(2)]
+    elif kind == "silence":
+        words = np.zeros((length, m), dtype=np.int64)
+        coefficients = [(np.zeros(m, dtype=np.int64), np.zeros(m, dtype=np.int64)) for _ in range(2)]
+    elif kind == "single":
+        # one sub-ADC carries all the power, as an exact power of two
+        words = np.zeros((length, m), dtype=np.int64)
+        offsets = np.zeros(m, dtype=np.int64)
+        offsets[rng.integers(0, m)] = -64
+        coefficients = [(offsets, np.zeros(m, dtype=np.int64)) for _ in range(2)]
+    else:
+        raise ValueError(kind)
+    return words, rotations, coefficients
+
+
+def extreme_stimulus(m, n, rotation, polarity):
+    # the largest |y|, one tag at one sign and the others at the other, so the
+    # sums reach their widths and the offset update saturates
+    low, high = -(1 << (n - 1)), (1 << (n - 1)) - 1
+    tags = (np.arange(m) + rotation) % m
+    lone = (tags == 0) if polarity > 0 else (tags != 0)
+    words = np.where(lone, high, low)
+    offsets = np.where(np.arange(m) == 0, -32768, 32767) if polarity > 0 else \
+        np.where(np.arange(m) == 0, 32767, -32768)
+    gains = np.full(m, 32767)
+    return words, [(offsets, gains), (offsets, gains)]
+
+
+# ============================================================================
+# Run
+# ============================================================================
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--m", type=int, required=True)
+    parser.add_argument("--n", type=int, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--windows", type=int, default=30)
+    parser.add_argument("--out", required=True)
+    arguments = parser.parse_args()
+    m, n = arguments.m, arguments.n
+    rng = np.random.default_rng([arguments.seed, m, n])
+    writer = Writer(arguments.out, m, n)
+
+    kinds = ["uniform", "small", "tone", "silence", "single"]
+    plan = [kinds[i % len(kinds)] for i in range(arguments.windows)]
+    resets = {7: "measured", 13: "gap"}
+    checked = clamped = 0
+    low_power = high_power = 0
+
+    for index, kind in enumerate(plan):
+        length = 1 if index == 2 else int(rng.integers(2, 300))
+        log2_length = int(rng.integers(10, 16, endpoint=True))
+        offset_shift = 1 if index % 4 == 0 else int(rng.integers(1, 15, endpoint=True))
+        gain_shift = 1 if index % 4 == 1 else int(rng.integers(1, 15, endpoint=True))
+        bank = int(rng.integers(0, 2))
+        words, rotations, coefficients = stimulus(rng, kind, m, n, length)
+        write_window(writer, rng, m, n, words, rotations, coefficients, bank, log2_length, offset_shift,
+                     gain_shift, resets.get(index))
+        if index not in resets:
+            result = window_result(words, rotations, coefficients, bank, m, log2_length, offset_shift, gain_shift)
+            checked += 1
+            clamped += result["clamped"]
+            low_power += result["log_power"] == 0
+            high_power += result["log_power"] > 31
+
+    # the longest window, then a short one, at the extremes of y
+    for length, log2_length, polarity in ((LONG_LENGTH, 16, 1), (1 << 10, 10, -1)):
+        rotation = int(rng.integers(0, m))
+        words, coefficients = extreme_stimulus(m, n, rotation, polarity)
+        words = np.tile(words, (length, 1))
+        rotations = np.full(length, rotation)
+        write_window(writer, rng, m, n, words, rotations, coefficients, 0, log2_length, 1, 1, None, chunk=length)
+        result = window_result(words, rotations, coefficients, 0, m, log2_length, 1, 1)
+        checked += 1
+        clamped += result["clamped"]
+        high_power += result["log_power"] > 31
+    writer.close()
+    print(f"reference: {checked} windows checked, {clamped} with a clamped update, "
+          f"{low_power} with zero power, {high_power} with a power sum past 32 bits, {len(resets)} resets")
+
+
+def write_window(writer, rng, m, n, words, rotations, coefficients, bank, log2_length, offset_shift, gain_shift,
+                 reset, chunk=1):
+    low, high = -(1 << (n - 1)), (1 << (n - 1)) - 1
+    length = len(words)
+    writer.window(log2_length, offset_shift, gain_shift, bank, coefficients)
+
+    def idle(count):
+        for _ in range(count):
+            writer.frames(1, False, int(rng.integers(0, m)), rng.integers(low, high, m, endpoint=True))
+
+    idle(PRE_FRAMES)
+    for start in range(0, length, chunk):
+        if reset == "measured" and start == length // 2:
+            writer.reset()
+            return
+        writer.frames(min(chunk, length - start), True, int(rotations[start]), words[start])
+    if reset == "gap":
+        idle(int(rng.integers(0, 40)))
+        writer.reset()
+        return
+    # other settings while the passes run, which the loops must not see
+    idle(SETTINGS_CHANGE)
+    writer.window(int(rng.integers(10, 16, endpoint=True)), int(rng.integers(1, 15, endpoint=True)),
+                  int(rng.integers(1, 15, endpoint=True)), bank, coefficients)
+    idle(DECIDE_OFFSET - SETTINGS_CHANGE)
+    result = window_result(words, rotations, coefficients, bank, m, log2_length, offset_shift, gain_shift)
+    writer.expected(result)
+    writer.frames(1, False, int(rng.integers(0, m)), rng.integers(low, high, m, endpoint=True), event=1)
+    idle(GAP_FRAMES - DECIDE_OFFSET - 1)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,320 @@
+// ============================================================================
+// skw_og_loop.sv : serial offset and gain updates over the gap
+// ============================================================================
+module skw_og_loop
+  import skw_pkg::*;
+#(
+    parameter int M      = 16,
+    parameter int SUM1_W = 29,
+    parameter int SUM2_W = 40
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic        [            4:0]                 sched_loop_log2_l,
+    input  logic        [            3:0]                 sched_loop_ofs_shift,
+    input  logic        [            3:0]                 sched_loop_gain_shift,
+    input  logic                                          stats_loop_valid_q,
+    input  logic        [          M-1:0][    SUM1_W-1:0] stats_loop_sum1_q,
+    input  logic        [          M-1:0][    SUM2_W-1:0] stats_loop_sum2_q,
+    output logic                                          og_sup_done_q,
+    output logic signed [POWER_EXP_W-1:0]                 og_sup_power_exp_q,
+    output logic        [     NORM_W-1:0]                 og_sup_norm_ofs_q,
+    output logic        [     NORM_W-1:0]                 og_sup_norm_gain_q,
+    output logic        [          M-1:0][ OFS_UPD_W-1:0] og_store_ofs_update_q,
+    output logic        [          M-1:0][GAIN_UPD_W-1:0] og_store_gain_update_q
+);
+
+  // ==========================================================================
+  // Formats
+  // ==========================================================================
+  // The smallest legal sample-sum shift (LOG2_L = 10, OFS_SHIFT = 1) sets the
+  // width of A. B never exceeds 2^(15 - GAIN_SHIFT), because no square sum of
+  // a tag exceeds the power-of-two ceiling of their total.
+  // verilog_format: off
+  localparam int LM          = $clog2(M);
+  localparam int SHIFT1_MIN  = LOG2_L_MIN + LM + 1 - OFS_FRAC;
+  localparam int SHIFT1_W    = 6;
+  localparam int A_W         = SUM1_W - SHIFT1_MIN;
+  localparam int A_SUM_W     = A_W + LM;
+  localparam int DO_W        = A_W + LM + 1;
+  localparam int POWER_W     = SUM2_W + LM;
+  localparam int LOW_W       = 31;
+  localparam int HIGH_W      = POWER_W - LOW_W;
+  localparam int LOG_W       = $clog2(POWER_W + 1);
+  localparam int BASE_W      = 6;
+  localparam int SCALE_SH_W  = $clog2(POWER_W + 16);
+  localparam int B_W         = GAIN_FRAC;
+  localparam int B_SUM_W     = B_W + LM;
+  localparam int DG_W        = B_W + LM + 1;
+  localparam int PASS_TAIL   = 3;
+  localparam int STEP_W      = $clog2(M + PASS_TAIL);
+  localparam int TREE_LEVELS = $clog2(POWER_W);
+  localparam int TREE_LEAVES = 2 ** TREE_LEVELS;
+  // verilog_format: on
+
+  // Neither norm can reach 2^32 at any configuration, so the saturation of
+  // the norms never acts and is left out.
+  if (DO_W + LM > NORM_W || DG_W + LM > NORM_W) begin : g_norm_error
+    $fatal(1, "update norm exceeds %0d bits", NORM_W);
+  end
+
+  if (DO_W > 32 || A_SUM_W > 32 || HIGH_W > 32 || HIGH_W < 1) begin : g_add_error
+    $fatal(1, "offset loop add wider than 32 bits");
+  end
+
+  if (LOG_W + 1 > POWER_EXP_W) begin : g_power_error
+    $fatal(1, "power exponent exceeds %0d bits", POWER_EXP_W);
+  end
+
+  // ==========================================================================
+  // Passes over the tags
+  // ==========================================================================
+  // Each pass reads the M tags one per clock and then waits PASS_TAIL clocks
+  // for the read, compute and result stages to drain. The sums pass forms the
+  // totals of A and of the squares, the scale pass the total of B and the
+  // update pass the updates and their norms.
+  typedef enum logic [1:0] {
+    PASS_IDLE,
+    PASS_SUMS,
+    PASS_SCALE,
+    PASS_UPDATE
+  } pass_e;
+
+  typedef struct packed {
+    logic  valid;
+    pass_e pass;
+  } stage_t;
+
+  pass_e               pass_q;
+  logic   [STEP_W-1:0] step_q;
+  logic                issue;
+  logic                pass_end;
+  stage_t              read_q;
+  stage_t              compute_q;
+
+  assign issue    = (pass_q != PASS_IDLE) && (step_q < STEP_W'(M));
+  assign pass_end = (pass_q != PASS_IDLE) && (step_q == STEP_W'(M + PASS_TAIL - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pass_q        <= PASS_IDLE;
+      step_q        <= '0;
+      og_sup_done_q <= 1'b0;
+      read_q        <= '0;
+      compute_q     <= '0;
+    end else begin
+      read_q.valid <= issue;
+      read_q.pass  <= pass_q;
+      compute_q    <= read_q;
+
+      if (stats_loop_valid_q) begin
+        pass_q        <= PASS_SUMS;
+        step_q        <= '0;
+        og_sup_done_q <= 1'b0;
+      end else if (pass_end) begin
+        step_q <= '0;
+        unique case (pass_q)
+          PASS_SUMS:  pass_q <= PASS_SCALE;
+          PASS_SCALE: pass_q <= PASS_UPDATE;
+          default: begin
+            pass_q        <= PASS_IDLE;
+            og_sup_done_q <= 1'b1;
+          end
+        endcase
+      end else if (pass_q != PASS_IDLE) begin
+        step_q <= step_q + STEP_W'(1);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Window settings
+  // ==========================================================================
+  // Taken when the sums arrive, so a settings change later in the gap cannot
+  // reach the passes.
+  logic [SHIFT1_W-1:0] ofs_shift_d;
+  logic [SHIFT1_W-1:0] ofs_shift_q;
+  logic [         3:0] gain_step_q;
+  logic [  BASE_W-1:0] power_base_q;
+
+  assign ofs_shift_d = SHIFT1_W'(sched_loop_log2_l) + SHIFT1_W'(LM) + SHIFT1_W'(sched_loop_ofs_shift)
+      - SHIFT1_W'(OFS_FRAC);
+
+  always_ff @(posedge clk_i) begin
+    if (stats_loop_valid_q) begin
+      ofs_shift_q  <= ofs_shift_d;
+      gain_step_q  <= sched_loop_gain_shift;
+      power_base_q <= BASE_W'(sched_loop_log2_l) + BASE_W'(LM);
+    end
+  end
+
+  // ==========================================================================
+  // Read stage
+  // ==========================================================================
+  // B = S2 >>> kg with kg = clog2(sum S2) + GAIN_SHIFT + 1 - 16, taken as
+  // (S2 << 15) >> (clog2(sum S2) + GAIN_SHIFT) so the shift is never negative.
+  logic [        LM-1:0] index;
+  logic [    SUM1_W-1:0] read_sum1;
+  logic [    SUM2_W-1:0] read_sum2;
+  logic [SCALE_SH_W-1:0] scale_shift;
+  logic [     LOG_W-1:0] power_log_q;
+  logic [       A_W-1:0] read_a;
+  logic [       B_W-1:0] read_b;
+  logic [       A_W-1:0] read_a_q;
+  logic [       B_W-1:0] read_b_q;
+  logic [    SUM2_W-1:0] read_square_q;
+
+  assign index       = step_q[LM-1:0];
+  assign read_sum1   = stats_loop_sum1_q[index];
+  assign read_sum2   = stats_loop_sum2_q[index];
+  assign read_a      = A_W'($signed(read_sum1) >>> ofs_shift_q);
+  assign scale_shift = SCALE_SH_W'(power_log_q) + SCALE_SH_W'(gain_step_q);
+  assign read_b      = B_W'({read_sum2, (GAIN_FRAC - 1)'(0)} >> scale_shift);
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      read_a_q      <= read_a;
+      read_b_q      <= read_b;
+      read_square_q <= read_sum2;
+    end
+  end
+
+  // ==========================================================================
+  // Compute stage
+  // ==========================================================================
+  logic [A_SUM_W-1:0] sum_a_q;
+  logic [B_SUM_W-1:0] sum_b_q;
+  logic [  LOW_W-1:0] power_low_q;
+  logic               power_carry_q;
+  logic [ HIGH_W-1:0] power_high_q;
+  logic [ HIGH_W-1:0] power_part_q;
+  logic [   DO_W-1:0] ofs_delta_q;
+  logic [   DG_W-1:0] gain_delta_q;
+  logic [    LOW_W:0] power_low_next;
+
+  assign power_low_next = {1'b0, power_low_q} + (LOW_W + 1)'(read_square_q[LOW_W-1:0]);
+
+  // totals, cleared when the sums of a window arrive
+  always_ff @(posedge clk_i) begin
+    if (stats_loop_valid_q) begin
+      sum_a_q       <= '0;
+      sum_b_q       <= '0;
+      power_low_q   <= '0;
+      power_carry_q <= 1'b0;
+    end else if (read_q.valid) begin
+      unique case (read_q.pass)
+        PASS_SUMS: begin
+          sum_a_q       <= sum_a_q + A_SUM_W'($signed(read_a_q));
+          power_low_q   <= power_low_next[LOW_W-1:0];
+          power_carry_q <= power_low_next[LOW_W];
+          power_part_q  <= HIGH_W'(read_square_q[SUM2_W-1:LOW_W]);
+        end
+        PASS_SCALE: begin
+          sum_b_q <= sum_b_q + B_SUM_W'(read_b_q);
+        end
+        default: begin
+          ofs_delta_q  <= (DO_W'($signed(read_a_q)) <<< LM) - DO_W'($signed(sum_a_q));
+          gain_delta_q <= DG_W'(sum_b_q) - (DG_W'(read_b_q) << LM);
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
+  // Power exponent
+  // ==========================================================================
+  // clog2(v) is the position of the leading one, plus one when any lower bit
+  // is set, found by a tree of pairs instead of a priority chain.
+  function automatic logic [LOG_W-1:0] ceil_log2(input logic [POWER_W-1:0] value);
+    logic [TREE_LEAVES-1:0]                  any;
+    logic [TREE_LEAVES-1:0]                  many;
+    logic [TREE_LEAVES-1:0][TREE_LEVELS-1:0] top;
+    logic                                    high_any;
+    logic                                    low_any;
+
+    any  = TREE_LEAVES'(value);
+    many = '0;
+    top  = '0;
+    for (int level = 0; level < TREE_LEVELS; level++) begin
+      for (int node = 0; node < (TREE_LEAVES >> (level + 1)); node++) begin
+        high_any   = any[2*node+1];
+        low_any    = any[2*node];
+        many[node] = many[2*node+1] || many[2*node] || (high_any && low_any);
+        top[node]  = high_any ? (top[2*node+1] | TREE_LEVELS'(1 << level)) : top[2*node];
+        any[node]  = high_any || low_any;
+      end
+    end
+    return LOG_W'(top[0]) + LOG_W'(many[0]);
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    if (pass_end && (pass_q == PASS_SUMS)) begin
+      power_log_q <= ceil_log2({power_high_q, power_low_q});
+    end
+  end
+
+  // ==========================================================================
+  // Result stage
+  // ==========================================================================
+  logic [ OFS_UPD_W-1:0] ofs_clamped;
+  logic [GAIN_UPD_W-1:0] gain_clamped;
+  logic                  ofs_negative;
+  logic                  gain_negative;
+
+  assign ofs_negative  = ofs_delta_q[DO_W-1];
+  assign gain_negative = gain_delta_q[DG_W-1];
+
+  if (DO_W > OFS_UPD_W) begin : g_ofs_saturate
+    logic [DO_W-OFS_UPD_W:0] upper;
+
+    assign upper = ofs_delta_q[DO_W-1:OFS_UPD_W-1];
+    assign ofs_clamped = (&upper || !(|upper)) ? ofs_delta_q[OFS_UPD_W-1:0] :
+        {ofs_negative, {(OFS_UPD_W - 1) {!ofs_negative}}};
+  end else begin : g_ofs_extend
+    assign ofs_clamped = OFS_UPD_W'($signed(ofs_delta_q));
+  end
+
+  if (DG_W > GAIN_UPD_W) begin : g_gain_saturate
+    logic [DG_W-GAIN_UPD_W:0] upper;
+
+    assign upper = gain_delta_q[DG_W-1:GAIN_UPD_W-1];
+    assign gain_clamped = (&upper || !(|upper)) ? gain_delta_q[GAIN_UPD_W-1:0] :
+        {gain_negative, {(GAIN_UPD_W - 1) {!gain_negative}}};
+  end else begin : g_gain_extend
+    assign gain_clamped = GAIN_UPD_W'($signed(gain_delta_q));
+  end
+
+  // A negative update adds its complement and a carry in, so each norm takes
+  // one add per tag.
+  always_ff @(posedge clk_i) begin
+    if (stats_loop_valid_q) begin
+      og_sup_norm_ofs_q  <= '0;
+      og_sup_norm_gain_q <= '0;
+      power_high_q       <= '0;
+    end else if (compute_q.valid) begin
+      unique case (compute_q.pass)
+        PASS_SUMS: begin
+          power_high_q <= power_high_q + power_part_q + HIGH_W'(power_carry_q);
+        end
+        PASS_UPDATE: begin
+          og_sup_norm_ofs_q <= og_sup_norm_ofs_q + NORM_W'(ofs_delta_q ^ {DO_W{ofs_negative}})
+              + NORM_W'(ofs_negative);
+          og_sup_norm_gain_q <= og_sup_norm_gain_q + NORM_W'(gain_delta_q ^ {DG_W{gain_negative}})
+              + NORM_W'(gain_negative);
+          og_store_ofs_update_q <= {ofs_clamped, og_store_ofs_update_q[M-1:1]};
+          og_store_gain_update_q <= {gain_clamped, og_store_gain_update_q[M-1:1]};
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // power exponent EP = clog2(sum S2) - LL - LM
+  always_ff @(posedge clk_i) begin
+    if (pass_end && (pass_q == PASS_UPDATE)) begin
+      og_sup_power_exp_q <= POWER_EXP_W'($signed({1'b0, power_log_q})) -
+          POWER_EXP_W'($signed({1'b0, power_base_q}));
+    end
+  end
+
+endmodule

@@ -1,0 +1,188 @@
+// ============================================================================
+// skw_og_stats.sv : per-tag sums of rounded samples and squares
+// ============================================================================
+module skw_og_stats
+  import skw_pkg::*;
+#(
+    parameter int M      = 16,
+    parameter int Y_W    = 18,
+    parameter int MAG_W  = 12,
+    parameter int SUM1_W = MAG_W + 1 + LOG2_L_MAX,
+    parameter int SUM2_W = 2 * MAG_W + LOG2_L_MAX
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             og_stats_measured,
+    input  logic [$clog2(M)-1:0]             og_stats_rot,
+    input  logic [        M-1:0][   Y_W-1:0] og_stats_y,
+    output logic                             stats_loop_valid_q,
+    output logic [        M-1:0][SUM1_W-1:0] stats_loop_sum1_q,
+    output logic [        M-1:0][SUM2_W-1:0] stats_loop_sum2_q
+);
+
+  // ==========================================================================
+  // Formats
+  // ==========================================================================
+  // verilog_format: off
+  localparam int LM     = $clog2(M);
+  localparam int YI_W   = MAG_W + 1;
+  localparam int SQ_W   = 2 * MAG_W;
+  localparam int LOW_W  = 31;
+  localparam int HIGH_W = SUM2_W - LOW_W;
+  localparam int ROWS   = MAG_W + 1;
+  // verilog_format: on
+
+  // The low part of the square sum and its carry out make one 32-bit add
+  if (SQ_W > LOW_W || HIGH_W < 1) begin : g_width_error
+    $fatal(1, "square sum split does not fit %0d + %0d bits", LOW_W, HIGH_W);
+  end
+
+  // ==========================================================================
+  // Frame marks through the stages
+  // ==========================================================================
+  // Stage 1 rounds and rotates, stage 2 adds the sample and forms the square,
+  // stage 3 adds the square to the low part and stage 4 takes its carry.
+  typedef struct packed {
+    logic measured;
+    logic first;
+  } stats_mark_t;
+
+  stats_mark_t [3:1] mark_q;
+  stats_mark_t       mark_in;
+
+  assign mark_in.measured = og_stats_measured;
+  assign mark_in.first    = og_stats_measured && !mark_q[1].measured;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_q             <= '0;
+      stats_loop_valid_q <= 1'b0;
+    end else begin
+      mark_q[1]          <= mark_in;
+      mark_q[2]          <= mark_q[1];
+      mark_q[3]          <= mark_q[2];
+      stats_loop_valid_q <= mark_q[3].measured && !mark_q[2].measured;
+    end
+  end
+
+  // ==========================================================================
+  // Rounding and rotation to tag order
+  // ==========================================================================
+  // Step s moves every entry up by 2^s places, so entry t ends up holding
+  // position (t - rot) mod M, whose tag is t.
+  logic [M-1:0][YI_W-1:0] rounded;
+  logic [M-1:0][YI_W-1:0] rotated  [LM+1];
+  logic [M-1:0][YI_W-1:0] sample_q;
+
+  for (genvar p = 0; p < M; p++) begin : g_round
+    assign rounded[p] = YI_W'(($signed(og_stats_y[p]) + (Y_W + 1)'(1 << (Y_FRAC - 1))) >>> Y_FRAC);
+  end
+
+  assign rotated[0] = rounded;
+
+  for (genvar s = 0; s < LM; s++) begin : g_rotate
+    for (genvar t = 0; t < M; t++) begin : g_tag
+      assign rotated[s+1][t] = og_stats_rot[s] ? rotated[s][(t+M-2**s)%M] : rotated[s][t];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mark_in.measured) begin
+      sample_q <= rotated[LM];
+    end
+  end
+
+  // ==========================================================================
+  // Per-tag sums
+  // ==========================================================================
+  for (genvar t = 0; t < M; t++) begin : g_tag
+    logic [ MAG_W-1:0]           magnitude;
+    logic                        negative;
+    logic [  ROWS-1:0][SQ_W-1:0] square_rows;
+    logic [  SQ_W-1:0]           square_sum;
+    logic [  SQ_W-1:0]           square_carry;
+    logic [  SQ_W-1:0]           square_sum_q;
+    logic [  SQ_W-1:0]           square_carry_q;
+    logic [SUM1_W-1:0]           sum1_q;
+    logic [ LOW_W-1:0]           low_q;
+    logic                        low_carry_q;
+    logic [HIGH_W-1:0]           high_q;
+    logic [       2:0][ LOW_W:0] low_rows;
+    logic [   LOW_W:0]           low_sum;
+    logic [   LOW_W:0]           low_carry;
+    logic [   LOW_W:0]           low_next;
+
+    // sample sum
+    always_ff @(posedge clk_i) begin
+      if (mark_q[1].measured) begin
+        sum1_q <= (mark_q[1].first ? '0 : sum1_q) + SUM1_W'($signed(sample_q[t]));
+      end
+    end
+
+    // Squares are taken of the ones' complement magnitude a with the sign c,
+    // as a^2 + c*(2a + 1), so no negation is needed before the tree. Row i
+    // holds a_i * a_i * 4^i and the cross terms a_i * a_j * 2^(i+j+1), j > i.
+    assign negative  = sample_q[t][YI_W-1];
+    assign magnitude = sample_q[t][MAG_W-1:0] ^ {MAG_W{negative}};
+
+    for (genvar i = 0; i < MAG_W - 1; i++) begin : g_row
+      assign square_rows[i] = magnitude[i] ?
+          (SQ_W'(magnitude >> (i + 1)) << (2 * i + 2)) | (SQ_W'(1) << (2 * i)) : '0;
+    end
+
+    assign square_rows[MAG_W-1] = magnitude[MAG_W-1] ? SQ_W'(1) << (SQ_W - 2) : '0;
+    assign square_rows[MAG_W]   = negative ? SQ_W'({magnitude, 1'b1}) : '0;
+
+    skw_csa_tree #(
+        .ROWS (ROWS),
+        .WIDTH(SQ_W)
+    ) u_square (
+        .rows_i (square_rows),
+        .sum_o  (square_sum),
+        .carry_o(square_carry)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (mark_q[1].measured) begin
+        square_sum_q   <= square_sum;
+        square_carry_q <= square_carry;
+      end
+    end
+
+    // Every row is non-negative and the total stays below the width, so the
+    // two rows of each tree add to the exact value without a wrap.
+    assign low_rows[0] = mark_q[2].first ? '0 : (LOW_W + 1)'(low_q);
+    assign low_rows[1] = (LOW_W + 1)'(square_sum_q);
+    assign low_rows[2] = (LOW_W + 1)'(square_carry_q);
+
+    skw_csa_tree #(
+        .ROWS (3),
+        .WIDTH(LOW_W + 1)
+    ) u_low (
+        .rows_i (low_rows),
+        .sum_o  (low_sum),
+        .carry_o(low_carry)
+    );
+
+    assign low_next = low_sum + low_carry;
+
+    // square sum, low part and registered carry
+    always_ff @(posedge clk_i) begin
+      if (mark_q[2].measured) begin
+        low_q       <= low_next[LOW_W-1:0];
+        low_carry_q <= low_next[LOW_W];
+      end
+    end
+
+    // square sum, high part
+    always_ff @(posedge clk_i) begin
+      if (mark_q[3].measured) begin
+        high_q <= (mark_q[3].first ? '0 : high_q) + HIGH_W'(low_carry_q);
+      end
+    end
+
+    assign stats_loop_sum1_q[t] = sum1_q;
+    assign stats_loop_sum2_q[t] = {high_q, low_q};
+  end
+
+endmodule
