@@ -1,0 +1,242 @@
+// ============================================================================
+// skw_supervisor_checker.sv : supervisor verdict and input timing assertions
+// ============================================================================
+module skw_supervisor_checker
+  import skw_pkg::*;
+(
+    input logic                        clk_i,
+    input logic                        rst_ni,
+    input logic                        sched_store_decide,
+    // only the enables, FREEZE, the skew steps and the change flags are checked
+    // verilator lint_off UNUSEDSIGNAL
+    input skw_window_t                 sched_loop_window_q,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic                        reg_store_load_pending,
+    input logic                        store_reg_load_done,
+    input logic                        cap_sup_stats_valid,
+    input logic                        solver_sup_done_q,
+    input logic                        og_sup_done_q,
+    input logic          [        2:0] store_sup_saturate,
+    input skw_decision_t               sup_store_decision_q,
+    input logic          [ GEAR_W-1:0] sup_solver_gear,
+    input logic                        sup_solver_applied,
+    input logic                        sup_reg_window_done,
+    input logic                        sup_reg_reject,
+    input logic                        sup_reg_hold,
+    input logic          [CAUSE_W-1:0] sup_reg_cause,
+    input logic          [ GEAR_W-1:0] sup_reg_gear,
+    input logic                        sup_reg_snapshot
+);
+  import skw_tb_report_pkg::report_failure;
+
+  // Every window result must be stable this many clocks before the decision
+  // verilog_format: off
+  localparam int READY_MARGIN = 8;
+  localparam int SINCE_W      = 8;
+  // verilog_format: on
+
+  // verilator lint_off UNUSEDSIGNAL
+  skw_loop_cfg_t cfg;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          any_action;
+  logic          gear_in_range;
+  logic          solver_gear_in_range;
+
+  assign cfg = sched_loop_window_q.loop;
+  assign any_action = sup_store_decision_q.rollback || sup_store_decision_q.snapshot ||
+      sup_store_decision_q.skew || sup_store_decision_q.ofs || sup_store_decision_q.gain;
+  assign gear_in_range = (int'(sup_reg_gear) + int'(cfg.skew_shift)) <= int'(cfg.skew_shift_max);
+  assign solver_gear_in_range =
+      (int'(sup_solver_gear) + int'(cfg.skew_shift)) <= int'(cfg.skew_shift_max);
+
+  // ==========================================================================
+  // Capture statistics seen in this window, and how long ago
+  // ==========================================================================
+  logic               stats_seen_q;
+  logic [SINCE_W-1:0] stats_since_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_seen_q  <= 1'b0;
+      stats_since_q <= '0;
+    end else begin
+      if (cap_sup_stats_valid) begin
+        stats_seen_q  <= 1'b1;
+        stats_since_q <= '0;
+      end else begin
+        if (sched_store_decide) begin
+          stats_seen_q <= 1'b0;
+        end
+        if (stats_since_q != '1) begin
+          stats_since_q <= stats_since_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Inputs ready before the decision
+  // ==========================================================================
+  a_results_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_store_decide |->
+    solver_sup_done_q && og_sup_done_q && $past(
+      solver_sup_done_q, READY_MARGIN
+  ) && $past(
+      og_sup_done_q, READY_MARGIN
+  ))
+  else
+    report_failure(
+        "supervisor: solver or offset-gain result not ready 8 clocks before the decision");
+
+  a_stats_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_store_decide |->
+    stats_seen_q && (int'(stats_since_q) >= READY_MARGIN - 1))
+  else report_failure("supervisor: capture statistics not delivered 8 clocks before the decision");
+
+  a_load_done_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_reg_load_done |-> !sched_store_decide)
+  else report_failure("supervisor: load outcome in a decision clock");
+
+  // ==========================================================================
+  // One verdict per decision
+  // ==========================================================================
+  a_window_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_window_done == $past(
+      sched_store_decide
+  ))
+  else report_failure("supervisor: window done is not the clock after a decision");
+
+  a_one_verdict :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_store_decision_q.valid == $past(
+      sched_store_decide && !reg_store_load_pending
+  ))
+  else report_failure("supervisor: verdict not exactly once per decision without a pending load");
+
+  a_verdict_fields_with_valid :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (any_action || sup_store_decision_q.saturate) |-> sup_store_decision_q.valid)
+  else report_failure("supervisor: verdict field set without a valid verdict");
+
+  a_pulses_with_window_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (sup_reg_reject || sup_reg_hold || sup_reg_snapshot || sup_solver_applied) |->
+      sup_reg_window_done)
+  else report_failure("supervisor: register event outside a decision");
+
+  // ==========================================================================
+  // Nothing applied when frozen, disabled or with a load pending
+  // ==========================================================================
+  a_nothing_when_load_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      sched_store_decide && reg_store_load_pending
+  ) |-> (sup_store_decision_q == '0) && !sup_solver_applied && !sup_reg_snapshot)
+  else report_failure("supervisor: action ordered while a host load is pending");
+
+  a_nothing_when_frozen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_window_done && (cfg.freeze || !(cfg.skew_en || cfg.ofs_en || cfg.gain_en)) |->
+      !any_action && !sup_store_decision_q.saturate && !sup_solver_applied)
+  else report_failure("supervisor: action ordered while frozen or with every loop disabled");
+
+  a_disabled_loop_still :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (!cfg.skew_en -> !sup_store_decision_q.skew && !sup_solver_applied) &&
+    (!cfg.ofs_en -> !sup_store_decision_q.ofs) && (!cfg.gain_en -> !sup_store_decision_q.gain))
+  else report_failure("supervisor: disabled loop applied");
+
+  a_rejected_applies_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_reject |-> !any_action && !sup_store_decision_q.saturate &&
+      (sup_reg_cause[CAUSE_W-1:REJECT_CAUSES] == '0))
+  else report_failure("supervisor: rejected window applied or held a loop");
+
+  a_reject_matches_causes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_window_done |-> (sup_reg_reject == (|sup_reg_cause[REJECT_CAUSES-1:0])) &&
+      (sup_reg_hold == (|sup_reg_cause[CAUSE_W-1:REJECT_CAUSES])))
+  else report_failure("supervisor: reject or hold flag disagrees with the causes");
+
+  a_hold_needs_intervention :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_window_done && !sched_loop_window_q.intv_en |-> !sup_reg_hold)
+  else report_failure("supervisor: loop held with intervention off");
+
+  a_held_loop_still :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_window_done |->
+      !(sup_reg_cause[CAUSE_SKEW_HOLD] && (sup_store_decision_q.skew || sup_solver_applied)) &&
+      !(sup_reg_cause[CAUSE_OFS_HOLD] && sup_store_decision_q.ofs) &&
+      !(sup_reg_cause[CAUSE_GAIN_HOLD] && sup_store_decision_q.gain))
+  else report_failure("supervisor: loop applied against the agreement check");
+
+  a_rollback_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_store_decision_q.rollback |-> !sup_store_decision_q.snapshot &&
+      !sup_store_decision_q.saturate && !sup_store_decision_q.skew && !sup_store_decision_q.ofs &&
+      !sup_store_decision_q.gain && sup_solver_applied)
+  else report_failure("supervisor: rollback ordered beside another action");
+
+  a_saturated_loop_still :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_window_done |-> !($past(
+      store_sup_saturate[0]
+  ) && sup_store_decision_q.skew) && !($past(
+      store_sup_saturate[1]
+  ) && sup_store_decision_q.ofs) && !($past(
+      store_sup_saturate[2]
+  ) && sup_store_decision_q.gain))
+  else report_failure("supervisor: saturating update applied");
+
+  a_saturate_flag_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_store_decision_q.saturate |-> $past(
+      |store_sup_saturate
+  ))
+  else report_failure("supervisor: saturation reported without a saturating candidate");
+
+  // ==========================================================================
+  // Gear
+  // ==========================================================================
+  a_gear_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_window_done |-> gear_in_range)
+  else report_failure("supervisor: gear above SKEW_SHIFT_MAX - SKEW_SHIFT after a decision");
+
+  a_solver_gear_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) solver_gear_in_range)
+  else report_failure("supervisor: solver gear above SKEW_SHIFT_MAX - SKEW_SHIFT");
+
+  a_gear_zero_on_step_change :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_loop_window_q.step_changed |-> sup_solver_gear == '0)
+  else report_failure("supervisor: solver gear not zero in a window with a STEP change");
+
+  a_gear_moves_at_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      sup_reg_gear
+  ) |-> sup_reg_window_done || ($past(
+      store_reg_load_done
+  ) && (sup_reg_gear == '0)))
+  else report_failure("supervisor: gear changed outside a decision or carried-out load");
+
+endmodule
+
+bind skw_supervisor skw_supervisor_checker u_supervisor_checker (
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .sched_store_decide    (sched_store_decide),
+    .sched_loop_window_q   (sched_loop_window_q),
+    .reg_store_load_pending(reg_store_load_pending),
+    .store_reg_load_done   (store_reg_load_done),
+    .cap_sup_stats_valid   (cap_sup_stats_valid),
+    .solver_sup_done_q     (solver_sup_done_q),
+    .og_sup_done_q         (og_sup_done_q),
+    .store_sup_saturate    (store_sup_saturate),
+    .sup_store_decision_q  (sup_store_decision_q),
+    .sup_solver_gear       (sup_solver_gear),
+    .sup_solver_applied    (sup_solver_applied),
+    .sup_reg_window_done   (sup_reg_window_done),
+    .sup_reg_reject        (sup_reg_reject),
+    .sup_reg_hold          (sup_reg_hold),
+    .sup_reg_cause         (sup_reg_cause),
+    .sup_reg_gear          (sup_reg_gear),
+    .sup_reg_snapshot      (sup_reg_snapshot)
+);

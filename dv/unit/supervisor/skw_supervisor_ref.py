@@ -1,0 +1,737 @@
+#!/usr/bin/env python3
+# ============================================================================
+# skw_supervisor_ref.py : supervisor reference and window sequences
+# ============================================================================
+
+import argparse
+import random
+import sys
+from dataclasses import dataclass, field, fields, replace
+
+WORD_MAX = 2**32 - 1
+CLIP_COUNT_MAX = 2**18 - 1
+RATES = 3
+LOOPS = ("skew", "ofs", "gain")
+STEP_FIELDS = ("skew_shift", "skew_shift_max", "ofs_shift", "gain_shift")
+
+CAUSE_BAD_FRAME = 0
+CAUSE_ROTATION = 1
+CAUSE_LOW_POWER = 2
+CAUSE_CLIP = 3
+CAUSE_STUCK = 4
+CAUSE_DERIVATIVE = 5
+CAUSE_HOLD = 6
+
+
+# ============================================================================
+# Window records
+# ============================================================================
+
+@dataclass
+class Settings:
+    skew_en: int = 1
+    ofs_en: int = 1
+    gain_en: int = 1
+    intv_en: int = 1
+    freeze: int = 0
+    skew_shift: int = 1
+    skew_shift_max: int = 9
+    ofs_shift: int = 2
+    gain_shift: int = 2
+    pwr_min_exp: int = 10
+    dexp_min: int = 8
+    dexp_max: int = 63
+    clip_max: int = 64
+    ref_shift: int = 3
+    snap_run: int = 4
+    roll_run: int = 3
+    growth_shift: int = 2
+    gear_run: int = 8
+    agree_shift: int = 1
+    log2_l: int = 13
+
+
+@dataclass
+class Window:
+    settings: Settings
+    kind: int = 0
+    rate: int = 0
+    restart: int = 0
+    step_changed: int = 0
+    load_pending: int = 0
+    load_carried: int = 0
+    clip_count: int = 0
+    stuck: int = 0
+    bad: int = 0
+    rot_fault: int = 0
+    deriv_pos: int = 1
+    deriv_exp: int = 30
+    residue: int = 1000
+    dir_pos: int = 0
+    power_exp: int = 16
+    norm_ofs: int = 100
+    norm_gain: int = 100
+    saturate: int = 0
+    expected: dict = field(default_factory=dict)
+
+
+EXPECTED = ("exp_solver_gear", "exp_gear_before", "exp_valid", "exp_rollback", "exp_snapshot", "exp_saturate",
+            "exp_skew", "exp_ofs", "exp_gain", "exp_applied", "exp_reject", "exp_hold", "exp_cause",
+            "exp_deriv_exp", "exp_deriv_pos", "exp_residue", "exp_power_exp", "exp_gear")
+
+SETTING_NAMES = tuple(f.name for f in fields(Settings))
+WINDOW_NAMES = ("kind", "rate", "restart", "step_changed", "load_pending", "load_carried", "clip_count", "stuck",
+                "bad", "rot_fault", "deriv_pos", "deriv_exp", "residue", "dir_pos", "power_exp", "norm_ofs",
+                "norm_gain", "saturate")
+RECORD_NAMES = SETTING_NAMES + WINDOW_NAMES + EXPECTED
+
+
+def record_line(window):
+    values = [getattr(window.settings, name) for name in SETTING_NAMES]
+    values += [getattr(window, name) for name in WINDOW_NAMES]
+    values += [window.expected.get(name, 0) for name in EXPECTED]
+    return " ".join(str(value) for value in values)
+
+
+# ============================================================================
+# Reference: acceptance, agreement, residue watch and decision order
+# ============================================================================
+
+class Supervisor:
+    def __init__(self):
+        self.coverage = {}
+        self.reset()
+
+    def reset(self):
+        self.reference = 0
+        self.reference_valid = False
+        self.good_run = 0
+        self.growth_run = 0
+        self.gear_run = 0
+        self.gear = 0
+        self.history = [None] * RATES
+
+    def cover(self, name):
+        self.coverage[name] = self.coverage.get(name, 0) + 1
+
+    def causes(self, window):
+        s = window.settings
+        causes = 0
+        if window.bad:
+            causes |= 1 << CAUSE_BAD_FRAME
+        if window.rot_fault:
+            causes |= 1 << CAUSE_ROTATION
+        if window.power_exp < s.pwr_min_exp:
+            causes |= 1 << CAUSE_LOW_POWER
+        if window.clip_count > s.clip_max:
+            causes |= 1 << CAUSE_CLIP
+        if window.stuck:
+            causes |= 1 << CAUSE_STUCK
+        if not window.deriv_pos or window.deriv_exp < s.dexp_min or window.deriv_exp > s.dexp_max:
+            causes |= 1 << CAUSE_DERIVATIVE
+        return causes
+
+    def agreement(self, window):
+        s = window.settings
+        if not s.intv_en:
+            return [True] * len(LOOPS)
+        norms = (window.residue, window.norm_ofs, window.norm_gain)
+        others = [rate for rate in range(RATES) if rate != window.rate]
+        agrees = []
+        for loop in range(len(LOOPS)):
+            agrees.append(all(self.history[rate] is not None and
+                              norms[loop] <= (self.history[rate][loop] << s.agree_shift) for rate in others))
+        return agrees
+
+    def watch(self, window):
+        s = window.settings
+        residue = window.residue
+        if not self.reference_valid:
+            self.reference, self.reference_valid = residue, True
+            self.cover("reference_set")
+            return False, False
+
+        reference = self.reference
+        jump = residue > (reference << s.growth_shift)
+        growth = jump and bool(window.dir_pos)
+        if jump and not growth:
+            self.reference, self.good_run, self.growth_run = residue, 0, 0
+            self.cover("jump_without_direction" if self.gear == 0 else "jump_without_direction_gear_kept")
+            return False, False
+
+        snapshot = rollback = False
+        self.good_run = self.good_run + 1 if residue <= 2 * reference else 0
+        if residue <= 2 * reference and self.good_run >= s.snap_run:
+            snapshot, self.good_run = True, 0
+
+        if growth:
+            self.cover("growth" if self.gear == 0 else "growth_drops_gear")
+            self.growth_run += 1
+            self.gear, self.gear_run = 0, 0
+            if self.growth_run >= s.roll_run:
+                rollback, self.growth_run = True, 0
+        else:
+            self.growth_run = 0
+
+        if not growth and residue >= reference:
+            self.gear_run += 1
+            if self.gear_run >= s.gear_run:
+                self.gear_run = 0
+                if s.skew_shift + self.gear < s.skew_shift_max:
+                    self.gear += 1
+                    self.cover("gear_up")
+                else:
+                    self.cover("gear_at_limit")
+
+        self.reference = reference + ((residue - reference) >> s.ref_shift)
+        return snapshot, rollback
+
+    def decide(self, window):
+        s = window.settings
+        expected = {"exp_gear_before": self.gear}
+
+        # settings change of the window, in effect before its solve and decision
+        if window.step_changed:
+            if self.gear:
+                self.cover("gear_reset_on_step")
+            self.gear, self.gear_run = 0, 0
+        if window.restart:
+            if any(entry is not None for entry in self.history):
+                self.cover("history_restart")
+            self.history = [None] * RATES
+        expected["exp_solver_gear"] = self.gear
+
+        causes = self.causes(window)
+        accepted = causes == 0
+        if causes and (causes & (causes - 1)) == 0:
+            self.cover(f"cause_alone_{causes.bit_length() - 1}")
+        agrees = self.agreement(window)
+        holds = [accepted and not agree for agree in agrees]
+        for loop, held in enumerate(holds):
+            if held:
+                self.cover(f"hold_{LOOPS[loop]}")
+        if accepted and not s.intv_en:
+            self.cover("intervention_off")
+
+        enables = (s.skew_en, s.ofs_en, s.gain_en)
+        saturate = [(window.saturate >> loop) & 1 for loop in range(len(LOOPS))]
+        frozen = bool(s.freeze) or not any(enables)
+        ready = [accepted and not window.load_pending and not frozen and bool(enables[loop]) and agrees[loop]
+                 for loop in range(len(LOOPS))]
+        skew_applied = ready[0] and not saturate[0]
+
+        snapshot = rollback = False
+        if skew_applied:
+            snapshot, rollback = self.watch(window)
+        applies = [ready[loop] and not saturate[loop] and not rollback for loop in range(len(LOOPS))]
+        held = not rollback and any(ready[loop] and saturate[loop] for loop in range(len(LOOPS)))
+
+        # decision order
+        if window.load_pending:
+            self.cover("case_load_carried" if window.load_carried else "case_load_refused")
+        elif s.freeze:
+            self.cover("case_frozen")
+        elif not any(enables):
+            self.cover("case_disabled")
+        elif rollback:
+            self.cover("case_rollback")
+        elif accepted:
+            self.cover("case_update" if any(applies) else "case_accepted_nothing_applied")
+        else:
+            self.cover("case_rejected")
+        if rollback and any(ready[loop] and saturate[loop] for loop in range(len(LOOPS))):
+            self.cover("rollback_over_saturation")
+        if snapshot:
+            self.cover("snapshot")
+        if held:
+            self.cover("saturation_held")
+
+        if accepted:
+            self.history[window.rate] = (window.residue, window.norm_ofs, window.norm_gain)
+        if rollback:
+            self.reference_valid = False
+            self.gear, self.gear_run = 0, 0
+            self.history = [None] * RATES
+
+        expected.update({
+            "exp_valid": int(not window.load_pending),
+            "exp_rollback": int(rollback),
+            "exp_snapshot": int(snapshot),
+            "exp_saturate": int(held),
+            "exp_skew": int(applies[0]),
+            "exp_ofs": int(applies[1]),
+            "exp_gain": int(applies[2]),
+            "exp_applied": int(skew_applied),
+            "exp_reject": int(not accepted),
+            "exp_hold": int(any(holds)),
+            "exp_cause": causes | sum(int(h) << (CAUSE_HOLD + loop) for loop, h in enumerate(holds)),
+            "exp_deriv_exp": window.deriv_exp,
+            "exp_deriv_pos": window.deriv_pos,
+            "exp_residue": window.residue,
+            "exp_power_exp": window.power_exp & 0x3F,
+            "exp_gear": self.gear,
+        })
+
+        # a carried-out load is reported by the store some clocks later
+        if window.load_pending and window.load_carried:
+            if self.gear or self.reference_valid or any(entry is not None for entry in self.history):
+                self.cover("load_resets_state")
+            self.reference_valid = False
+            self.gear, self.gear_run = 0, 0
+            self.history = [None] * RATES
+        window.expected = expected
+
+
+# ============================================================================
+# Sequences
+# ============================================================================
+
+class Sequence:
+    def __init__(self, m, n, seed):
+        self.m = m
+        self.rng = random.Random(seed)
+        self.supervisor = Supervisor()
+        self.settings = Settings(pwr_min_exp=2 * n - 14)
+        self.previous = None
+        self.index = 0
+        self.rot_fault = 0
+        self.records = []
+
+    # window with good inputs under the current settings
+    def window(self, **changes):
+        s = self.settings
+        restart = step_changed = 0
+        if self.previous is not None:
+            step_changed = int(any(getattr(s, name) != getattr(self.previous, name) for name in STEP_FIELDS))
+            restart = int(step_changed or s.log2_l != self.previous.log2_l or s.intv_en != self.previous.intv_en)
+        window = Window(settings=replace(s), rate=self.index % RATES, restart=restart, step_changed=step_changed,
+                        rot_fault=self.rot_fault, clip_count=self.rng.randint(0, s.clip_max),
+                        deriv_exp=self.rng.randint(s.dexp_min, s.dexp_max),
+                        power_exp=self.rng.randint(s.pwr_min_exp, 30))
+        window.residue = self.near_reference(window)
+        window.norm_ofs = self.agreeing_norm(window, 1)
+        window.norm_gain = self.agreeing_norm(window, 2)
+        for name, value in changes.items():
+            setattr(window, name, value)
+        return window
+
+    def emit(self, window):
+        self.supervisor.decide(window)
+        self.records.append(window)
+        self.previous = window.settings
+        self.settings = replace(window.settings)
+        self.index += 1
+        self.rot_fault = window.rot_fault
+
+    def reset(self):
+        self.records.append(Window(settings=Settings(), kind=1))
+        self.supervisor.reset()
+        self.supervisor.cover("reset")
+        self.previous = None
+        self.index = 0
+        self.rot_fault = 0
+
+    def expect(self, name, before):
+        if self.supervisor.coverage.get(name, 0) <= before.get(name, 0):
+            raise SystemExit(f"FAIL supervisor vectors: directed sequence did not reach {name}")
+
+    def mark(self):
+        return dict(self.supervisor.coverage)
+
+    def run(self, count, **changes):
+        for _ in range(count):
+            self.emit(self.window(**changes))
+
+    # residue within the good band of REF, neither a jump nor a growth
+    def near_reference(self, window):
+        reference = self.supervisor.reference
+        if not self.supervisor.reference_valid or reference == 0:
+            return self.rng.randint(1000, 4000)
+        return min(WORD_MAX, max(0, int(reference * self.rng.uniform(0.8, 1.6))))
+
+    def agreeing_norm(self, window, loop):
+        bounds = [entry[loop] << window.settings.agree_shift for entry in self.supervisor.history
+                  if entry is not None]
+        if not bounds:
+            return self.rng.randint(100, 400)
+        return min(WORD_MAX, self.rng.randint(min(bounds) // 2, min(bounds)))
+
+    # ------------------------------------------------------------------------
+    # Directed cases
+    # ------------------------------------------------------------------------
+    def causes_alone(self):
+        s = self.settings
+        self.run(3)
+        self.emit(self.window(bad=1))
+        self.emit(self.window(power_exp=s.pwr_min_exp - 1))
+        self.emit(self.window(power_exp=s.pwr_min_exp))
+        self.emit(self.window(power_exp=-20))
+        self.emit(self.window(clip_count=s.clip_max + 1))
+        self.emit(self.window(clip_count=s.clip_max))
+        self.emit(self.window(clip_count=CLIP_COUNT_MAX))
+        self.emit(self.window(stuck=1))
+        self.emit(self.window(stuck=1 << (self.m - 1)))
+        self.emit(self.window(deriv_pos=0, deriv_exp=0))
+        self.emit(self.window(deriv_exp=s.dexp_min - 1))
+        self.emit(self.window(deriv_exp=s.dexp_min))
+        self.emit(self.window(deriv_exp=s.dexp_max))
+        self.settings.dexp_max = 40
+        self.emit(self.window(deriv_exp=41))
+        self.settings.dexp_max = 63
+        self.run(2)
+        self.rot_fault = 1
+        self.emit(self.window())
+        self.emit(self.window(bad=1, stuck=3))
+        self.reset()
+
+    def decision_order(self):
+        before = self.mark()
+        self.settings.intv_en = 0
+        self.run(4)
+        self.emit(self.window(load_pending=1, load_carried=1))
+        self.run(3)
+        self.emit(self.window(load_pending=1, load_carried=0))
+        self.settings.freeze = 1
+        self.run(2)
+        self.emit(self.window(load_pending=1, load_carried=1))
+        self.run(2)
+        self.settings.freeze = 0
+        self.settings.skew_en = self.settings.ofs_en = self.settings.gain_en = 0
+        self.run(3)
+        self.settings.ofs_en = 1
+        self.run(3)
+        self.settings.ofs_en = 0
+        self.settings.gain_en = 1
+        self.run(3)
+        self.settings.skew_en = self.settings.ofs_en = 1
+        self.run(3)
+        self.emit(self.window(saturate=1))
+        self.emit(self.window(saturate=6))
+        self.emit(self.window(saturate=7))
+        self.emit(self.window(saturate=7, bad=1))
+        self.emit(self.window(clip_count=self.settings.clip_max + 1, saturate=2))
+        self.run(2)
+        for name in ("case_load_carried", "case_load_refused", "case_frozen", "case_disabled", "case_update",
+                     "case_rejected", "case_accepted_nothing_applied", "saturation_held", "load_resets_state"):
+            self.expect(name, before)
+
+    def snapshots(self):
+        before = self.mark()
+        self.settings.snap_run = 2
+        self.run(8)
+        self.settings.snap_run = 5
+        self.run(12)
+        # a lowered limit below the current good run
+        self.settings.snap_run = 15
+        self.run(9)
+        self.settings.snap_run = 3
+        self.run(2)
+        self.settings.snap_run = 4
+        self.expect("snapshot", before)
+
+    def growth_window(self, direction):
+        reference = self.supervisor.reference
+        residue = min(WORD_MAX, (reference << self.settings.growth_shift) + 1 + self.rng.randint(0, reference))
+        return self.window(residue=residue, dir_pos=direction)
+
+    def rollbacks(self):
+        before = self.mark()
+        self.run(6)
+        for _ in range(self.settings.roll_run - 1):
+            self.emit(self.growth_window(1))
+        # the rollback outranks the offset and gain updates, saturating or not
+        window = self.growth_window(1)
+        window.saturate = 6
+        self.emit(window)
+        self.expect("rollback_over_saturation", before)
+        self.run(4)
+        self.settings.roll_run = 2
+        self.emit(self.growth_window(1))
+        self.emit(self.window())
+        self.emit(self.growth_window(1))
+        self.emit(self.growth_window(1))
+        self.run(3)
+        # rollback ordered under FREEZE is impossible, and the run holds
+        self.emit(self.growth_window(1))
+        self.settings.freeze = 1
+        self.emit(self.growth_window(1))
+        self.settings.freeze = 0
+        self.emit(self.growth_window(1))
+        self.run(3)
+        self.settings.roll_run = 3
+        self.expect("case_rollback", before)
+        self.expect("growth", before)
+
+        # intervention on: a gradual rise passes the agreement check and grows past REF
+        self.settings.intv_en = 1
+        before = self.mark()
+        self.run(6)
+        residue = self.supervisor.reference
+        for _ in range(12):
+            residue = min(WORD_MAX, residue * 7 // 5)
+            self.emit(self.window(residue=residue, dir_pos=1, norm_ofs=1, norm_gain=1))
+        self.run(6)
+        self.settings.intv_en = 0
+        self.expect("case_rollback", before)
+
+    def jumps(self):
+        before = self.mark()
+        self.settings.gear_run = 2
+        self.run(12)
+        for _ in range(3):
+            self.emit(self.growth_window(0))
+            self.run(2)
+        # exact bounds of the jump and good comparisons
+        reference = self.supervisor.reference
+        self.emit(self.window(residue=reference << self.settings.growth_shift, dir_pos=1))
+        reference = self.supervisor.reference
+        self.emit(self.window(residue=(reference << self.settings.growth_shift) + 1, dir_pos=0))
+        reference = self.supervisor.reference
+        self.emit(self.window(residue=2 * reference))
+        reference = self.supervisor.reference
+        self.emit(self.window(residue=2 * reference + 1))
+        reference = self.supervisor.reference
+        self.emit(self.window(residue=reference))
+        reference = self.supervisor.reference
+        self.emit(self.window(residue=max(0, reference - 1)))
+        self.settings.gear_run = 8
+        self.expect("jump_without_direction_gear_kept", before)
+
+    def gears(self):
+        before = self.mark()
+        self.settings.gear_run = 1
+        self.settings.skew_shift = 2
+        self.settings.skew_shift_max = 5
+        self.run(2)
+        for _ in range(8):
+            reference = self.supervisor.reference
+            self.emit(self.window(residue=reference + 1))
+        # a STEP change returns the gear to zero for the window's own solve
+        self.settings.skew_shift_max = 7
+        reference = self.supervisor.reference
+        self.emit(self.window(residue=reference + 1))
+        for _ in range(6):
+            reference = self.supervisor.reference
+            self.emit(self.window(residue=reference + 1))
+        self.settings.gear_run = 3
+        self.run(10)
+        self.settings.ofs_shift = 3
+        self.run(2)
+        # a lowered GEAR_RUN below the current gear run
+        self.settings.gear_run = 15
+        for _ in range(10):
+            reference = self.supervisor.reference
+            self.emit(self.window(residue=reference + 2))
+        self.settings.gear_run = 4
+        self.run(3)
+        self.settings.skew_shift = 1
+        self.settings.skew_shift_max = 9
+        self.settings.gear_run = 8
+        for name in ("gear_up", "gear_at_limit", "gear_reset_on_step"):
+            self.expect(name, before)
+
+    def agreement(self):
+        before = self.mark()
+        self.settings.intv_en = 1
+        self.run(6)
+        for loop in range(3):
+            norms = {}
+            bounds = [entry[loop] << self.settings.agree_shift for entry in self.supervisor.history
+                      if entry is not None]
+            value = min(WORD_MAX, min(bounds) + 1) if bounds else 1
+            norms[("residue", "norm_ofs", "norm_gain")[loop]] = value
+            self.emit(self.window(**norms))
+            self.run(1)
+        # bound exactly met
+        bounds = [entry[1] << self.settings.agree_shift for entry in self.supervisor.history if entry is not None]
+        self.emit(self.window(norm_ofs=min(WORD_MAX, min(bounds))))
+        # history restart by a settings change without a STEP change
+        self.settings.log2_l = 12
+        self.run(4)
+        self.settings.log2_l = 13
+        self.settings.agree_shift = 0
+        self.run(4)
+        self.settings.agree_shift = 15
+        self.run(3)
+        self.emit(self.window(residue=WORD_MAX, norm_ofs=WORD_MAX, norm_gain=WORD_MAX))
+        self.settings.agree_shift = 1
+        self.settings.intv_en = 0
+        self.run(4)
+        self.emit(self.window(residue=self.rng.randint(0, WORD_MAX), norm_ofs=WORD_MAX))
+        self.settings.intv_en = 1
+        self.run(4)
+        for name in ("hold_skew", "hold_ofs", "hold_gain", "history_restart", "intervention_off"):
+            self.expect(name, before)
+
+    def full_width(self):
+        self.settings.intv_en = 0
+        self.settings.growth_shift = 7
+        self.settings.ref_shift = 0
+        self.emit(self.window(residue=WORD_MAX))
+        self.emit(self.window(residue=WORD_MAX - 1))
+        self.settings.ref_shift = 15
+        self.emit(self.window(residue=0))
+        self.emit(self.window(residue=WORD_MAX))
+        self.settings.growth_shift = 1
+        self.emit(self.window(residue=WORD_MAX, dir_pos=1))
+        self.emit(self.window(residue=0))
+        self.emit(self.window(residue=1, dir_pos=1))
+        self.settings.growth_shift = 2
+        self.settings.ref_shift = 3
+        self.run(3)
+        self.settings.intv_en = 1
+
+    # ------------------------------------------------------------------------
+    # Random windows
+    # ------------------------------------------------------------------------
+    def random_settings(self):
+        rng = self.rng
+        s = self.settings
+        choice = rng.randrange(12)
+        if choice == 0:
+            s.freeze = int(rng.random() < 0.15)
+        elif choice == 1:
+            s.skew_en, s.ofs_en, s.gain_en = (int(rng.random() < 0.8) for _ in range(3))
+        elif choice == 2:
+            s.intv_en = int(rng.random() < 0.8)
+        elif choice == 3:
+            s.skew_shift = rng.randint(1, 15)
+            s.skew_shift_max = rng.randint(s.skew_shift, 15)
+        elif choice == 4:
+            s.ofs_shift, s.gain_shift = rng.randint(1, 15), rng.randint(1, 15)
+        elif choice == 5:
+            s.ref_shift, s.growth_shift = rng.randint(0, 15), rng.randint(1, 7)
+        elif choice == 6:
+            s.snap_run, s.roll_run, s.gear_run = rng.randint(1, 15), rng.randint(1, 15), rng.randint(1, 15)
+        elif choice == 7:
+            s.agree_shift = rng.randint(0, 15)
+        elif choice == 8:
+            s.pwr_min_exp = rng.randint(0, 30)
+            s.dexp_min = rng.randint(0, 40)
+            s.dexp_max = rng.randint(s.dexp_min, 63)
+        elif choice == 9:
+            s.clip_max = rng.choice((0, 1, 64, 1000, 2**17 - 1))
+        elif choice == 10:
+            s.log2_l = rng.randint(10, 16)
+        else:
+            s.ref_shift, s.snap_run, s.roll_run, s.gear_run, s.growth_shift = 3, 4, 3, 8, 2
+
+    def random_residue(self, window):
+        rng = self.rng
+        reference = self.supervisor.reference
+        grown = reference << window.settings.growth_shift
+        options = (reference, max(0, reference - 1), reference + 1, 2 * reference, 2 * reference + 1, grown,
+                   grown + 1, int(reference * rng.uniform(0.1, 3.0)), grown + rng.randint(1, 1 << 20),
+                   rng.randint(0, WORD_MAX), rng.randint(0, 1 << 12), 0, WORD_MAX)
+        weights = (2, 1, 2, 1, 1, 1, 1, 8, 3, 1, 1, 1, 1)
+        return min(WORD_MAX, rng.choices(options, weights)[0])
+
+    def random_norm(self, window, loop):
+        rng = self.rng
+        bounds = [entry[loop] << window.settings.agree_shift for entry in self.supervisor.history
+                  if entry is not None]
+        if bounds and rng.random() < 0.85:
+            bound = min(bounds)
+            value = rng.choice((bound, bound + 1, rng.randint(bound // 4, bound), 3 * bound + 7))
+        else:
+            value = rng.choice((rng.randint(0, 1 << 16), rng.randint(0, WORD_MAX), WORD_MAX, 0))
+        return min(WORD_MAX, value)
+
+    def random_window(self):
+        rng = self.rng
+        if rng.random() < 0.08:
+            self.random_settings()
+        s = self.settings
+        window = self.window()
+        if rng.random() < 0.03:
+            window.restart = 1
+        if rng.random() < 0.003:
+            window.rot_fault = 1
+        window.bad = int(rng.random() < 0.03)
+        window.stuck = (1 << rng.randrange(self.m)) if rng.random() < 0.03 else 0
+        if rng.random() < 0.04:
+            window.clip_count = rng.randint(s.clip_max + 1, CLIP_COUNT_MAX)
+        if rng.random() < 0.04:
+            window.power_exp = rng.randint(-20, s.pwr_min_exp - 1)
+        else:
+            window.power_exp = rng.randint(min(s.pwr_min_exp, 30), 30)
+        if rng.random() < 0.04:
+            window.deriv_pos, window.deriv_exp = 0, 0
+        elif rng.random() < 0.04 and s.dexp_min > 0:
+            window.deriv_exp = rng.randint(0, s.dexp_min - 1)
+        elif rng.random() < 0.04 and s.dexp_max < 63:
+            window.deriv_exp = rng.randint(s.dexp_max + 1, 63)
+        window.residue = self.random_residue(window)
+        window.dir_pos = int(rng.random() < 0.5)
+        window.norm_ofs = self.random_norm(window, 1)
+        window.norm_gain = self.random_norm(window, 2)
+        window.saturate = rng.choice((0,) * 12 + (1, 2, 4, 7))
+        window.load_pending = int(rng.random() < 0.05)
+        window.load_carried = int(rng.random() < 0.7)
+        self.emit(window)
+
+    def growth_burst(self):
+        for _ in range(self.rng.randint(1, self.settings.roll_run + 1)):
+            window = self.growth_window(1)
+            window.load_pending = int(self.rng.random() < 0.05)
+            window.saturate = self.rng.choice((0,) * 6 + (1, 2))
+            self.emit(window)
+
+    def random_run(self, count):
+        for _ in range(count):
+            if self.rng.random() < (0.1 if self.rot_fault else 0.004):
+                self.reset()
+            if self.rng.random() < 0.01:
+                self.growth_burst()
+            self.random_window()
+
+
+COVERAGE = ["cause_alone_%d" % bit for bit in range(6)] + [
+    "case_load_carried", "case_load_refused", "case_frozen", "case_disabled", "case_rollback", "case_update",
+    "case_rejected", "case_accepted_nothing_applied", "snapshot", "growth", "growth_drops_gear",
+    "jump_without_direction", "jump_without_direction_gear_kept", "gear_up", "gear_at_limit",
+    "gear_reset_on_step", "history_restart", "hold_skew", "hold_ofs", "hold_gain", "intervention_off",
+    "saturation_held", "rollback_over_saturation", "load_resets_state", "reset", "reference_set"]
+
+
+def build(m, n, seed, windows):
+    sequence = Sequence(m, n, seed)
+    sequence.causes_alone()
+    sequence.decision_order()
+    sequence.snapshots()
+    sequence.rollbacks()
+    sequence.jumps()
+    sequence.gears()
+    sequence.agreement()
+    sequence.full_width()
+    sequence.reset()
+    sequence.random_run(windows)
+    return sequence
+
+
+def main():
+    parser = argparse.ArgumentParser(description="supervisor unit vectors")
+    parser.add_argument("--m", type=int, required=True)
+    parser.add_argument("--n", type=int, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--windows", type=int, default=3000)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    sequence = build(args.m, args.n, args.seed, args.windows)
+    coverage = sequence.supervisor.coverage
+    missing = [name for name in COVERAGE if not coverage.get(name)]
+    with open(args.out, "w") as out:
+        out.write(" ".join(RECORD_NAMES) + " end\n")
+        for window in sequence.records:
+            out.write(record_line(window) + "\n")
+    print("supervisor vectors: %d records, coverage %s" %
+          (len(sequence.records), " ".join(f"{name}={coverage.get(name, 0)}" for name in COVERAGE)))
+    if missing:
+        print("FAIL supervisor vectors: no window covers " + " ".join(missing))
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,495 @@
+// ============================================================================
+// skw_supervisor.sv : window acceptance, agreement check and residue watch
+// ============================================================================
+module skw_supervisor
+  import skw_pkg::*;
+#(
+    parameter int M = 16,
+    parameter int N = 12
+) (
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    // window timing and settings
+    input  logic                             sched_store_decide,
+    // The supervisor reads neither the window length nor the offset and gain steps
+    // verilator lint_off UNUSEDSIGNAL
+    input  skw_window_t                      sched_loop_window_q,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                             reg_store_load_pending,
+    input  logic                             store_reg_load_done,
+    // capture statistics
+    input  logic                             cap_sup_stats_valid,
+    input  logic          [CLIP_COUNT_W-1:0] cap_sup_clip_count,
+    input  logic          [           M-1:0] cap_sup_stuck,
+    input  logic                             cap_sup_bad,
+    input  logic                             cap_reg_rot_fault,
+    // window results. The done flags are read by the bound checker only,
+    // because every result is stable from 8 clocks before the decision.
+    // verilator lint_off UNUSEDSIGNAL
+    input  logic                             solver_sup_done_q,
+    input  logic                             og_sup_done_q,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic                             solver_sup_deriv_pos_q,
+    input  logic                             solver_sup_dir_pos_q,
+    input  logic          [       EXP_W-1:0] solver_sup_deriv_exp_q,
+    input  logic          [       RES_W-1:0] solver_sup_residue_q,
+    input  logic signed   [ POWER_EXP_W-1:0] og_sup_power_exp_q,
+    input  logic          [      NORM_W-1:0] og_sup_norm_ofs_q,
+    input  logic          [      NORM_W-1:0] og_sup_norm_gain_q,
+    input  logic          [             2:0] store_sup_saturate,
+    // verdict and feedback
+    output skw_decision_t                    sup_store_decision_q,
+    output logic          [      GEAR_W-1:0] sup_solver_gear,
+    output logic                             sup_solver_applied,
+    // registers
+    output logic                             sup_reg_window_done,
+    output logic                             sup_reg_reject,
+    output logic                             sup_reg_hold,
+    output logic          [     CAUSE_W-1:0] sup_reg_cause,
+    output logic          [       EXP_W-1:0] sup_reg_deriv_exp,
+    output logic                             sup_reg_deriv_pos,
+    output logic          [       RES_W-1:0] sup_reg_residue,
+    output logic          [       EXP_W-1:0] sup_reg_power_exp,
+    output logic          [      GEAR_W-1:0] sup_reg_gear,
+    output logic                             sup_reg_snapshot
+);
+
+  // ==========================================================================
+  // Parameters
+  // ==========================================================================
+  // verilog_format: off
+  localparam int LOOP_NUM      = 3;
+  localparam int LOOP_SKEW     = 0;
+  localparam int LOOP_OFS      = 1;
+  localparam int LOOP_GAIN     = 2;
+  localparam int RUN_W         = 4;
+  localparam int AGREE_MAX     = 15;
+  localparam int GROWTH_MAX    = 7;
+  localparam int BOUND_W       = NORM_W + AGREE_MAX;
+  localparam int GROWN_W       = RES_W + GROWTH_MAX;
+  localparam int DIFF_W        = RES_W + 1;
+  localparam int POWER_EXP_MAX = 2 * N + 2;
+  localparam int POWER_EXP_MIN = -(LOG2_L_MAX + $clog2(M));
+  // verilog_format: on
+
+  // DIAG_POWER shows EP as a two's complement field of EXP_W bits, which must
+  // hold every EP from -(LOG2_L_MAX + log2 M) to 2N + 2
+  if ((POWER_EXP_MAX >= (1 << (EXP_W - 1))) || (POWER_EXP_MIN < -(1 << (EXP_W - 1))))
+  begin : g_power_exp_error
+    $fatal(1, "power exponent range exceeds %0d bits", EXP_W);
+  end
+
+  typedef logic [LOOP_NUM-1:0][NORM_W-1:0] norm_set_t;
+
+  // the offset and gain steps are fields of the same settings word
+  // verilator lint_off UNUSEDSIGNAL
+  skw_loop_cfg_t                cfg;
+  // verilator lint_on UNUSEDSIGNAL
+  logic                         any_loop_en;
+  logic          [LOOP_NUM-1:0] loop_en;
+  norm_set_t                    norm_now;
+
+  assign cfg         = sched_loop_window_q.loop;
+  assign any_loop_en = cfg.skew_en || cfg.ofs_en || cfg.gain_en;
+
+  always_comb begin
+    loop_en[LOOP_SKEW]  = cfg.skew_en;
+    loop_en[LOOP_OFS]   = cfg.ofs_en;
+    loop_en[LOOP_GAIN]  = cfg.gain_en;
+    norm_now[LOOP_SKEW] = solver_sup_residue_q;
+    norm_now[LOOP_OFS]  = og_sup_norm_ofs_q;
+    norm_now[LOOP_GAIN] = og_sup_norm_gain_q;
+  end
+
+  // ==========================================================================
+  // Capture statistics
+  // ==========================================================================
+  logic [CLIP_COUNT_W-1:0] stat_clip_count_q;
+  logic                    stat_stuck_q;
+  logic                    stat_bad_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_clip_count_q <= '0;
+      stat_stuck_q      <= 1'b0;
+      stat_bad_q        <= 1'b0;
+    end else if (cap_sup_stats_valid) begin
+      stat_clip_count_q <= cap_sup_clip_count;
+      stat_stuck_q      <= |cap_sup_stuck;
+      stat_bad_q        <= cap_sup_bad;
+    end
+  end
+
+  // ==========================================================================
+  // Reject causes
+  // ==========================================================================
+  // The comparisons are registered in every clock. Each window result is
+  // stable from 8 clocks before the decision, so the decision reads current
+  // flags. The rotation fault alone is taken live in the decision clock.
+  logic signed [POWER_EXP_W-1:0] power_min;
+  logic                          low_power;
+  logic                          clip_excess;
+  logic                          deriv_low;
+  logic                          deriv_high;
+  logic                          deriv_bad;
+  logic                          low_power_q;
+  logic                          clip_q;
+  logic                          deriv_q;
+
+  assign power_min   = POWER_EXP_W'({1'b0, cfg.pwr_min_exp});
+  assign low_power   = og_sup_power_exp_q < power_min;
+  assign clip_excess = stat_clip_count_q > CLIP_COUNT_W'(cfg.clip_max);
+  assign deriv_low   = solver_sup_deriv_exp_q < cfg.dexp_min;
+  assign deriv_high  = solver_sup_deriv_exp_q > cfg.dexp_max;
+  assign deriv_bad   = !solver_sup_deriv_pos_q || deriv_low || deriv_high;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      low_power_q <= 1'b0;
+      clip_q      <= 1'b0;
+      deriv_q     <= 1'b0;
+    end else begin
+      low_power_q <= low_power;
+      clip_q      <= clip_excess;
+      deriv_q     <= deriv_bad;
+    end
+  end
+
+  // ==========================================================================
+  // Agreement check
+  // ==========================================================================
+  norm_set_t [RATE_NUM-1:0]                         history_norm_q;
+  logic      [RATE_NUM-1:0]                         history_valid_q;
+  logic      [RATE_NUM-1:0]                         history_valid;
+  logic      [  RATE_W-1:0]                         rate;
+  logic      [         1:0][RATE_W-1:0]             other_rate;
+  logic      [LOOP_NUM-1:0][       1:0]             bound_over_q;
+  logic      [LOOP_NUM-1:0][       1:0][NORM_W-1:0] bound_low_q;
+  logic      [LOOP_NUM-1:0]                         agree_q;
+
+  // the entries of the two other rates, read before this window writes its own
+  assign rate          = sched_loop_window_q.rate;
+  assign other_rate[0] = (rate == RATE_W'(0)) ? RATE_W'(1) : RATE_W'(0);
+  assign other_rate[1] = (rate == RATE_W'(2)) ? RATE_W'(1) : RATE_W'(2);
+  assign history_valid = sched_loop_window_q.restart ? '0 : history_valid_q;
+
+  // each entry's norm shifted left by AGREE_SHIFT, kept as overflow and low word
+  for (genvar l = 0; l < LOOP_NUM; l++) begin : g_agree_loop
+    logic [1:0] bound_ok;
+
+    for (genvar k = 0; k < 2; k++) begin : g_other
+      logic [BOUND_W-1:0] bound;
+
+      assign bound = BOUND_W'(history_norm_q[other_rate[k]][l]) << cfg.agree_shift;
+      assign bound_ok[k] = history_valid[other_rate[k]] &&
+          (bound_over_q[l][k] || (norm_now[l] <= bound_low_q[l][k]));
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          bound_over_q[l][k] <= 1'b0;
+          bound_low_q[l][k]  <= '0;
+        end else begin
+          bound_over_q[l][k] <= |bound[BOUND_W-1:NORM_W];
+          bound_low_q[l][k]  <= bound[NORM_W-1:0];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        agree_q[l] <= 1'b0;
+      end else begin
+        agree_q[l] <= !sched_loop_window_q.intv_en || (&bound_ok);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Residue comparisons
+  // ==========================================================================
+  logic        [  RES_W-1:0] ref_q;
+  logic        [  RES_W-1:0] residue;
+  logic        [GROWN_W-1:0] ref_grown;
+  logic                      ref_grown_over_q;
+  logic        [  RES_W-1:0] ref_grown_low_q;
+  logic signed [ DIFF_W-1:0] ref_diff_q;
+  logic        [  RES_W-1:0] ref_step_q;
+  logic        [  RES_W-1:0] ref_average_q;
+  logic                      res_jump_q;
+  logic                      res_good_q;
+  logic                      res_not_below_q;
+
+  assign residue   = solver_sup_residue_q;
+  assign ref_grown = GROWN_W'(ref_q) << cfg.growth_shift;
+
+  // REF << GROWTH_SHIFT and RES - REF
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_grown_over_q <= 1'b0;
+      ref_grown_low_q  <= '0;
+      ref_diff_q       <= '0;
+    end else begin
+      ref_grown_over_q <= |ref_grown[GROWN_W-1:RES_W];
+      ref_grown_low_q  <= ref_grown[RES_W-1:0];
+      ref_diff_q       <= $signed({1'b0, residue}) - $signed({1'b0, ref_q});
+    end
+  end
+
+  // jump, good and not-below flags and the shifted difference
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_jump_q      <= 1'b0;
+      res_good_q      <= 1'b0;
+      res_not_below_q <= 1'b0;
+      ref_step_q      <= '0;
+    end else begin
+      res_jump_q      <= !ref_grown_over_q && (residue > ref_grown_low_q);
+      res_good_q      <= ({1'b0, residue} <= {ref_q, 1'b0});
+      res_not_below_q <= !ref_diff_q[DIFF_W-1];
+      ref_step_q      <= RES_W'(ref_diff_q >>> cfg.ref_shift);
+    end
+  end
+
+  // REF + ((RES - REF) >>> REF_SHIFT) lies between REF and RES, so it fits RES_W
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_average_q <= '0;
+    end else begin
+      ref_average_q <= ref_q + ref_step_q;
+    end
+  end
+
+  // ==========================================================================
+  // Verdict
+  // ==========================================================================
+  logic [REJECT_CAUSES-1:0] reject_cause;
+  logic                     accepted;
+  logic [     LOOP_NUM-1:0] hold;
+  logic [     LOOP_NUM-1:0] apply_ready;
+  logic [     LOOP_NUM-1:0] apply_held;
+  logic [     LOOP_NUM-1:0] apply;
+  logic                     skew_applied;
+  logic                     loops_open;
+
+  always_comb begin
+    reject_cause[CAUSE_BAD_FRAME]  = stat_bad_q;
+    reject_cause[CAUSE_ROTATION]   = cap_reg_rot_fault;
+    reject_cause[CAUSE_LOW_POWER]  = low_power_q;
+    reject_cause[CAUSE_CLIP]       = clip_q;
+    reject_cause[CAUSE_STUCK]      = stat_stuck_q;
+    reject_cause[CAUSE_DERIVATIVE] = deriv_q;
+  end
+
+  assign accepted     = !(|reject_cause);
+  assign hold         = accepted ? ~agree_q : '0;
+  assign loops_open   = accepted && !reg_store_load_pending && !cfg.freeze && any_loop_en;
+
+  // loops that would apply before the saturation check, and those it holds
+  assign apply_ready  = (loops_open ? loop_en : '0) & agree_q;
+  assign apply_held   = apply_ready & store_sup_saturate;
+  assign apply        = apply_ready & ~store_sup_saturate;
+  assign skew_applied = apply[LOOP_SKEW];
+
+  // ==========================================================================
+  // Residue watch
+  // ==========================================================================
+  logic [ RES_W-1:0] ref_next;
+  logic              ref_valid_q;
+  logic              ref_valid_next;
+  logic [ RUN_W-1:0] good_run_q;
+  logic [ RUN_W-1:0] good_run_next;
+  logic [ RUN_W-1:0] growth_run_q;
+  logic [ RUN_W-1:0] growth_run_next;
+  logic [ RUN_W-1:0] gear_run_q;
+  logic [ RUN_W-1:0] gear_run_base;
+  logic [ RUN_W-1:0] gear_run_next;
+  logic [GEAR_W-1:0] gear_q;
+  logic [GEAR_W-1:0] gear_base;
+  logic [GEAR_W-1:0] gear_next;
+  logic [   RUN_W:0] good_count;
+  logic [   RUN_W:0] growth_count;
+  logic [   RUN_W:0] gear_count;
+  logic [  GEAR_W:0] shift_sum;
+  logic              growth;
+  logic              snapshot;
+  logic              rollback;
+
+  // a STEP change returns the gear and its run to zero before the window's solve
+  assign gear_base     = sched_loop_window_q.step_changed ? '0 : gear_q;
+  assign gear_run_base = sched_loop_window_q.step_changed ? '0 : gear_run_q;
+
+  assign growth        = res_jump_q && solver_sup_dir_pos_q;
+  assign good_count    = res_good_q ? ({1'b0, good_run_q} + 1'b1) : '0;
+  assign growth_count  = growth ? ({1'b0, growth_run_q} + 1'b1) : '0;
+  assign gear_count    = {1'b0, gear_run_base} + 1'b1;
+  assign shift_sum     = {1'b0, cfg.skew_shift} + {1'b0, gear_base};
+
+  always_comb begin
+    ref_next        = ref_q;
+    ref_valid_next  = ref_valid_q;
+    good_run_next   = good_run_q;
+    growth_run_next = growth_run_q;
+    gear_run_next   = gear_run_base;
+    gear_next       = gear_base;
+    snapshot        = 1'b0;
+    rollback        = 1'b0;
+
+    if (skew_applied) begin
+      if (!ref_valid_q) begin
+        ref_next       = residue;
+        ref_valid_next = 1'b1;
+      end else if (res_jump_q && !growth) begin
+        ref_next        = residue;
+        good_run_next   = '0;
+        growth_run_next = '0;
+      end else begin
+        // good run and snapshot
+        snapshot        = res_good_q && (good_count >= {1'b0, cfg.snap_run});
+        good_run_next   = snapshot ? '0 : good_count[RUN_W-1:0];
+
+        // growth run and rollback
+        rollback        = growth && (growth_count >= {1'b0, cfg.roll_run});
+        growth_run_next = rollback ? '0 : growth_count[RUN_W-1:0];
+
+        // gear run and gear
+        if (growth) begin
+          gear_next     = '0;
+          gear_run_next = '0;
+        end else if (res_not_below_q) begin
+          if (gear_count >= {1'b0, cfg.gear_run}) begin
+            gear_run_next = '0;
+            if (shift_sum < {1'b0, cfg.skew_shift_max}) begin
+              gear_next = gear_base + 1'b1;
+            end
+          end else begin
+            gear_run_next = gear_count[RUN_W-1:0];
+          end
+        end
+
+        ref_next = ref_average_q;
+      end
+    end
+
+    if (rollback) begin
+      ref_valid_next  = 1'b0;
+      good_run_next   = '0;
+      growth_run_next = '0;
+      gear_next       = '0;
+      gear_run_next   = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_q        <= '0;
+      ref_valid_q  <= 1'b0;
+      good_run_q   <= '0;
+      growth_run_q <= '0;
+      gear_run_q   <= '0;
+      gear_q       <= '0;
+    end else if (sched_store_decide) begin
+      ref_q        <= ref_next;
+      ref_valid_q  <= ref_valid_next;
+      good_run_q   <= good_run_next;
+      growth_run_q <= growth_run_next;
+      gear_run_q   <= gear_run_next;
+      gear_q       <= gear_next;
+    end else if (store_reg_load_done) begin
+      ref_valid_q  <= 1'b0;
+      good_run_q   <= '0;
+      growth_run_q <= '0;
+      gear_run_q   <= '0;
+      gear_q       <= '0;
+    end
+  end
+
+  // ==========================================================================
+  // Agreement history
+  // ==========================================================================
+  // An accepted window writes its entry whatever the loop enables, FREEZE and
+  // a pending load. A rollback, a carried-out load and a settings change
+  // clear every entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_valid_q <= '0;
+    end else if (sched_store_decide) begin
+      for (int r = 0; r < RATE_NUM; r++) begin
+        if (rollback) begin
+          history_valid_q[r] <= 1'b0;
+        end else if (accepted && (rate == RATE_W'(r))) begin
+          history_valid_q[r] <= 1'b1;
+        end else begin
+          history_valid_q[r] <= history_valid[r];
+        end
+      end
+    end else if (store_reg_load_done) begin
+      history_valid_q <= '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      history_norm_q <= '0;
+    end else if (sched_store_decide && accepted) begin
+      for (int r = 0; r < RATE_NUM; r++) begin
+        if (rate == RATE_W'(r)) begin
+          history_norm_q[r] <= norm_now;
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Decision and register outputs
+  // ==========================================================================
+  skw_decision_t verdict;
+
+  always_comb begin
+    verdict          = '0;
+    verdict.valid    = !reg_store_load_pending;
+    verdict.rollback = rollback;
+    verdict.snapshot = snapshot;
+    verdict.saturate = !rollback && (|apply_held);
+    verdict.skew     = !rollback && apply[LOOP_SKEW];
+    verdict.ofs      = !rollback && apply[LOOP_OFS];
+    verdict.gain     = !rollback && apply[LOOP_GAIN];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sup_store_decision_q <= '0;
+      sup_solver_applied   <= 1'b0;
+      sup_reg_window_done  <= 1'b0;
+      sup_reg_reject       <= 1'b0;
+      sup_reg_hold         <= 1'b0;
+      sup_reg_snapshot     <= 1'b0;
+    end else begin
+      sup_store_decision_q <= sched_store_decide ? verdict : '0;
+      sup_solver_applied   <= sched_store_decide && skew_applied;
+      sup_reg_window_done  <= sched_store_decide;
+      sup_reg_reject       <= sched_store_decide && !accepted;
+      sup_reg_hold         <= sched_store_decide && (|hold);
+      sup_reg_snapshot     <= sched_store_decide && snapshot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sup_reg_cause     <= '0;
+      sup_reg_deriv_exp <= '0;
+      sup_reg_deriv_pos <= 1'b0;
+      sup_reg_residue   <= '0;
+      sup_reg_power_exp <= '0;
+    end else if (sched_store_decide) begin
+      sup_reg_cause     <= {hold, reject_cause};
+      sup_reg_deriv_exp <= solver_sup_deriv_exp_q;
+      sup_reg_deriv_pos <= solver_sup_deriv_pos_q;
+      sup_reg_residue   <= solver_sup_residue_q;
+      sup_reg_power_exp <= EXP_W'(og_sup_power_exp_q);
+    end
+  end
+
+  assign sup_solver_gear = gear_base;
+  assign sup_reg_gear    = gear_q;
+
+endmodule
