@@ -250,6 +250,7 @@ class Supervisor:
             self.history[window.rate] = (window.residue, window.norm_ofs, window.norm_gain)
         if rollback:
             self.reference_valid = False
+            self.good_run, self.growth_run = 0, 0
             self.gear, self.gear_run = 0, 0
             self.history = [None] * RATES
 
@@ -277,6 +278,7 @@ class Supervisor:
             if self.gear or self.reference_valid or any(entry is not None for entry in self.history):
                 self.cover("load_resets_state")
             self.reference_valid = False
+            self.good_run, self.growth_run = 0, 0
             self.gear, self.gear_run = 0, 0
             self.history = [None] * RATES
         window.expected = expected
