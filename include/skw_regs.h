@@ -16,6 +16,7 @@
 #define SKW_REJECT                      0x018u
 #define SKW_CLIP_MAX                    0x01Cu
 #define SKW_SUPV                        0x020u
+#define SKW_AGREE                       0x024u
 #define SKW_STATUS                      0x040u
 #define SKW_IRQ_EN                      0x044u
 #define SKW_STATE                       0x048u
@@ -79,9 +80,10 @@
 #define SKW_WINDOW_LOG2_L_MAX           16u
 #define SKW_WINDOW_RESET                13u
 
-/* LOG2_PERIOD is at most LOG2_L - clog2(M), and PHASE is below 2^LOG2_PERIOD */
+/* LOG2_PERIOD runs from 2 to LOG2_L - clog2(M), and PHASE is below 2^LOG2_PERIOD */
 #define SKW_INTV_LOG2_PERIOD_SHIFT      0u
 #define SKW_INTV_LOG2_PERIOD_MASK       0x0000001Fu
+#define SKW_INTV_LOG2_PERIOD_MIN        2u
 #define SKW_INTV_PHASE_SHIFT            16u
 #define SKW_INTV_PHASE_MASK             0xFFFF0000u
 #define SKW_INTV_RESET(log2_m)          (13u - (unsigned)(log2_m))
@@ -130,6 +132,13 @@
 #define SKW_SUPV_RESET                  0x82030403u
 
 /* ============================================================================
+ * Agreement check
+ * ============================================================================ */
+#define SKW_AGREE_SHIFT_SHIFT           0u
+#define SKW_AGREE_SHIFT_MASK            0x0000000Fu
+#define SKW_AGREE_RESET                 0x00000001u
+
+/* ============================================================================
  * Status and interrupt enables
  * ============================================================================ */
 #define SKW_STATUS_LOCK_TIMEOUT         (1u << 0)
@@ -144,7 +153,8 @@
 #define SKW_STATUS_LOAD_REFUSED         (1u << 9)
 #define SKW_STATUS_ROLLBACK             (1u << 10)
 #define SKW_STATUS_SNAPSHOT             (1u << 11)
-#define SKW_STATUS_ALL                  0x00000FFFu
+#define SKW_STATUS_HOLD                 (1u << 12)
+#define SKW_STATUS_ALL                  0x00001FFFu
 
 /* ============================================================================
  * State
@@ -171,6 +181,11 @@
 #define SKW_CAUSE_CLIP                  (1u << 3)
 #define SKW_CAUSE_STUCK                 (1u << 4)
 #define SKW_CAUSE_DERIVATIVE            (1u << 5)
+#define SKW_CAUSE_SKEW_HOLD             (1u << 6)
+#define SKW_CAUSE_OFS_HOLD              (1u << 7)
+#define SKW_CAUSE_GAIN_HOLD             (1u << 8)
+#define SKW_CAUSE_REJECT_MASK           0x0000003Fu
+#define SKW_CAUSE_HOLD_MASK             0x000001C0u
 
 #define SKW_DIAG_POWER_EP_MASK          0x0000003Fu
 

@@ -49,12 +49,13 @@ module skw_regfile
     // loop results
     input  logic                                         sup_reg_window_done,
     input  logic                                         sup_reg_reject,
-    input  logic           [            5:0]             sup_reg_cause,
-    input  logic           [            5:0]             sup_reg_deriv_exp,
+    input  logic                                         sup_reg_hold,
+    input  logic           [    CAUSE_W-1:0]             sup_reg_cause,
+    input  logic           [      EXP_W-1:0]             sup_reg_deriv_exp,
     input  logic                                         sup_reg_deriv_pos,
-    input  logic           [           31:0]             sup_reg_residue,
-    input  logic           [            5:0]             sup_reg_power_exp,
-    input  logic           [            3:0]             sup_reg_gear,
+    input  logic           [      RES_W-1:0]             sup_reg_residue,
+    input  logic           [      EXP_W-1:0]             sup_reg_power_exp,
+    input  logic           [     GEAR_W-1:0]             sup_reg_gear,
     input  logic                                         sup_reg_snapshot,
     input  logic                                         store_reg_saturate,
     input  logic                                         store_reg_rollback
@@ -92,6 +93,7 @@ module skw_regfile
   localparam int SUPV_ROLL_RUN       = 16;
   localparam int SUPV_GROWTH_SHIFT   = 24;
   localparam int SUPV_GEAR_RUN       = 28;
+  localparam int AGREE_SHIFT_FIELD   = 0;
   localparam int STATE_LOCKED        = 0;
   localparam int STATE_LOAD_PENDING  = 1;
   localparam int STATE_BANK          = 2;
@@ -99,6 +101,9 @@ module skw_regfile
   localparam int STATE_ROT           = 4;
   localparam int STATE_GEAR          = 8;
   localparam int DIAG_DERIV_POS      = 8;
+
+  // field limits that the field width does not give
+  localparam int LOG2_PERIOD_MIN     = 2;
   // verilog_format: on
 
   localparam skw_sched_cfg_t SCHED_CFG_RESET = '{
@@ -125,7 +130,8 @@ module skw_regfile
       snap_run: 4'd4,
       roll_run: 4'd3,
       growth_shift: 3'd2,
-      gear_run: 4'd8
+      gear_run: 4'd8,
+      agree_shift: 4'd1
   };
 
   // ==========================================================================
@@ -140,11 +146,11 @@ module skw_regfile
   logic                                      load_pending_q;
   logic           [STATUS_W-1:0]             cnt_reg_status;
   logic           [ CNT_NUM-1:0][DATA_W-1:0] cnt_reg_count;
-  logic           [         5:0]             cnt_reg_deriv_exp;
+  logic           [   EXP_W-1:0]             cnt_reg_deriv_exp;
   logic                                      cnt_reg_deriv_pos;
-  logic           [  DATA_W-1:0]             cnt_reg_residue;
-  logic           [         5:0]             cnt_reg_cause;
-  logic           [         5:0]             cnt_reg_power_exp;
+  logic           [   RES_W-1:0]             cnt_reg_residue;
+  logic           [ CAUSE_W-1:0]             cnt_reg_cause;
+  logic           [   EXP_W-1:0]             cnt_reg_power_exp;
 
   // ==========================================================================
   // Register words as read
@@ -156,6 +162,7 @@ module skw_regfile
   logic           [  DATA_W-1:0]             reject_word;
   logic           [  DATA_W-1:0]             clip_word;
   logic           [  DATA_W-1:0]             supv_word;
+  logic           [  DATA_W-1:0]             agree_word;
   logic           [  DATA_W-1:0]             status_word;
   logic           [  DATA_W-1:0]             irq_en_word;
   logic           [  DATA_W-1:0]             state_word;
@@ -197,18 +204,22 @@ module skw_regfile
     supv_word[SUPV_GROWTH_SHIFT+:3]    = loop_cfg_q.growth_shift;
     supv_word[SUPV_GEAR_RUN+:4]        = loop_cfg_q.gear_run;
 
+    agree_word                         = '0;
+    agree_word[AGREE_SHIFT_FIELD+:4]   = loop_cfg_q.agree_shift;
+
     status_word                        = DATA_W'(cnt_reg_status);
     irq_en_word                        = DATA_W'(irq_en_q);
 
     state_word                         = '0;
     state_word[STATE_LOCKED]           = sched_reg_locked;
     state_word[STATE_LOAD_PENDING]     = load_pending_q;
+    state_word[STATE_BANK]             = sched_reg_bank;
     state_word[STATE_ROT_FAULT]        = cap_reg_rot_fault;
     state_word[STATE_ROT+:ROT_W]       = sched_reg_rot;
-    state_word[STATE_GEAR+:4]          = sup_reg_gear;
+    state_word[STATE_GEAR+:GEAR_W]     = sup_reg_gear;
 
     deriv_word                         = '0;
-    deriv_word[5:0]                    = cnt_reg_deriv_exp;
+    deriv_word[EXP_W-1:0]              = cnt_reg_deriv_exp;
     deriv_word[DIAG_DERIV_POS]         = cnt_reg_deriv_pos;
   end
 
@@ -231,21 +242,23 @@ module skw_regfile
   // ==========================================================================
   // Setup phase decode
   // ==========================================================================
-  logic [ WORD_W-1:0]             setup_word;
-  logic [BLOCK_W-1:0]             setup_block;
-  logic [     LM-1:0]             setup_index;
-  logic                           setup_entry_ok;
-  logic [ DATA_W-1:0]             setup_byte_mask;
-  logic [ DATA_W-1:0]             setup_stage_skew;
-  logic [ DATA_W-1:0]             setup_stage_ofs;
-  logic [ DATA_W-1:0]             setup_stage_gain;
-  logic                           setup_mapped;
-  logic                           setup_writable;
-  logic                           setup_bank_word;
-  logic                           setup_legal;
-  logic                           setup_error;
-  logic [ DATA_W-1:0]             read_common;
-  logic [        1:0][DATA_W-1:0] read_bank;
+  logic      [ WORD_W-1:0] setup_word;
+  logic      [BLOCK_W-1:0] setup_block;
+  logic      [     LM-1:0] setup_index;
+  logic                    setup_entry_ok;
+  logic      [ DATA_W-1:0] setup_byte_mask;
+  logic      [ DATA_W-1:0] setup_stage_skew;
+  logic      [ DATA_W-1:0] setup_stage_ofs;
+  logic      [ DATA_W-1:0] setup_stage_gain;
+  logic                    setup_mapped;
+  logic                    setup_writable;
+  logic                    setup_legal;
+  logic                    setup_error;
+  // tau1 of the active bank is not a readable register
+  /* verilator lint_off UNUSEDSIGNAL */
+  skw_coef_t               setup_act_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [ DATA_W-1:0] setup_rdata;
 
   assign setup_word       = apb_skw_paddr_i[ADDR_W-1:2];
   assign setup_block      = apb_skw_paddr_i[ADDR_W-1:6];
@@ -254,6 +267,7 @@ module skw_regfile
   assign setup_stage_skew = DATA_W'($signed(stage_skew_q[setup_index]));
   assign setup_stage_ofs  = DATA_W'($signed(stage_ofs_q[setup_index]));
   assign setup_stage_gain = DATA_W'($signed(stage_gain_q[setup_index]));
+  assign setup_act_entry  = bank_reg_coef[sched_reg_bank][setup_index];
 
   if (LM < 4) begin : g_entry_check
     assign setup_entry_ok = (apb_skw_paddr_i[5:2+LM] == '0);
@@ -295,7 +309,8 @@ module skw_regfile
 
     window_legal = (new_log2_l >= 5'(LOG2_L_MIN)) && (new_log2_l <= 5'(LOG2_L_MAX)) &&
         (6'(new_log2_l) >= 6'(sched_cfg_q.log2_period) + 6'(LM));
-    intv_legal = (6'(new_log2_period) + 6'(LM) <= 6'(sched_cfg_q.log2_l)) &&
+    intv_legal = (new_log2_period >= 5'(LOG2_PERIOD_MIN)) &&
+        (6'(new_log2_period) + 6'(LM) <= 6'(sched_cfg_q.log2_l)) &&
         ((DATA_W'(intv_merged[INTV_PHASE+:16]) >> new_log2_period) == '0);
     step_legal = (new_skew_shift != '0) && (step_merged[STEP_SKEW_SHIFT_MAX+:4] >= new_skew_shift) &&
         (step_merged[STEP_OFS_SHIFT+:4] != '0) && (step_merged[STEP_GAIN_SHIFT+:4] != '0);
@@ -310,137 +325,128 @@ module skw_regfile
         fits_signed(merge_word(setup_stage_gain, apb_skw_pwdata_i, setup_byte_mask), GAIN_W);
   end
 
-  // address decode and bank-independent read words
+  // address decode and read words, the ACT arrays from the bank active in the setup clock
   always_comb begin
-    read_common     = '0;
-    setup_mapped    = 1'b1;
-    setup_writable  = 1'b0;
-    setup_legal     = 1'b1;
-    setup_bank_word = 1'b0;
+    setup_rdata    = '0;
+    setup_mapped   = 1'b1;
+    setup_writable = 1'b0;
+    setup_legal    = 1'b1;
 
     unique case (setup_block)
       REG_ID[ADDR_W-1:6], REG_STATUS[ADDR_W-1:6]: begin
         unique case (setup_word)
-          REG_ID[ADDR_W-1:2]:           read_common = {ID_MAGIC, 8'(M), 8'(N)};
+          REG_ID[ADDR_W-1:2]:           setup_rdata = {ID_MAGIC, 8'(M), 8'(N)};
           REG_CTRL[ADDR_W-1:2]: begin
-            read_common    = ctrl_word;
+            setup_rdata    = ctrl_word;
             setup_writable = 1'b1;
           end
           REG_CMD[ADDR_W-1:2]:          setup_writable = 1'b1;
           REG_WINDOW[ADDR_W-1:2]: begin
-            read_common    = window_word;
+            setup_rdata    = window_word;
             setup_writable = 1'b1;
             setup_legal    = window_legal;
           end
           REG_INTV[ADDR_W-1:2]: begin
-            read_common    = intv_word;
+            setup_rdata    = intv_word;
             setup_writable = 1'b1;
             setup_legal    = intv_legal;
           end
           REG_STEP[ADDR_W-1:2]: begin
-            read_common    = step_word;
+            setup_rdata    = step_word;
             setup_writable = 1'b1;
             setup_legal    = step_legal;
           end
           REG_REJECT[ADDR_W-1:2]: begin
-            read_common    = reject_word;
+            setup_rdata    = reject_word;
             setup_writable = 1'b1;
             setup_legal    = reject_legal;
           end
           REG_CLIP_MAX[ADDR_W-1:2]: begin
-            read_common    = clip_word;
+            setup_rdata    = clip_word;
             setup_writable = 1'b1;
           end
           REG_SUPV[ADDR_W-1:2]: begin
-            read_common    = supv_word;
+            setup_rdata    = supv_word;
             setup_writable = 1'b1;
             setup_legal    = supv_legal;
           end
+          REG_AGREE[ADDR_W-1:2]: begin
+            setup_rdata    = agree_word;
+            setup_writable = 1'b1;
+          end
           REG_STATUS[ADDR_W-1:2]: begin
-            read_common    = status_word;
+            setup_rdata    = status_word;
             setup_writable = 1'b1;
           end
           REG_IRQ_EN[ADDR_W-1:2]: begin
-            read_common    = irq_en_word;
+            setup_rdata    = irq_en_word;
             setup_writable = 1'b1;
           end
-          REG_STATE[ADDR_W-1:2]: begin
-            read_common     = state_word;
-            setup_bank_word = 1'b1;
-          end
-          REG_WINDOW_CNT[ADDR_W-1:2]:   read_common = cnt_reg_count[CNT_WINDOW];
-          REG_MISSING_CNT[ADDR_W-1:2]:  read_common = cnt_reg_count[CNT_MISSING];
-          REG_ET_ERR_CNT[ADDR_W-1:2]:   read_common = cnt_reg_count[CNT_ET_ERR];
-          REG_ROT_ERR_CNT[ADDR_W-1:2]:  read_common = cnt_reg_count[CNT_ROT_ERR];
-          REG_OVERFLOW_CNT[ADDR_W-1:2]: read_common = cnt_reg_count[CNT_OVERFLOW];
-          REG_REJECT_CNT[ADDR_W-1:2]:   read_common = cnt_reg_count[CNT_REJECT];
-          REG_SAT_CNT[ADDR_W-1:2]:      read_common = cnt_reg_count[CNT_SAT];
-          REG_ROLLBACK_CNT[ADDR_W-1:2]: read_common = cnt_reg_count[CNT_ROLLBACK];
-          REG_REFUSED_CNT[ADDR_W-1:2]:  read_common = cnt_reg_count[CNT_REFUSED];
-          REG_DIAG_DERIV[ADDR_W-1:2]:   read_common = deriv_word;
-          REG_DIAG_RESIDUE[ADDR_W-1:2]: read_common = cnt_reg_residue;
-          REG_DIAG_CAUSE[ADDR_W-1:2]:   read_common = DATA_W'(cnt_reg_cause);
-          REG_DIAG_POWER[ADDR_W-1:2]:   read_common = DATA_W'(cnt_reg_power_exp);
+          REG_STATE[ADDR_W-1:2]:        setup_rdata = state_word;
+          REG_WINDOW_CNT[ADDR_W-1:2]:   setup_rdata = cnt_reg_count[CNT_WINDOW];
+          REG_MISSING_CNT[ADDR_W-1:2]:  setup_rdata = cnt_reg_count[CNT_MISSING];
+          REG_ET_ERR_CNT[ADDR_W-1:2]:   setup_rdata = cnt_reg_count[CNT_ET_ERR];
+          REG_ROT_ERR_CNT[ADDR_W-1:2]:  setup_rdata = cnt_reg_count[CNT_ROT_ERR];
+          REG_OVERFLOW_CNT[ADDR_W-1:2]: setup_rdata = cnt_reg_count[CNT_OVERFLOW];
+          REG_REJECT_CNT[ADDR_W-1:2]:   setup_rdata = cnt_reg_count[CNT_REJECT];
+          REG_SAT_CNT[ADDR_W-1:2]:      setup_rdata = cnt_reg_count[CNT_SAT];
+          REG_ROLLBACK_CNT[ADDR_W-1:2]: setup_rdata = cnt_reg_count[CNT_ROLLBACK];
+          REG_REFUSED_CNT[ADDR_W-1:2]:  setup_rdata = cnt_reg_count[CNT_REFUSED];
+          REG_DIAG_DERIV[ADDR_W-1:2]:   setup_rdata = deriv_word;
+          REG_DIAG_RESIDUE[ADDR_W-1:2]: setup_rdata = cnt_reg_residue;
+          REG_DIAG_CAUSE[ADDR_W-1:2]:   setup_rdata = DATA_W'(cnt_reg_cause);
+          REG_DIAG_POWER[ADDR_W-1:2]:   setup_rdata = DATA_W'(cnt_reg_power_exp);
           default:                      setup_mapped = 1'b0;
         endcase
       end
       REG_STAGE_SKEW[ADDR_W-1:6]: begin
-        read_common    = setup_stage_skew;
+        setup_rdata    = setup_stage_skew;
         setup_mapped   = setup_entry_ok;
         setup_writable = 1'b1;
         setup_legal    = stage_skew_legal;
       end
       REG_STAGE_OFS[ADDR_W-1:6]: begin
-        read_common    = setup_stage_ofs;
+        setup_rdata    = setup_stage_ofs;
         setup_mapped   = setup_entry_ok;
         setup_writable = 1'b1;
         setup_legal    = stage_ofs_legal;
       end
       REG_STAGE_GAIN[ADDR_W-1:6]: begin
-        read_common    = setup_stage_gain;
+        setup_rdata    = setup_stage_gain;
         setup_mapped   = setup_entry_ok;
         setup_writable = 1'b1;
         setup_legal    = stage_gain_legal;
       end
-      REG_ACT_SKEW[ADDR_W-1:6], REG_ACT_SKEW2[ADDR_W-1:6], REG_ACT_OFS[ADDR_W-1:6],
-          REG_ACT_GAIN[ADDR_W-1:6]: begin
-        setup_mapped    = setup_entry_ok;
-        setup_bank_word = 1'b1;
+      REG_ACT_SKEW[ADDR_W-1:6]: begin
+        setup_rdata  = DATA_W'($signed(setup_act_entry.tau));
+        setup_mapped = setup_entry_ok;
+      end
+      REG_ACT_SKEW2[ADDR_W-1:6]: begin
+        setup_rdata  = DATA_W'(setup_act_entry.tau2);
+        setup_mapped = setup_entry_ok;
+      end
+      REG_ACT_OFS[ADDR_W-1:6]: begin
+        setup_rdata  = DATA_W'($signed(setup_act_entry.ofs));
+        setup_mapped = setup_entry_ok;
+      end
+      REG_ACT_GAIN[ADDR_W-1:6]: begin
+        setup_rdata  = DATA_W'($signed(setup_act_entry.gain));
+        setup_mapped = setup_entry_ok;
       end
       REG_SNAP_SKEW[ADDR_W-1:6]: begin
-        read_common  = DATA_W'($signed(store_reg_snap[setup_index].tau));
+        setup_rdata  = DATA_W'($signed(store_reg_snap[setup_index].tau));
         setup_mapped = setup_entry_ok;
       end
       REG_SNAP_OFS[ADDR_W-1:6]: begin
-        read_common  = DATA_W'($signed(store_reg_snap[setup_index].ofs));
+        setup_rdata  = DATA_W'($signed(store_reg_snap[setup_index].ofs));
         setup_mapped = setup_entry_ok;
       end
       REG_SNAP_GAIN[ADDR_W-1:6]: begin
-        read_common  = DATA_W'($signed(store_reg_snap[setup_index].gain));
+        setup_rdata  = DATA_W'($signed(store_reg_snap[setup_index].gain));
         setup_mapped = setup_entry_ok;
       end
       default: setup_mapped = 1'b0;
     endcase
-  end
-
-  // words that depend on the active bank, one per bank
-  for (genvar b = 0; b < 2; b++) begin : g_read_bank
-    always_comb begin
-      unique case (setup_block)
-        REG_ACT_SKEW[ADDR_W-1:6]:
-        read_bank[b] = DATA_W'($signed(bank_reg_coef[b][setup_index].tau));
-        REG_ACT_SKEW2[ADDR_W-1:6]: read_bank[b] = DATA_W'(bank_reg_coef[b][setup_index].tau2);
-        REG_ACT_OFS[ADDR_W-1:6]: read_bank[b] = DATA_W'($signed(bank_reg_coef[b][setup_index].ofs));
-        REG_ACT_GAIN[ADDR_W-1:6]:
-        read_bank[b] = DATA_W'($signed(bank_reg_coef[b][setup_index].gain));
-        default: begin
-          read_bank[b] = read_common;
-          if (setup_bank_word) begin
-            read_bank[b][STATE_BANK] = 1'(b);
-          end
-        end
-      endcase
-    end
   end
 
   assign setup_error = (apb_skw_paddr_i[1:0] != 2'b00) || !setup_mapped ||
@@ -449,54 +455,55 @@ module skw_regfile
   // ==========================================================================
   // Access phase
   // ==========================================================================
-  // The decode is captured in the setup clock. While the block is in reset and in its first
-  // clock after, it is captured in every clock, so an access held through reset completes
-  // with the decode of the reset state.
-  logic                          out_of_reset_q;
-  logic                          access_capture;
-  logic                          access_error_q;
-  logic                          access_write_q;
-  logic [WORD_W-1:0]             access_word_q;
-  logic [DATA_W-1:0]             access_wdata_q;
-  logic [       3:0]             access_strobe_q;
-  logic [       1:0][DATA_W-1:0] access_rdata_q;
-  logic                          access_commit;
-  logic [DATA_W-1:0]             access_byte_mask;
-  logic [DATA_W-1:0]             access_set_bits;
+  // The response is sampled in every clock in which PSEL is high and PREADY low, so an access
+  // held through reset takes its response from the first clock out of reset. PREADY has a flop
+  // of its own, not the synchronizer's output, so it rises only after that sample.
+  logic              access_capture;
+  logic              access_pready_q;
+  logic              access_pslverr_q;
+  logic [DATA_W-1:0] access_prdata_q;
+  logic              access_write_q;
+  logic [WORD_W-1:0] access_word_q;
+  logic [DATA_W-1:0] access_wdata_q;
+  logic [       3:0] access_strobe_q;
+  logic              access_complete;
+  logic              access_commit;
+  logic [DATA_W-1:0] access_byte_mask;
+  logic [DATA_W-1:0] access_set_bits;
+
+  assign access_capture = apb_skw_psel_i && !access_pready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_of_reset_q <= 1'b0;
+      access_pready_q  <= 1'b0;
+      access_pslverr_q <= 1'b0;
+      access_prdata_q  <= '0;
+      access_write_q   <= 1'b0;
     end else begin
-      out_of_reset_q <= 1'b1;
-    end
-  end
-
-  assign access_capture = apb_skw_psel_i && (!apb_skw_penable_i || !out_of_reset_q);
-
-  // The access registers keep capturing while the block is in reset, so an
-  // access held by reset completes with its effect in the first clock out of
-  // reset. They carry no reset for that reason.
-  always_ff @(posedge clk_i) begin
-    if (access_capture) begin
-      access_error_q  <= setup_error;
-      access_write_q  <= apb_skw_pwrite_i && !setup_error;
-      access_word_q   <= setup_word;
-      access_wdata_q  <= apb_skw_pwdata_i;
-      access_strobe_q <= apb_skw_pstrb_i;
-      for (int b = 0; b < 2; b++) begin
-        access_rdata_q[b] <= (apb_skw_pwrite_i || setup_error) ? '0 : read_bank[b];
+      access_pready_q  <= access_capture;
+      access_pslverr_q <= access_capture && setup_error;
+      if (access_capture) begin
+        access_prdata_q <= (apb_skw_pwrite_i || setup_error) ? '0 : setup_rdata;
+        access_write_q  <= apb_skw_pwrite_i && !setup_error;
       end
     end
   end
 
-  // PREADY is the synchronized reset itself, so no flop is needed to end the wait states
-  assign skw_apb_pready_o  = rst_ni;
-  assign skw_apb_pslverr_o = apb_skw_psel_i && apb_skw_penable_i && rst_ni && access_error_q;
-  assign skw_apb_prdata_o  = access_rdata_q[sched_reg_bank];
+  always_ff @(posedge clk_i) begin
+    if (access_capture) begin
+      access_word_q   <= setup_word;
+      access_wdata_q  <= apb_skw_pwdata_i;
+      access_strobe_q <= apb_skw_pstrb_i;
+    end
+  end
 
-  // registers under reset ignore the commit, so it needs no PREADY term
-  assign access_commit    = apb_skw_psel_i && apb_skw_penable_i && access_write_q;
+  assign skw_apb_pready_o  = access_pready_q;
+  assign skw_apb_pslverr_o = access_pslverr_q;
+  assign skw_apb_prdata_o  = access_prdata_q;
+
+  // a write takes effect at the end of its completing clock
+  assign access_complete  = apb_skw_psel_i && apb_skw_penable_i && access_pready_q;
+  assign access_commit    = access_complete && access_write_q;
   assign access_byte_mask = expand_strobe(access_strobe_q);
   assign access_set_bits  = access_wdata_q & access_byte_mask;
 
@@ -515,6 +522,7 @@ module skw_regfile
   logic [DATA_W-1:0] reject_next;
   logic [DATA_W-1:0] clip_next;
   logic [DATA_W-1:0] supv_next;
+  logic [DATA_W-1:0] agree_next;
   logic [DATA_W-1:0] irq_en_next;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -528,6 +536,7 @@ module skw_regfile
   assign reject_next   = merge_word(reject_word, access_wdata_q, access_byte_mask);
   assign clip_next     = merge_word(clip_word, access_wdata_q, access_byte_mask);
   assign supv_next     = merge_word(supv_word, access_wdata_q, access_byte_mask);
+  assign agree_next    = merge_word(agree_word, access_wdata_q, access_byte_mask);
   assign irq_en_next   = merge_word(irq_en_word, access_wdata_q, access_byte_mask);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -570,6 +579,9 @@ module skw_regfile
           loop_cfg_q.roll_run     <= supv_next[SUPV_ROLL_RUN+:4];
           loop_cfg_q.growth_shift <= supv_next[SUPV_GROWTH_SHIFT+:3];
           loop_cfg_q.gear_run     <= supv_next[SUPV_GEAR_RUN+:4];
+        end
+        REG_AGREE[ADDR_W-1:2]: begin
+          loop_cfg_q.agree_shift <= agree_next[AGREE_SHIFT_FIELD+:4];
         end
         default: ;
       endcase
@@ -664,6 +676,7 @@ module skw_regfile
       .out_reg_overflow      (out_reg_overflow),
       .sup_reg_window_done   (sup_reg_window_done),
       .sup_reg_reject        (sup_reg_reject),
+      .sup_reg_hold          (sup_reg_hold),
       .sup_reg_cause         (sup_reg_cause),
       .sup_reg_deriv_exp     (sup_reg_deriv_exp),
       .sup_reg_deriv_pos     (sup_reg_deriv_pos),

@@ -16,11 +16,12 @@ module skw_regfile_counters
     input  logic                         out_reg_overflow,
     input  logic                         sup_reg_window_done,
     input  logic                         sup_reg_reject,
-    input  logic [            5:0]       sup_reg_cause,
-    input  logic [            5:0]       sup_reg_deriv_exp,
+    input  logic                         sup_reg_hold,
+    input  logic [    CAUSE_W-1:0]       sup_reg_cause,
+    input  logic [      EXP_W-1:0]       sup_reg_deriv_exp,
     input  logic                         sup_reg_deriv_pos,
-    input  logic [           31:0]       sup_reg_residue,
-    input  logic [            5:0]       sup_reg_power_exp,
+    input  logic [      RES_W-1:0]       sup_reg_residue,
+    input  logic [      EXP_W-1:0]       sup_reg_power_exp,
     input  logic                         sup_reg_snapshot,
     input  logic                         store_reg_saturate,
     input  logic                         store_reg_rollback,
@@ -32,11 +33,11 @@ module skw_regfile_counters
     input  logic [   STATUS_W-1:0]       reg_cnt_irq_en,
     output logic [   STATUS_W-1:0]       cnt_reg_status,
     output logic [    CNT_NUM-1:0][31:0] cnt_reg_count,
-    output logic [            5:0]       cnt_reg_deriv_exp,
+    output logic [      EXP_W-1:0]       cnt_reg_deriv_exp,
     output logic                         cnt_reg_deriv_pos,
-    output logic [           31:0]       cnt_reg_residue,
-    output logic [            5:0]       cnt_reg_cause,
-    output logic [            5:0]       cnt_reg_power_exp,
+    output logic [      RES_W-1:0]       cnt_reg_residue,
+    output logic [    CAUSE_W-1:0]       cnt_reg_cause,
+    output logic [      EXP_W-1:0]       cnt_reg_power_exp,
     output logic                         skw_irq_o
 );
 
@@ -66,6 +67,7 @@ module skw_regfile_counters
     status_event[ST_LOAD_REFUSED] = store_reg_load_refused;
     status_event[ST_ROLLBACK]     = store_reg_rollback;
     status_event[ST_SNAPSHOT]     = sup_reg_snapshot;
+    status_event[ST_HOLD]         = sup_reg_hold;
   end
 
   // an event in the clock of its clear keeps the bit set
@@ -129,11 +131,11 @@ module skw_regfile_counters
   // ==========================================================================
   // Last window diagnostics
   // ==========================================================================
-  logic [       5:0] diag_deriv_exp_q;
-  logic              diag_deriv_pos_q;
-  logic [DATA_W-1:0] diag_residue_q;
-  logic [       5:0] diag_cause_q;
-  logic [       5:0] diag_power_q;
+  logic [  EXP_W-1:0] diag_deriv_exp_q;
+  logic               diag_deriv_pos_q;
+  logic [  RES_W-1:0] diag_residue_q;
+  logic [CAUSE_W-1:0] diag_cause_q;
+  logic [  EXP_W-1:0] diag_power_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -249,6 +249,56 @@ module skw_capture_checker
   end
 
   // ==========================================================================
+  // Early-termination outcome
+  // ==========================================================================
+  // Each lane's flag for the released frame is compared with the schedule, a
+  // missing word counting as matching. A pattern with exactly M - 1 flags is a
+  // skip pattern, so a difference with M - 1 flags is a rotation error and any
+  // other difference an early-termination error, which marks the frame bad.
+  logic [M-1:0] outcome_expected_flags;
+  logic [M-1:0] outcome_received_flags;
+  logic         outcome_missing;
+  logic         outcome_differs;
+  logic         outcome_rot_err;
+  logic         outcome_et_err;
+
+  always_comb begin
+    outcome_missing = 1'b0;
+    for (int s = 0; s < M; s++) begin
+      int age;
+      age = CAPTURE_LATENCY - lane_delay(s, M);
+      outcome_expected_flags[s] = cap_og_frame_q.skip_next && (cap_og_frame_q.rot != ROT_W'(s));
+      outcome_received_flags[s] = lane_valid_line_q[age][s] ? lane_early_line_q[age][s] :
+          outcome_expected_flags[s];
+      outcome_missing = outcome_missing || !lane_valid_line_q[age][s];
+    end
+    outcome_differs = (outcome_received_flags != outcome_expected_flags);
+    outcome_rot_err = outcome_differs && ($countones(outcome_received_flags) == M - 1);
+    outcome_et_err  = outcome_differs && !outcome_rot_err;
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cap_og_frame_q.valid |-> (cap_reg_rot_err == outcome_rot_err))
+  else begin
+    fail_count++;
+    $error("rotation error differs from the early-termination outcome table");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !cap_og_frame_q.valid |-> !cap_reg_rot_err)
+  else begin
+    fail_count++;
+    $error("rotation error without a released frame");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cap_og_frame_q.valid |-> (cap_og_frame_q.bad == (outcome_missing || outcome_et_err)))
+  else begin
+    fail_count++;
+    $error("bad frame mark differs from missing words and the early-termination outcome");
+  end
+
+  // ==========================================================================
   // Status
   // ==========================================================================
   assert property (@(posedge clk_i) disable iff (!rst_ni) cap_reg_rot_err |=> cap_reg_rot_fault)

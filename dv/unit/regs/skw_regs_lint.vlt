@@ -4,5 +4,5 @@
 // ============================================================================
 // The package holds constants for every unit, and this build elaborates only a few of them.
 lint_off -rule UNUSEDPARAM -file "*/skw_pkg.sv"
-// The bound checkers sample the synchronized reset, and PREADY which equals it, at the clock edge.
+// The bound checkers sample the synchronized reset at the clock edge.
 lint_off -rule SYNCASYNCNET -file "*/skw_reset_sync.sv"

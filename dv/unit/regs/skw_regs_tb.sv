@@ -32,56 +32,74 @@ module skw_regs_tb
   initial clk = 1'b0;
   always #(HALF_PERIOD) clk = !clk;
 
-  logic                                    apb_psel;
-  logic                                    apb_penable;
-  logic                                    apb_pwrite;
-  logic           [ADDR_W-1:0]             apb_paddr;
-  logic           [      31:0]             apb_pwdata;
-  logic           [       3:0]             apb_pstrb;
-  logic           [      31:0]             apb_prdata;
-  logic                                    apb_pready;
-  logic                                    apb_pslverr;
-  logic                                    irq;
+  logic                                         apb_psel;
+  logic                                         apb_penable;
+  logic                                         apb_pwrite;
+  logic           [ ADDR_W-1:0]                 apb_paddr;
+  logic           [       31:0]                 apb_pwdata;
+  logic           [        3:0]                 apb_pstrb;
+  logic           [       31:0]                 apb_prdata;
+  logic                                         apb_pready;
+  logic                                         apb_pslverr;
+  logic                                         irq;
 
-  skw_sched_cfg_t                          reg_sched_cfg;
-  skw_loop_cfg_t                           reg_loop_cfg;
-  logic                                    sched_locked;
-  logic           [ ROT_W-1:0]             sched_rot;
-  logic                                    sched_bank;
-  logic                                    sched_decide;
-  logic                                    sched_swap;
-  logic           [MISS_W-1:0]             cap_missing;
-  logic                                    cap_et_err;
-  logic                                    cap_rot_err;
-  logic                                    cap_rot_fault;
-  logic                                    cap_lock_timeout;
-  logic                                    out_overflow;
-  logic                                    sup_window_done;
-  logic                                    sup_reject;
-  logic           [       5:0]             sup_cause;
-  logic           [       5:0]             sup_deriv_exp;
-  logic                                    sup_deriv_pos;
-  logic           [      31:0]             sup_residue;
-  logic           [       5:0]             sup_power_exp;
-  logic           [       3:0]             sup_gear;
-  logic                                    sup_snapshot;
-  logic                                    store_saturate;
-  logic                                    store_rollback;
+  skw_sched_cfg_t                               reg_sched_cfg;
+  skw_loop_cfg_t                                reg_loop_cfg;
+  logic                                         sched_locked;
+  logic           [  ROT_W-1:0]                 sched_rot;
+  logic                                         sched_bank;
+  logic                                         sched_decide;
+  logic                                         sched_swap;
+  logic           [ MISS_W-1:0]                 cap_missing;
+  logic                                         cap_et_err;
+  logic                                         cap_rot_err;
+  logic                                         cap_rot_fault;
+  logic                                         cap_lock_timeout;
+  logic                                         out_overflow;
+  logic                                         sup_window_done;
+  logic                                         sup_reject;
+  logic                                         sup_hold;
+  logic           [CAUSE_W-1:0]                 sup_cause;
+  logic           [  EXP_W-1:0]                 sup_deriv_exp;
+  logic                                         sup_deriv_pos;
+  logic           [  RES_W-1:0]                 sup_residue;
+  logic           [  EXP_W-1:0]                 sup_power_exp;
+  logic           [ GEAR_W-1:0]                 sup_gear;
+  logic                                         sup_snapshot;
+  logic                                         store_saturate;
+  logic                                         store_rollback;
 
-  logic                                    load_pending;
-  logic                                    load_taken;
-  logic                                    load_done;
-  logic                                    load_refused;
-  logic           [     M-1:0][ TAU_W-1:0] stage_skew;
-  logic           [     M-1:0][ OFS_W-1:0] stage_ofs;
-  logic           [     M-1:0][GAIN_W-1:0] stage_gain;
-  skw_coef_t      [     M-1:0]             snap;
-  logic                                    swap_request;
-  logic                                    bank_we;
-  logic                                    bank_sel;
-  logic           [ ROT_W-1:0]             bank_index;
-  skw_coef_t                               bank_entry;
-  skw_coef_t      [       1:0][     M-1:0] bank_coef;
+  logic                                         load_pending;
+  logic                                         load_taken;
+  logic                                         load_done;
+  logic                                         load_refused;
+  logic           [      M-1:0][     TAU_W-1:0] stage_skew;
+  logic           [      M-1:0][     OFS_W-1:0] stage_ofs;
+  logic           [      M-1:0][    GAIN_W-1:0] stage_gain;
+  skw_coef_t      [      M-1:0]                 snap;
+  logic                                         swap_request;
+  logic                                         bank_we;
+  logic                                         bank_sel;
+  logic           [  ROT_W-1:0]                 bank_index;
+  skw_coef_t                                    bank_entry;
+  skw_coef_t      [        1:0][         M-1:0] bank_coef;
+
+  // Loop side of the store, idle here because this bench drives host loads only. The store's
+  // candidate flags mean nothing without window results, and its decision pulses must stay low.
+  logic           [      M-1:0][ TAU_UPD_W-1:0] solver_update;
+  logic           [      M-1:0][ OFS_UPD_W-1:0] og_ofs_update;
+  logic           [      M-1:0][GAIN_UPD_W-1:0] og_gain_update;
+  skw_decision_t                                decision;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [        2:0]                 store_candidate_saturate;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                         store_decision_saturate;
+  logic                                         store_decision_rollback;
+
+  assign solver_update  = '0;
+  assign og_ofs_update  = '0;
+  assign og_gain_update = '0;
+  assign decision       = '0;
 
   skw_reset_sync u_reset_sync (
       .clk_i      (clk),
@@ -127,6 +145,7 @@ module skw_regs_tb
       .bank_reg_coef         (bank_coef),
       .sup_reg_window_done   (sup_window_done),
       .sup_reg_reject        (sup_reject),
+      .sup_reg_hold          (sup_hold),
       .sup_reg_cause         (sup_cause),
       .sup_reg_deriv_exp     (sup_deriv_exp),
       .sup_reg_deriv_pos     (sup_deriv_pos),
@@ -155,6 +174,15 @@ module skw_regs_tb
       .store_reg_load_done   (load_done),
       .store_reg_load_refused(load_refused),
       .store_reg_snap        (snap),
+      .solver_store_update_q (solver_update),
+      .solver_sup_done_q     (1'b0),
+      .og_store_ofs_update_q (og_ofs_update),
+      .og_store_gain_update_q(og_gain_update),
+      .og_sup_done_q         (1'b0),
+      .store_sup_saturate    (store_candidate_saturate),
+      .sup_store_decision_q  (decision),
+      .store_reg_saturate    (store_decision_saturate),
+      .store_reg_rollback    (store_decision_rollback),
       .store_bank_we         (bank_we),
       .store_bank_sel        (bank_sel),
       .store_bank_index      (bank_index),
@@ -217,6 +245,15 @@ module skw_regs_tb
   int unsigned swap_ready_clock;
   logic        swap_request_seen;
 
+  // the store carries out no decision here, so it never reports one
+  int unsigned store_decision_pulses;
+
+  always @(posedge clk) begin
+    if (store_decision_saturate || store_decision_rollback) begin
+      store_decision_pulses <= store_decision_pulses + 1;
+    end
+  end
+
   always @(posedge clk) begin
     swap_request_seen <= swap_request;
     if (swap_request && !swap_request_seen) swap_ready_clock <= edge_count - decide_edge;
@@ -243,6 +280,38 @@ module skw_regs_tb
   endfunction
 
   // ==========================================================================
+  // Outputs move only at the rising edge
+  // ==========================================================================
+  // Inputs change at the falling edge or just after it, so an output that moves
+  // between that and the next rising edge follows an input through logic. A
+  // reset asserted within the clock is the one allowed cause, and it holds the
+  // synchronized reset low until a rising edge.
+  logic        [34:0] output_word;
+  logic        [34:0] output_after_edge;
+  int unsigned        output_checks;
+
+  assign output_word = {apb_prdata, apb_pready, apb_pslverr, irq};
+
+  always @(posedge clk) begin
+    #(SAMPLE_DELAY);
+    output_after_edge <= output_word;
+  end
+
+  always @(negedge clk) begin
+    #(HALF_PERIOD - 1);
+    if (rst_sync_n) begin
+      output_checks <= output_checks + 1;
+      if (output_word !== output_after_edge) begin
+        check(1'b0, $sformatf(
+              "APB outputs moved between clock edges, %h after the edge, now %h",
+              output_after_edge,
+              output_word
+              ));
+      end
+    end
+  end
+
+  // ==========================================================================
   // Stimulus primitives
   // ==========================================================================
   // Every stimulus change is made at a falling edge, and pulses last one clock.
@@ -256,6 +325,7 @@ module skw_regs_tb
     out_overflow     = 1'b0;
     sup_window_done  = 1'b0;
     sup_reject       = 1'b0;
+    sup_hold         = 1'b0;
     sup_snapshot     = 1'b0;
     store_saturate   = 1'b0;
     store_rollback   = 1'b0;
@@ -278,6 +348,7 @@ module skw_regs_tb
     bit       overflow;
     bit       window_done;
     bit       reject;
+    bit       hold;
   } access_events_t;
 
   access_events_t access_events;
@@ -292,6 +363,7 @@ module skw_regs_tb
     out_overflow    = access_events.overflow;
     sup_window_done = access_events.window_done;
     sup_reject      = access_events.reject;
+    sup_hold        = access_events.hold;
     access_events   = '{default: 0};
   endtask
 
@@ -318,6 +390,15 @@ module skw_regs_tb
     last_access_edge = edge_count;
     rdata = apb_prdata;
     error = apb_pslverr;
+    check(last_access_waits == 0, $sformatf(
+          "access to %03h completes without a wait state, took %0d", address, last_access_waits));
+    if (write || error) begin
+      check(rdata == '0, $sformatf(
+            "PRDATA zero in the completing clock of %s %03h",
+            write ? "a write to" : "a failed read of",
+            address
+            ));
+    end
   endtask
 
   task automatic apb_write(input logic [ADDR_W-1:0] address, input logic [31:0] wdata,
@@ -363,10 +444,11 @@ module skw_regs_tb
   localparam logic [31:0] REJECT_MASK = 32'h003F_3F3F;
   localparam logic [31:0] CLIP_MASK   = 32'h0001_FFFF;
   localparam logic [31:0] SUPV_MASK   = 32'hF70F_0F0F;
-  localparam logic [31:0] STATUS_MASK = 32'h0000_0FFF;
+  localparam logic [31:0] AGREE_MASK  = 32'h0000_000F;
+  localparam logic [31:0] STATUS_MASK = 32'h0000_1FFF;
   // verilog_format: on
 
-  localparam logic [ADDR_W-1:0] CONFIG_ADDRESSES[8] = '{
+  localparam logic [ADDR_W-1:0] CONFIG_ADDRESSES[9] = '{
       12'h004,
       12'h00C,
       12'h010,
@@ -374,6 +456,7 @@ module skw_regs_tb
       12'h018,
       12'h01C,
       12'h020,
+      12'h024,
       12'h044
   };
 
@@ -392,6 +475,7 @@ module skw_regs_tb
   logic   [31:0] model_reject;
   logic   [31:0] model_clip;
   logic   [31:0] model_supv;
+  logic   [31:0] model_agree;
   logic   [31:0] model_irq_en;
   longint        model_stage_skew[M_MAX];
   longint        model_stage_ofs [M_MAX];
@@ -406,7 +490,7 @@ module skw_regs_tb
     if ((offset % 4) != 0) return KIND_UNMAPPED;
     case (offset)
       'h000: return KIND_RO;
-      'h004, 'h00C, 'h010, 'h014, 'h018, 'h01C, 'h020, 'h044: return KIND_RW;
+      'h004, 'h00C, 'h010, 'h014, 'h018, 'h01C, 'h020, 'h024, 'h044: return KIND_RW;
       'h008: return KIND_WO;
       'h040: return KIND_RW1C;
       default: ;
@@ -415,21 +499,6 @@ module skw_regs_tb
     if ((offset >= 'h100) && (offset < 'h1C0)) return (entry < M) ? KIND_RW : KIND_UNMAPPED;
     if ((offset >= 'h200) && (offset < 'h3C0)) return (entry < M) ? KIND_RO : KIND_UNMAPPED;
     return KIND_UNMAPPED;
-  endfunction
-
-  function automatic logic [31:0] reserved_mask(input logic [ADDR_W-1:0] address);
-    /* verilator no_inline_task */
-    case (32'(address))
-      'h004:   return CTRL_MASK;
-      'h00C:   return WINDOW_MASK;
-      'h010:   return INTV_MASK;
-      'h014:   return STEP_MASK;
-      'h018:   return REJECT_MASK;
-      'h01C:   return CLIP_MASK;
-      'h020:   return SUPV_MASK;
-      'h044:   return STATUS_MASK;
-      default: return '1;
-    endcase
   endfunction
 
   function automatic logic [31:0] model_word(input logic [ADDR_W-1:0] address);
@@ -443,6 +512,7 @@ module skw_regs_tb
       'h018:   return model_reject;
       'h01C:   return model_clip;
       'h020:   return model_supv;
+      'h024:   return model_agree;
       'h044:   return model_irq_en;
       default: ;
     endcase
@@ -474,7 +544,8 @@ module skw_regs_tb
       end
       'h010: begin
         phase = int'(value[31:16]);
-        return (int'(value[4:0]) <= log2_l - LM) && (phase < (1 << int'(value[4:0])));
+        return (int'(value[4:0]) >= 2) && (int'(value[4:0]) <= log2_l - LM) &&
+            (phase < (1 << int'(value[4:0])));
       end
       'h014: begin
         skew_shift = int'(value[3:0]);
@@ -504,6 +575,7 @@ module skw_regs_tb
       'h018:   model_reject = value & REJECT_MASK;
       'h01C:   model_clip = value & CLIP_MASK;
       'h020:   model_supv = value & SUPV_MASK;
+      'h024:   model_agree = value & AGREE_MASK;
       'h044:   model_irq_en = value & STATUS_MASK;
       default: ;
     endcase
@@ -526,6 +598,7 @@ module skw_regs_tb
     model_reject = (32'd63 << 16) | (32'd8 << 8) | 32'(2 * N - 14);
     model_clip   = 32'd64;
     model_supv   = 32'h8203_0403;
+    model_agree  = 32'd1;
     model_irq_en = '0;
     for (int m = 0; m < M; m++) begin
       model_stage_skew[m] = 0;
@@ -782,8 +855,11 @@ module skw_regs_tb
     model_write(REG_WINDOW, 32'd15, 4'hF, "LOG2_L breaking M*PERIOD <= L");
     model_write(REG_INTV, 32'(17 - LM), 4'hF, "LOG2_PERIOD breaking M*PERIOD <= L");
     model_write(REG_INTV, (32'h3 << 16) | 32'd1, 4'hF, "PHASE above PERIOD");
-    model_write(REG_INTV, (32'h1 << 16) | 32'd1, 4'hF, "PHASE 1 of PERIOD 2");
-    model_write(REG_INTV, 32'h0000_0000, 4'hF, "PERIOD 1 with PHASE 0");
+    model_write(REG_INTV, (32'h1 << 16) | 32'd1, 4'hF, "LOG2_PERIOD 1 below range");
+    model_write(REG_INTV, 32'h0000_0000, 4'hF, "LOG2_PERIOD 0 below range");
+    model_write(REG_INTV, (32'h3 << 16) | 32'd2, 4'hF, "largest PHASE of LOG2_PERIOD 2");
+    model_write(REG_INTV, (32'h4 << 16) | 32'd2, 4'hF, "PHASE 4 above LOG2_PERIOD 2");
+    model_write(REG_INTV, 32'h0000_0001, 4'h1, "LOG2_PERIOD 1 by byte 0");
     model_write(REG_WINDOW, 32'd10, 4'hF, "LOG2_L 10");
     model_write(REG_INTV, 32'(11 - LM), 4'hF, "LOG2_PERIOD above 10 - LM");
     model_write(REG_INTV, 32'(10 - LM) | (32'((1 << (10 - LM)) - 1) << 16), 4'hF, "largest PHASE");
@@ -797,6 +873,11 @@ module skw_regs_tb
     model_write(REG_CLIP_MAX, 32'hFFFF_FFFF, 4'hF, "CLIP_MAX reserved bits");
     model_write(REG_CTRL, 32'hFFFF_FFE0, 4'hF, "CTRL reserved bits only");
     model_write(REG_CMD, 32'hFFFF_FFFC, 4'hF, "CMD reserved bits only");
+    model_write(REG_AGREE, 32'h0000_0000, 4'hF, "AGREE_SHIFT 0");
+    model_write(REG_AGREE, 32'h0000_000F, 4'hF, "AGREE_SHIFT 15");
+    model_write(REG_AGREE, 32'hFFFF_FFF3, 4'hF, "AGREE reserved bits");
+    model_write(REG_AGREE, 32'h0000_0007, 4'hE, "AGREE without the byte 0 strobe");
+    model_write(REG_AGREE, 32'h0000_0001, 4'h1, "AGREE_SHIFT reset value by byte 0");
     check(load_pending == 1'b0, "CMD reserved bits set no request");
 
     // byte strobes merge with the current value before the check
@@ -830,7 +911,8 @@ module skw_regs_tb
         snap_run: model_supv[11:8],
         roll_run: model_supv[19:16],
         growth_shift: model_supv[26:24],
-        gear_run: model_supv[31:28]
+        gear_run: model_supv[31:28],
+        agree_shift: model_agree[3:0]
     };
     check(reg_loop_cfg == expected, $sformatf(
           "%s: loop configuration port %h, expected %h", what, reg_loop_cfg, expected));
@@ -852,7 +934,7 @@ module skw_regs_tb
           default: wdata = 32'($urandom_range(255)) << (8 * $urandom_range(3));
         endcase
       end else begin
-        address = CONFIG_ADDRESSES[$urandom_range(7)];
+        address = CONFIG_ADDRESSES[$urandom_range(8)];
         wdata   = 32'h0101_0101 * 32'($urandom_range(15)) | ($urandom() & 32'h1F1F_1F1F);
         if ($urandom_range(1) == 0) wdata = $urandom() & 32'h0F3F_3F1F;
         if (address == REG_INTV) wdata[31:16] = 16'($urandom_range(3)) << $urandom_range(15);
@@ -904,29 +986,39 @@ module skw_regs_tb
     store_saturate   = 1'b1;
     store_rollback   = 1'b1;
     sup_snapshot     = 1'b1;
+    sup_hold         = 1'b1;
     idle(3);
-    expect_read(REG_STATUS, 32'h0000_0CFF, "every status event");
+    expect_read(REG_STATUS, 32'h0000_1CFF, "every status event");
     check(irq == 1'b0, "no interrupt while disabled");
 
     // write-one-to-clear with strobes
     apb_write(REG_STATUS, 32'h0000_0401, 4'h2, error);
     check(!error, "STATUS clear by byte 1");
-    expect_read(REG_STATUS, 32'h0000_08FF, "ROLLBACK cleared, LOCK_TIMEOUT kept");
+    expect_read(REG_STATUS, 32'h0000_18FF, "ROLLBACK cleared, LOCK_TIMEOUT kept");
     apb_write(REG_STATUS, 32'h0000_0003, 4'h0, error);
-    expect_read(REG_STATUS, 32'h0000_08FF, "no strobes clear nothing");
+    expect_read(REG_STATUS, 32'h0000_18FF, "no strobes clear nothing");
+    apb_write(REG_STATUS, 32'h0000_1000, 4'h1, error);
+    expect_read(REG_STATUS, 32'h0000_18FF, "HOLD kept without the byte 1 strobe");
+    apb_write(REG_STATUS, 32'h0000_1000, 4'h2, error);
+    expect_read(REG_STATUS, 32'h0000_08FF, "HOLD cleared by byte 1");
 
     // event in the clock of the clear wins
     access_events.et_err = 1'b1;
     apb_write(REG_STATUS, 32'h0000_0004, 4'hF, error);
     idle(1);
     expect_read(REG_STATUS, 32'h0000_08FF, "ET_ERR event beats its clear");
+    access_events.hold = 1'b1;
+    apb_write(REG_STATUS, 32'h0000_1000, 4'hF, error);
+    idle(1);
+    expect_read(REG_STATUS, 32'h0000_18FF, "HOLD event beats its clear");
+    apb_write(REG_STATUS, 32'h0000_1000, 4'hF, error);
     access_events.et_err = 1'b1;
     apb_write(REG_STATUS, 32'h0000_0002, 4'hF, error);
     idle(1);
     expect_read(REG_STATUS, 32'h0000_08FD, "other event does not hold a cleared bit");
 
     // interrupt is the OR of enabled status bits, within one clock
-    write_ok(REG_IRQ_EN, 32'hFFFF_F000);
+    write_ok(REG_IRQ_EN, 32'hFFFF_E000);
     expect_read(REG_IRQ_EN, 32'h0000_0000, "IRQ_EN reserved bits");
     settle();
     check(irq == 1'b0, "interrupt low with reserved enables");
@@ -947,7 +1039,15 @@ module skw_regs_tb
     write_ok(REG_IRQ_EN, 32'h0000_0000);
     settle();
     check(irq == 1'b0, "interrupt falls with its enable");
-    write_ok(REG_IRQ_EN, 32'h0000_0FFF);
+    next_clock();
+    sup_hold = 1'b1;
+    write_ok(REG_IRQ_EN, 32'h0000_1000);
+    settle();
+    check(irq == 1'b1, "interrupt on enabled HOLD");
+    write_ok(REG_STATUS, 32'h0000_1000);
+    settle();
+    check(irq == 1'b0, "interrupt falls with HOLD cleared");
+    write_ok(REG_IRQ_EN, 32'h0000_1FFF);
     clear_status();
     settle();
     check(irq == 1'b0, "interrupt low with status clear");
@@ -1004,14 +1104,17 @@ module skw_regs_tb
     apb_write(REG_CMD, 32'h0000_0002, 4'hE, error);
     expect_read(REG_MISSING_CNT, 32'(M), "CLEAR without byte 0 strobe");
 
-    // saturation at 2^32 - 1, from counts placed just below it
+    // Saturation at 2^32 - 1 starts from counts placed just below it. The bound checker counts
+    // the events at the ports, so its copy of the counters takes the same preset.
     next_clock();
     count_preset    = u_regfile.u_counters.count_q;
     count_preset[1] = 32'hFFFF_FFFF - 32'(M) - 32'd1;
     count_preset[4] = 32'hFFFF_FFFE;
     force u_regfile.u_counters.count_q = count_preset;
+    force u_regfile.u_regfile_checker.count_model_q = count_preset;
     next_clock();
     release u_regfile.u_counters.count_q;
+    release u_regfile.u_regfile_checker.count_model_q;
     cap_missing  = MISS_W'(M);
     out_overflow = 1'b1;
     next_clock();
@@ -1045,14 +1148,14 @@ module skw_regs_tb
     sup_gear      = '0;
 
     next_clock();
-    sup_cause       = 6'h2A;
+    sup_cause       = 9'h1AA;
     sup_deriv_exp   = 6'd33;
     sup_deriv_pos   = 1'b1;
     sup_residue     = 32'hDEAD_BEEF;
     sup_power_exp   = 6'd41;
     sup_window_done = 1'b1;
     next_clock();
-    sup_cause     = 6'h15;
+    sup_cause     = 9'h055;
     sup_deriv_exp = 6'd1;
     sup_deriv_pos = 1'b0;
     sup_residue   = 32'h1234_5678;
@@ -1060,7 +1163,7 @@ module skw_regs_tb
     idle(2);
     expect_read(REG_DIAG_DERIV, 32'h0000_0121, "DIAG_DERIV of the last window");
     expect_read(REG_DIAG_RESIDUE, 32'hDEAD_BEEF, "DIAG_RESIDUE of the last window");
-    expect_read(REG_DIAG_CAUSE, 32'h0000_002A, "DIAG_CAUSE of the last window");
+    expect_read(REG_DIAG_CAUSE, 32'h0000_01AA, "DIAG_CAUSE of the last window");
     expect_read(REG_DIAG_POWER, 32'd41, "DIAG_POWER of the last window");
     write_ok(REG_CMD, 32'h0000_0002);
     clear_status();
@@ -1072,7 +1175,7 @@ module skw_regs_tb
   task automatic run_load(input string what, input bit refuse_expected);
     bit          accept;
     bit          old_bank;
-    int          first_read_end;
+    int          first_setup;
     logic [31:0] rdata;
     logic [31:0] old_act;
     bit          error;
@@ -1101,21 +1204,23 @@ module skw_regs_tb
       end
     end
 
-    // ACT reads whose access phase ends just before or in the swap frame's clock
-    first_read_end = ((load_count % 2) == 0) ? SWAP_DELAY - 1 : SWAP_DELAY - 2;
+    // Two ACT reads back to back around the swap clock. The first is set up one or two clocks
+    // before it and returns the old bank, the second is set up in it or one clock after it and
+    // returns the new bank.
+    first_setup = ((load_count % 2) == 0) ? SWAP_DELAY - 1 : SWAP_DELAY - 2;
     load_count++;
-    idle_until(first_read_end - 2);
+    idle_until(first_setup - 1);
     apb_read(REG_ACT_SKEW, rdata, error);
     check(!error, "first ACT readback accepted");
-    check(int'(last_access_edge - decide_edge) == first_read_end, $sformatf(
-          "%s: first readback ends in clock %0d", what, last_access_edge - decide_edge));
-    check_word($sformatf("%s: ACT_SKEW[0] read ending before the swap frame", what), rdata,
+    check(int'(last_access_edge - decide_edge) == first_setup + 1, $sformatf(
+          "%s: first readback set up in clock %0d", what, last_access_edge - decide_edge - 1));
+    check_word($sformatf("%s: ACT_SKEW[0] read set up before the swap clock", what), rdata,
                old_act);
     apb_read(REG_ACT_SKEW, rdata, error);
     check(!error, "second ACT readback accepted");
-    check(int'(last_access_edge - decide_edge) >= SWAP_DELAY, $sformatf(
-          "%s: second readback ends in clock %0d", what, last_access_edge - decide_edge));
-    check_word($sformatf("%s: ACT_SKEW[0] read from the swap frame's clock on", what), rdata,
+    check(int'(last_access_edge - decide_edge) == first_setup + 3, $sformatf(
+          "%s: second readback set up in clock %0d", what, last_access_edge - decide_edge - 1));
+    check_word($sformatf("%s: ACT_SKEW[0] read set up from the swap clock on", what), rdata,
                32'(expected_tau[0]));
     idle(2);
     check(sched_bank == (old_bank ^ accept), $sformatf("%s: bank bit after the swap frame", what));
@@ -1145,11 +1250,7 @@ module skw_regs_tb
     longint        tenth;
     bit            refuse;
     logic   [31:0] refused_before;
-    for (int m = 0; m < M; m++) begin
-      expected_tau[m]  = 0;
-      expected_ofs[m]  = 0;
-      expected_gain[m] = 0;
-    end
+    clear_expected_coefficients();
     write_ok(REG_CMD, 32'h0000_0002);
     clear_status();
 
@@ -1256,7 +1357,17 @@ module skw_regs_tb
     clear_status();
   endtask
 
-  // access held by a reset asserted in its setup or access clock
+  task automatic clear_expected_coefficients();
+    for (int m = 0; m < M; m++) begin
+      expected_tau[m]  = 0;
+      expected_ofs[m]  = 0;
+      expected_gain[m] = 0;
+    end
+  endtask
+
+  // Access held by a reset asserted in its setup or access clock. The block leaves reset at the
+  // second edge with reset high, samples the response at the end of the first clock out of
+  // reset and completes in the clock after.
   task automatic held_access(input bit write, input logic [ADDR_W-1:0] address,
                              input logic [31:0] wdata, input logic [3:0] strobe,
                              input bit reset_in_setup, output logic [31:0] rdata, output bit error);
@@ -1279,6 +1390,7 @@ module skw_regs_tb
       next_clock();
       #(SAMPLE_DELAY);
       check(apb_pready == 1'b0, "PREADY low in reset");
+      check(apb_pslverr == 1'b0, "PSLVERR low in reset");
     end
     next_clock();
     rst_n        = 1'b1;
@@ -1290,16 +1402,29 @@ module skw_regs_tb
     check(apb_pready == 1'b0, "PREADY low before the second edge with reset high");
     next_clock();
     #(SAMPLE_DELAY);
-    check(apb_pready == 1'b1, "PREADY high after the second edge with reset high");
-    check(edge_count - release_edge == 2, "held access completes in the first clock out of reset");
+    check(apb_pready == 1'b0, "PREADY low in the first clock out of reset");
+    check(apb_pslverr == 1'b0, "PSLVERR low in the first clock out of reset");
+    next_clock();
+    #(SAMPLE_DELAY);
+    check(apb_pready == 1'b1, "PREADY high in the second clock out of reset");
+    check(edge_count - release_edge == 3, "held access completes in the second clock out of reset");
     rdata = apb_prdata;
     error = apb_pslverr;
     model_reset();
-    for (int m = 0; m < M; m++) begin
-      expected_tau[m]  = 0;
-      expected_ofs[m]  = 0;
-      expected_gain[m] = 0;
-    end
+    clear_expected_coefficients();
+  endtask
+
+  // reset pulse after which the next transfer is set up in the first clock out of reset
+  task automatic reset_block();
+    next_clock();
+    rst_n       = 1'b0;
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+    next_clock();
+    rst_n = 1'b1;
+    idle(1);
+    model_reset();
+    clear_expected_coefficients();
   endtask
 
   task automatic test_reset_in_access();
@@ -1313,9 +1438,9 @@ module skw_regs_tb
     // reset in the access clock of a write, completed after reset on the reset state
     held_access(1'b1, REG_STEP, 32'h0000_0003, 4'h1, 1'b0, rdata, error);
     check(!error, "held write completes without PSLVERR");
+    check_word("PRDATA of a held write", rdata, '0);
     model_step = 32'h0202_0903;
     apb_read(REG_STEP, rdata, error);
-    check(last_access_waits == 0, "access right after reset without wait states");
     check_word("STEP written through reset", rdata, model_step);
     check_model_registers("after reset in a write");
     check_active_bank("after reset");
@@ -1336,25 +1461,46 @@ module skw_regs_tb
     check(!error, "read set up in reset without PSLVERR");
     check_word("WINDOW read set up in reset", rdata, 32'd13);
 
+    // ID and an unmapped address held from a setup in reset answer as out of reset
+    held_access(1'b0, REG_ID, '0, 4'h0, 1'b1, rdata, error);
+    check(!error, "ID read set up in reset without PSLVERR");
+    check_word("ID read set up in reset", rdata, {ID_MAGIC, 8'(M), 8'(N)});
+    held_access(1'b0, ADDR_W'('h030), '0, 4'h0, 1'b1, rdata, error);
+    check(error, "unmapped read set up in reset answered with PSLVERR");
+    check_word("PRDATA of an unmapped read set up in reset", rdata, '0);
+    held_access(1'b1, REG_ID, 32'hFFFF_FFFF, 4'hF, 1'b0, rdata, error);
+    check(error, "held write to ID answered with PSLVERR");
+    check_word("PRDATA of a held write to ID", rdata, '0);
+
     // an illegal write held through reset is judged on the reset state
     model_write(REG_STEP, 32'h0F0F_0F01, 4'hF, "SKEW_SHIFT_MAX 15 before the fourth reset");
     held_access(1'b1, REG_STEP, 32'h0000_000A, 4'h1, 1'b0, rdata, error);
     check(error, "held write above SKEW_SHIFT_MAX of the reset state answered with PSLVERR");
+    check_word("PRDATA of a refused held write", rdata, '0);
     check_model_registers("after a refused held write");
 
-    // an access whose setup phase is the first clock after reset
-    next_clock();
-    rst_n       = 1'b0;
-    apb_psel    = 1'b0;
-    apb_penable = 1'b0;
-    next_clock();
-    rst_n = 1'b1;
-    idle(1);
+    // accesses whose setup phase is the first clock out of reset
+    reset_block();
     apb_write(REG_WINDOW, 32'd9, 4'hF, error);
-    check(last_access_waits == 0, "write set up in the first clock after reset has no wait state");
     check(error, "illegal write in the first clock after reset answered with PSLVERR");
     expect_read(REG_WINDOW, 32'd13, "WINDOW after the illegal write");
-    model_reset();
+
+    model_write(REG_WINDOW, 32'd15, 4'hF, "WINDOW before a reset");
+    reset_block();
+    model_write(REG_WINDOW, 32'd14, 4'hF, "legal write in the first clock after reset");
+    expect_read(REG_WINDOW, 32'd14, "WINDOW after the legal write");
+
+    model_write(REG_AGREE, 32'd9, 4'hF, "AGREE before a reset");
+    reset_block();
+    expect_read(REG_AGREE, 32'd1, "AGREE read in the first clock after reset");
+
+    reset_block();
+    expect_read(REG_ID, {ID_MAGIC, 8'(M), 8'(N)}, "ID read in the first clock after reset");
+
+    reset_block();
+    apb_read(ADDR_W'('h0FC), rdata, error);
+    check(error, "unmapped read in the first clock after reset answered with PSLVERR");
+    check_word("PRDATA of an unmapped read in the first clock after reset", rdata, '0);
     check_model_registers("after the last reset");
   endtask
 
@@ -1362,31 +1508,30 @@ module skw_regs_tb
   // Sequence
   // ==========================================================================
   initial begin
-    rst_n         = 1'b0;
-    apb_psel      = 1'b0;
-    apb_penable   = 1'b0;
-    apb_pwrite    = 1'b0;
-    apb_paddr     = '0;
-    apb_pwdata    = '0;
-    apb_pstrb     = '0;
-    sched_locked  = 1'b0;
-    sched_rot     = '0;
-    cap_rot_fault = 1'b0;
-    sup_cause     = '0;
-    sup_deriv_exp = '0;
-    sup_deriv_pos = 1'b0;
-    sup_residue   = '0;
-    sup_power_exp = '0;
-    sup_gear      = '0;
-    access_events = '{default: 0};
-    decide_edge   = 0;
+    rst_n                 = 1'b0;
+    apb_psel              = 1'b0;
+    apb_penable           = 1'b0;
+    apb_pwrite            = 1'b0;
+    apb_paddr             = '0;
+    apb_pwdata            = '0;
+    apb_pstrb             = '0;
+    sched_locked          = 1'b0;
+    sched_rot             = '0;
+    cap_rot_fault         = 1'b0;
+    sup_cause             = '0;
+    sup_deriv_exp         = '0;
+    sup_deriv_pos         = 1'b0;
+    sup_residue           = '0;
+    sup_power_exp         = '0;
+    sup_gear              = '0;
+    sup_hold              = 1'b0;
+    output_checks         = 0;
+    store_decision_pulses = 0;
+    access_events         = '{default: 0};
+    decide_edge           = 0;
     next_clock();
     model_reset();
-    for (int m = 0; m < M; m++) begin
-      expected_tau[m]  = 0;
-      expected_ofs[m]  = 0;
-      expected_gain[m] = 0;
-    end
+    clear_expected_coefficients();
     idle(3);
     check(irq == 1'b0, "interrupt low while in reset");
     rst_n = 1'b1;
@@ -1404,6 +1549,9 @@ module skw_regs_tb
     test_load_requests_meeting();
     test_reset_in_access();
     idle(4);
+    check(output_checks > 1000, $sformatf("output monitor ran in %0d clocks", output_checks));
+    check(store_decision_pulses == 0,
+          "store reported no saturation or rollback without a decision");
 
     foreach (failure_text[i]) begin
       fail_count++;
