@@ -21,8 +21,9 @@ module skw_apb_checker (
   // ==========================================================================
 
   logic        armed_q;
-  logic [ 1:0] reset_recent_q;
+  logic [ 2:0] reset_recent_q;
   logic        in_reset;
+  logic        first_out;
   logic        setup_phase;
   logic        access_phase;
   logic        waiting;
@@ -34,20 +35,21 @@ module skw_apb_checker (
   // beside the process that writes them fails the lint.
   initial begin
     armed_q        = 1'b0;
-    reset_recent_q = 2'b00;
+    reset_recent_q = 3'b000;
   end
 
-  // reset and the two synchronizer edges
+  // reset, the two synchronizer edges and the first clock out of reset
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       armed_q        <= 1'b1;
-      reset_recent_q <= 2'b11;
+      reset_recent_q <= 3'b111;
     end else begin
-      reset_recent_q <= {reset_recent_q[0], 1'b0};
+      reset_recent_q <= {reset_recent_q[1:0], 1'b0};
     end
   end
 
-  assign in_reset       = |reset_recent_q;
+  assign in_reset       = |reset_recent_q[1:0];
+  assign first_out      = reset_recent_q[2] & ~in_reset;
   assign setup_phase    = apb_skw_psel_i & ~apb_skw_penable_i;
   assign access_phase   = apb_skw_psel_i & apb_skw_penable_i;
   assign error_response = access_phase & skw_apb_pslverr_o;
@@ -62,9 +64,16 @@ module skw_apb_checker (
   assert property (@(posedge clk_i) armed_q && in_reset |-> !skw_apb_pready_o)
   else report_failure("apb: PREADY high during reset or the reset synchronizer");
 
+  // An access held through reset takes its response at the end of the first
+  // clock out of reset and completes in the clock after.
+  a_wait_in_first_clock :
+  assert property (@(posedge clk_i) armed_q && access_phase && first_out |-> !skw_apb_pready_o)
+  else report_failure("apb: access held through reset completes in the first clock out of reset");
+
   a_no_wait_after_reset :
-  assert property (@(posedge clk_i) armed_q && access_phase && !in_reset |-> skw_apb_pready_o)
-  else report_failure("apb: wait state after the reset synchronizer");
+  assert property (@(posedge clk_i)
+      armed_q && access_phase && !in_reset && !first_out |-> skw_apb_pready_o)
+  else report_failure("apb: wait state after the first clock out of reset");
 
   a_pslverr_with_pready :
   assert property (@(posedge clk_i) armed_q && error_response |-> skw_apb_pready_o)

@@ -1,5 +1,5 @@
 // ============================================================================
-// skw_tb.sv : top-level scenario replay testbench
+// skw_tb.sv : top-level testbench with array and divider models
 // ============================================================================
 
 module skw_tb #(
@@ -7,6 +7,7 @@ module skw_tb #(
     parameter int N = 12
 );
   import skw_tb_pkg::*;
+  import skw_array_pkg::*;
 
   localparam int unsigned DefaultMargin = 1000;
 
@@ -69,19 +70,26 @@ module skw_tb #(
 
   skw_tb_log         log;
   skw_scenario       scenario;
-  skw_lane_replayer  replayer;
+  skw_clock_reader   records;
   skw_apb_driver     apb;
   skw_axis_sink #(M) axis;
   skw_divider_model  divider;
+  skw_array_model    array;
   skw_irq_monitor    irq;
   skw_watchdog       watchdog;
 
-  task automatic apply_cycle(input cycle_t cycle);
-    rst_ni            = cycle.rst_n;
-    axis_skw_tready_i = cycle.tready;
-    adc_skw_valid_i   = cycle.valid[M-1:0];
-    adc_skw_early_i   = cycle.early[M-1:0];
-    adc_skw_word_i    = cycle.word[M*N-1:0];
+  // The divider moves first, so the array samples with this clock's rotation.
+  task automatic apply_cycle(input int unsigned clock, input clock_record_t record);
+    divider_state_t divider_state;
+    lane_set_t      lane_set;
+
+    divider_state     = divider.advance(clock, record.rst_n);
+    lane_set          = array.present(clock, record.rst_n, divider_state, record.array);
+    rst_ni            = record.rst_n;
+    axis_skw_tready_i = record.tready;
+    adc_skw_valid_i   = lane_set.valid[M-1:0];
+    adc_skw_early_i   = lane_set.early[M-1:0];
+    for (int s = 0; s < M; s++) adc_skw_word_i[s*N+:N] = lane_set.word[s][N-1:0];
   endtask
 
   task automatic apply_apb(input apb_request_t request);
@@ -108,18 +116,18 @@ module skw_tb #(
   // Clock c runs from edge c-1 to edge c. Its record is applied at time
   // 10c+1, its outputs are sampled at 10c+4 and edge c falls at 10c+5.
   initial begin : replay
-    string             scenario_path;
-    string             log_path;
-    int unsigned       margin;
-    cycle_t            cycle;
-    cycle_t            next_cycle;
-    int                status;
-    bit                have_cycle;
-    bit                stop;
-    int unsigned       clock;
-    int unsigned       last_clock;
-    logic        [1:0] reset_recent;
-    string             alarm;
+    string               scenario_path;
+    string               log_path;
+    int unsigned         margin;
+    clock_record_t       cycle;
+    clock_record_t       next_cycle;
+    int                  status;
+    bit                  have_cycle;
+    bit                  stop;
+    int unsigned         clock;
+    int unsigned         last_clock;
+    logic          [1:0] reset_recent;
+    string               alarm;
 
     clk_i = 1'b0;
     apply_apb('0);
@@ -133,28 +141,31 @@ module skw_tb #(
     if (!log.open(log_path)) $fatal(1, "skw_tb: cannot write %s", log_path);
 
     scenario = new();
-    replayer = new(M, N);
     stop     = 1'b0;
     if (!scenario.load(scenario_path, M, N)) begin
       log.error(0, scenario.error());
       stop = 1'b1;
-    end else if (!replayer.open(scenario_path)) begin
+    end
+    records = new(M);
+    if (!stop && !records.open(scenario_path)) begin
       log.error(0, $sformatf("scenario: cannot open %s", scenario_path));
       stop = 1'b1;
     end
 
     apb        = new(log, scenario.apb_queue);
     axis       = new(log);
-    divider    = new(log, scenario.skip_expected);
+    divider    = new(log, M, scenario);
+    array      = new(log, scenario, M, N);
     irq        = new(log);
     watchdog   = new(scenario.cycle_count, margin);
 
     // first record
     have_cycle = 1'b0;
+    cycle      = '0;
     if (!stop) begin
-      status = replayer.next(cycle);
+      status = records.next(cycle);
       if (status < 0) begin
-        log.error(0, replayer.error());
+        log.error(0, records.error());
         stop = 1'b1;
       end else if (status == 0) begin
         log.error(0, "scenario: no c record");
@@ -165,7 +176,11 @@ module skw_tb #(
 
     // The pins start idle with reset released so that a reset in record 0
     // gives the asynchronous reset a falling edge to act on.
-    apply_cycle('{rst_n: 1'b1, default: '0});
+    rst_ni            = 1'b1;
+    axis_skw_tready_i = 1'b0;
+    adc_skw_valid_i   = '0;
+    adc_skw_early_i   = '0;
+    adc_skw_word_i    = '0;
 
     // Simulation models the asynchronous clear as an edge-triggered process,
     // so a flop whose reset net starts low keeps its random value until a
@@ -183,7 +198,7 @@ module skw_tb #(
     while (!stop) begin
       #1;
       skw_tb_report_pkg::clock_now = clock;
-      apply_cycle(cycle);
+      apply_cycle(clock, cycle);
       apply_apb(apb.drive(clock));
 
       // outputs of this clock
@@ -191,7 +206,7 @@ module skw_tb #(
       axis.sample(clock, skw_axis_tvalid_o, axis_skw_tready_i, skw_axis_tuser_o, skw_axis_tdata_o);
       apb.sample(clock, skw_apb_pready_o, skw_apb_prdata_o, skw_apb_pslverr_o,
                  ~rst_ni | (|reset_recent));
-      divider.sample(clock, skw_div_skip_o);
+      divider.sample(clock, rst_ni, skw_div_skip_o);
       irq.sample(clock, skw_irq_o);
       last_clock = clock;
 
@@ -200,6 +215,7 @@ module skw_tb #(
         log.error(clock, alarm);
         stop = 1'b1;
       end
+      if (array.stopped()) stop = 1'b1;
 
       // edge
       #1 clk_i = 1'b1;
@@ -207,15 +223,20 @@ module skw_tb #(
       #5 clk_i = 1'b0;
       drain_failures();
 
-      // next record, the last one held while APB operations remain
+      // next record; past the last one the pins hold and the array is idle
+      // while APB operations remain
       if (have_cycle) begin
-        status = replayer.next(next_cycle);
+        status = records.next(next_cycle);
         if (status < 0) begin
-          log.error(clock, replayer.error());
+          log.error(clock, records.error());
           stop = 1'b1;
         end
         have_cycle = status > 0;
         if (have_cycle) cycle = next_cycle;
+        else begin
+          cycle.array.known   = 1'b0;
+          cycle.array.sampled = 1'b0;
+        end
       end
       if (!stop && !have_cycle) begin
         alarm = watchdog.check_clock(clock);
@@ -230,6 +251,7 @@ module skw_tb #(
 
     drain_failures();
     divider.finish(last_clock);
+    array.finish(last_clock);
     log.close(last_clock);
     if (log.error_count != 0) $fatal(1, "skw_tb: %0d testbench errors", log.error_count);
     $finish;

@@ -1,5 +1,5 @@
 // ============================================================================
-// skw_tb_pkg.sv : scenario replay and log recording classes
+// skw_tb_pkg.sv : scenario reading and log recording classes
 // ============================================================================
 
 // Several small classes share this package file.
@@ -10,9 +10,12 @@ package skw_tb_pkg;
   // Shared types
   // ==========================================================================
 
+  // verilog_format: off
   localparam int unsigned ApbWaitLimit = 64;
-  localparam int MaxLanes = 16;
-  localparam int MaxWidth = 14;
+  localparam int          MaxLanes     = 16;
+  localparam int          MaxWidth     = 14;
+  localparam int          ValueWidth   = 32;
+  // verilog_format: on
 
   typedef struct packed {
     int unsigned clock;
@@ -32,6 +35,44 @@ package skw_tb_pkg;
     logic [31:0] pwdata;
     logic [3:0]  pstrb;
   } apb_request_t;
+
+  typedef enum logic [2:0] {
+    FaultMissing,
+    FaultLate,
+    FaultFlag,
+    FaultSpurious,
+    FaultSilent
+  } lane_fault_e;
+
+  typedef struct packed {
+    lane_fault_e         kind;
+    logic [3:0]          lane;
+    int unsigned         clock;
+    int unsigned         stop_clock;
+    logic [MaxWidth-1:0] word;
+  } lane_fault_t;
+
+  // Input of the frame that the array samples in a clock, written for a
+  // rotation, and the checksum of the lanes the array must present
+  typedef struct packed {
+    logic                                known;
+    logic                                sampled;
+    logic [3:0]                          rotation;
+    logic [MaxLanes-1:0][ValueWidth-1:0] value;
+    logic [31:0]                         checksum;
+  } array_input_t;
+
+  typedef struct packed {
+    logic         rst_n;
+    logic         tready;
+    array_input_t array;
+  } clock_record_t;
+
+  typedef struct packed {
+    logic [MaxLanes-1:0]               valid;
+    logic [MaxLanes-1:0]               early;
+    logic [MaxLanes-1:0][MaxWidth-1:0] word;
+  } lane_set_t;
 
   // ==========================================================================
   // Log recorder
@@ -68,26 +109,25 @@ package skw_tb_pkg;
   // Record reader
   // ==========================================================================
 
-  // Every field of a line is kept as hexadecimal and as decimal, and each
-  // record parser takes the reading it needs.
+  // A line is split into field boundaries only, and each record parser
+  // converts the fields it needs.
   class skw_record_reader;
     localparam int MaxFields = 40;
 
-    int                     fd;
-    int unsigned            line_number;
-    string                  line;
-    string                  tag;
-    int                     field_count;
-    logic            [63:0] hex_value   [MaxFields];
-    bit                     hex_ok      [MaxFields];
-    longint unsigned        dec_value   [MaxFields];
-    bit                     dec_ok      [MaxFields];
-    byte                    first_letter[MaxFields];
-    int                     field_length[MaxFields];
+    int                 fd;
+    int unsigned        line_number;
+    string              line;
+    string              tag;
+    int                 field_count;
+    int                 field_start         [MaxFields];
+    int                 field_stop          [MaxFields];
+    logic        [63:0] number;
+    bit                 split_clock_records;
 
     function bit open(input string path);
-      line_number = 0;
-      fd          = $fopen(path, "r");
+      line_number         = 0;
+      split_clock_records = 1'b1;
+      fd                  = $fopen(path, "r");
       return fd != 0;
     endfunction
 
@@ -99,11 +139,17 @@ package skw_tb_pkg;
       return $sformatf("scenario line %0d", line_number);
     endfunction
 
+    // A pass that only counts clock records leaves their fields unsplit.
     function bit next();
       forever begin
         line = "";
         if ($fgets(line, fd) == 0) return 0;
         line_number++;
+        if (!split_clock_records && line.len() > 1 && line.substr(0, 1) == "c ") begin
+          tag         = "c";
+          field_count = 0;
+          return 1;
+        end
         split();
         if (tag.len() != 0 && tag.getc(0) != "#") return 1;
       end
@@ -114,10 +160,9 @@ package skw_tb_pkg;
     endfunction
 
     function void split();
-      int  length;
-      int  position;
-      int  start;
-      byte character;
+      int length;
+      int position;
+      int start;
 
       length      = line.len();
       position    = 0;
@@ -125,8 +170,7 @@ package skw_tb_pkg;
       field_count = 0;
 
       while (position < length) begin
-        character = line.getc(position);
-        if (is_space(character)) begin
+        if (is_space(line.getc(position))) begin
           position++;
           continue;
         end
@@ -136,69 +180,95 @@ package skw_tb_pkg;
 
         if (tag.len() == 0) begin
           tag = line.substr(start, position - 1);
-          if (character == "#") return;
+          if (tag.getc(0) == "#") return;
         end else begin
-          convert(field_count, start, position);
+          if (field_count < MaxFields) begin
+            field_start[field_count] = start;
+            field_stop[field_count]  = position;
+          end
           field_count++;
         end
       end
     endfunction
 
-    function void convert(input int index, input int start, input int stop);
-      byte character;
-      int  digit;
+    function bit present(input int index);
+      return index < field_count && index < MaxFields;
+    endfunction
 
-      if (index >= MaxFields) return;
+    // Hexadecimal digits of [start, stop) holding at most width bits, into
+    // number
+    function bit hex_span(input int start, input int stop, input int width);
+      byte        character;
+      logic [3:0] digit;
 
-      hex_value[index]    = '0;
-      dec_value[index]    = 0;
-      hex_ok[index]       = (stop - start) <= 16;
-      dec_ok[index]       = (stop - start) <= 18;
-      first_letter[index] = line.getc(start);
-      field_length[index] = stop - start;
-
+      number = '0;
+      if (stop <= start || stop - start > 16) return 0;
       for (int position = start; position < stop; position++) begin
         character = line.getc(position);
-        if (character >= "0" && character <= "9") begin
-          digit = int'(character) - int'("0");
-          dec_value[index] = dec_value[index] * 10 + longint'(digit);
-        end else begin
-          dec_ok[index] = 1'b0;
-          if (character >= "a" && character <= "f") digit = int'(character) - int'("a") + 10;
-          else if (character >= "A" && character <= "F") digit = int'(character) - int'("A") + 10;
-          else begin
-            hex_ok[index] = 1'b0;
-            digit         = 0;
-          end
-        end
-        hex_value[index] = {hex_value[index][59:0], 4'(digit)};
+        if (character >= "0" && character <= "9") digit = 4'(character - 8'h30);
+        else if (character >= "a" && character <= "f") digit = 4'(character - 8'h57);
+        else if (character >= "A" && character <= "F") digit = 4'(character - 8'h37);
+        else return 0;
+        number = {number[59:0], digit};
       end
+      return width >= 64 || (number >> width) == 0;
     endfunction
 
-    function bit is_letter(input int index, input byte letter);
-      if (index >= field_count || index >= MaxFields) return 0;
-      return field_length[index] == 1 && first_letter[index] == letter;
+    function bit hex(input int index, input int width);
+      number = '0;
+      if (!present(index)) return 0;
+      return hex_span(field_start[index], field_stop[index], width);
     endfunction
 
-    function bit hex_fits(input int index, input int width);
-      if (index >= field_count || index >= MaxFields) return 0;
-      return hex_ok[index] && (width >= 64 || (hex_value[index] >> width) == 0);
+    // Hexadecimal field with an optional minus sign, inside the input width
+    function bit signed_hex(input int index, output logic signed [ValueWidth-1:0] value);
+      bit negative;
+
+      value = '0;
+      if (!present(index)) return 0;
+      negative = line.getc(field_start[index]) == "-";
+      if (!hex_span(field_start[index] + int'(negative), field_stop[index], ValueWidth - 1))
+        return 0;
+      value = negative ? -number[ValueWidth-1:0] : number[ValueWidth-1:0];
+      return 1;
     endfunction
 
-    function bit dec_clock(input int index);
-      if (index >= field_count || index >= MaxFields) return 0;
-      return dec_ok[index] && dec_value[index] < 64'h1_0000_0000;
+    // Decimal field below 2^32
+    function bit decimal(input int index, output int unsigned value);
+      longint unsigned total;
+      byte             character;
+
+      value = 0;
+      total = 0;
+      if (!present(index) || field_stop[index] - field_start[index] > 10) return 0;
+      for (int position = field_start[index]; position < field_stop[index]; position++) begin
+        character = line.getc(position);
+        if (character < "0" || character > "9") return 0;
+        total = total * 10 + 64'(character - 8'h30);
+      end
+      if (total >= 64'h1_0000_0000) return 0;
+      value = total[31:0];
+      return 1;
+    endfunction
+
+    function bit is_text(input int index, input string text);
+      if (!present(index)) return 0;
+      return line.substr(field_start[index], field_stop[index] - 1) == text;
     endfunction
   endclass
 
   // ==========================================================================
-  // Scenario header, APB operations and skip expectations
+  // Scenario header, APB operations, skip expectations and faults
   // ==========================================================================
 
   class skw_scenario;
     apb_operation_t apb_queue     [$];
+    lane_fault_t    lane_faults   [$];
     skip_set_t      skip_expected;
+    skip_set_t      spontaneous;
+    skip_set_t      divider_holds;
     int unsigned    cycle_count;
+    int unsigned    fraction;
     string          error_text;
 
     function string error();
@@ -207,6 +277,8 @@ package skw_tb_pkg;
 
     function bit load(input string path, input int lanes, input int width);
       skw_record_reader reader;
+      int unsigned      field       [2];
+      bit               well_formed;
 
       reader = new();
       if (!reader.open(path)) begin
@@ -218,26 +290,43 @@ package skw_tb_pkg;
         error_text = $sformatf("scenario: %s is not a cfg record", reader.where());
         return 0;
       end
-      if (reader.field_count != 2 || !reader.dec_ok[0] || !reader.dec_ok[1]) begin
+      well_formed = reader.field_count == 3;
+      well_formed &= reader.decimal(0, field[0]) && reader.decimal(1, field[1]);
+      well_formed &= reader.decimal(2, fraction) && fraction >= 1 && fraction <= 16;
+      if (!well_formed) begin
         error_text = $sformatf("scenario: malformed cfg record at %s", reader.where());
         return 0;
       end
-      if (reader.dec_value[0] != longint'(lanes) || reader.dec_value[1] != longint'(width)) begin
+      if (field[0] != lanes || field[1] != width) begin
         error_text = $sformatf("scenario: cfg differs from the build M=%0d N=%0d", lanes, width);
         return 0;
       end
 
-      cycle_count = 0;
+      cycle_count                = 0;
+      reader.split_clock_records = 1'b0;
       while (reader.next()) begin
         if (reader.tag == "c") cycle_count++;
         else if (reader.tag == "a") begin
           if (!add_apb(reader)) return 0;
         end else if (reader.tag == "k") begin
-          if (reader.field_count != 1 || !reader.dec_clock(0)) begin
+          if (reader.field_count != 1 || !reader.decimal(0, field[0])) begin
             error_text = $sformatf("scenario: malformed k record at %s", reader.where());
             return 0;
           end
-          skip_expected[int'(reader.dec_value[0])] = 1'b1;
+          skip_expected[field[0]] = 1'b1;
+        end else if (reader.tag == "f") begin
+          if (!add_lane_fault(reader, lanes, width)) return 0;
+        end else if (reader.tag == "d") begin
+          if (reader.field_count != 2 || !reader.decimal(0, field[0])) begin
+            error_text = $sformatf("scenario: malformed d record at %s", reader.where());
+            return 0;
+          end
+          if (reader.is_text(1, "s")) spontaneous[field[0]] = 1'b1;
+          else if (reader.is_text(1, "h")) divider_holds[field[0]] = 1'b1;
+          else begin
+            error_text = $sformatf("scenario: unknown divider fault at %s", reader.where());
+            return 0;
+          end
         end else begin
           error_text = $sformatf("scenario: unknown record '%s' at %s", reader.tag, reader.where());
           return 0;
@@ -254,15 +343,15 @@ package skw_tb_pkg;
       int             slot;
 
       operation = '0;
-      if (reader.field_count == 5 && reader.is_letter(1, "w")) begin
-        well_formed = reader.dec_clock(0) && reader.hex_fits(2, 12) && reader.hex_fits(3, 32) &&
-            reader.hex_fits(4, 4);
+      well_formed = reader.decimal(0, operation.clock) && reader.hex(2, 12);
+      operation.address = reader.number[11:0];
+      if (reader.field_count == 5 && reader.is_text(1, "w")) begin
         operation.write = 1'b1;
-        operation.data = reader.hex_value[3][31:0];
-        operation.strobe = reader.hex_value[4][3:0];
-      end else if (reader.field_count == 3 && reader.is_letter(1, "r")) begin
-        well_formed = reader.dec_clock(0) && reader.hex_fits(2, 12);
-      end else begin
+        well_formed &= reader.hex(3, 32);
+        operation.data = reader.number[31:0];
+        well_formed &= reader.hex(4, 4);
+        operation.strobe = reader.number[3:0];
+      end else if (reader.field_count != 3 || !reader.is_text(1, "r")) begin
         well_formed = 1'b0;
       end
 
@@ -270,8 +359,6 @@ package skw_tb_pkg;
         error_text = $sformatf("scenario: malformed a record at %s", reader.where());
         return 0;
       end
-      operation.clock = int'(reader.dec_value[0]);
-      operation.address = reader.hex_value[2][11:0];
 
       // stable insertion by clock
       slot = apb_queue.size();
@@ -279,29 +366,56 @@ package skw_tb_pkg;
       apb_queue.insert(slot, operation);
       return 1;
     endfunction
+
+    // Faults are kept in clock order, faults of one clock in file order.
+    function bit add_lane_fault(input skw_record_reader reader, input int lanes, input int width);
+      lane_fault_t fault;
+      int unsigned lane;
+      bit          well_formed;
+      int          slot;
+
+      fault       = '0;
+      well_formed = reader.decimal(1, lane) && lane < lanes && reader.decimal(2, fault.clock);
+      fault.lane  = 4'(lane);
+      if (reader.is_text(0, "missing")) fault.kind = FaultMissing;
+      else if (reader.is_text(0, "late")) fault.kind = FaultLate;
+      else if (reader.is_text(0, "flag")) fault.kind = FaultFlag;
+      else if (reader.is_text(0, "spurious")) fault.kind = FaultSpurious;
+      else if (reader.is_text(0, "silent")) fault.kind = FaultSilent;
+      else well_formed = 1'b0;
+
+      if (fault.kind == FaultSilent) begin
+        well_formed &= reader.field_count == 4 && reader.decimal(3, fault.stop_clock);
+      end else if (fault.kind == FaultSpurious) begin
+        well_formed &= reader.field_count == 4 && reader.hex(3, width);
+        fault.word = reader.number[MaxWidth-1:0];
+      end else begin
+        well_formed &= reader.field_count == 3;
+      end
+
+      if (!well_formed) begin
+        error_text = $sformatf("scenario: malformed f record at %s", reader.where());
+        return 0;
+      end
+
+      slot = lane_faults.size();
+      while (slot > 0 && lane_faults[slot-1].clock > fault.clock) slot--;
+      lane_faults.insert(slot, fault);
+      return 1;
+    endfunction
   endclass
 
   // ==========================================================================
-  // Lane replayer
+  // Clock records
   // ==========================================================================
 
-  typedef struct packed {
-    logic                         rst_n;
-    logic                         tready;
-    logic [MaxLanes-1:0]          valid;
-    logic [MaxLanes-1:0]          early;
-    logic [MaxLanes*MaxWidth-1:0] word;
-  } cycle_t;
-
-  class skw_lane_replayer;
+  class skw_clock_reader;
     skw_record_reader reader;
     int               lanes;
-    int               width;
     string            error_text;
 
-    function new(input int lane_count, input int word_width);
+    function new(input int lane_count);
       lanes = lane_count;
-      width = word_width;
     endfunction
 
     function bit open(input string path);
@@ -314,38 +428,41 @@ package skw_tb_pkg;
     endfunction
 
     // Returns 1 for a clock record, 0 at the end of the scenario and -1 for
-    // a record that does not parse. Lane s of the word field sits at [s*N +: N].
-    function int next(output cycle_t cycle);
-      logic [MaxWidth-1:0] lane_word;
-      bit                  well_formed;
+    // a record that does not parse. Fields are rst_n, tready, the rotation
+    // or "-" where the array samples nothing, M inputs and the checksum.
+    function int next(output clock_record_t record);
+      bit well_formed;
 
-      cycle = '0;
+      record = '0;
       forever begin
         if (!reader.next()) return 0;
         if (reader.tag == "c") break;
       end
 
       well_formed = reader.field_count == 4 + lanes;
-      well_formed &= reader.dec_ok[0] && reader.dec_value[0] <= 1;
-      well_formed &= reader.dec_ok[1] && reader.dec_value[1] <= 1;
-      well_formed &= reader.hex_fits(2, lanes) && reader.hex_fits(3, lanes);
+      well_formed &= reader.hex(0, 1);
+      record.rst_n = reader.number[0];
+      well_formed &= reader.hex(1, 1);
+      record.tready = reader.number[0];
+      if (!reader.is_text(2, "-")) begin
+        well_formed &= reader.hex(2, 4) && reader.number < 64'(lanes);
+        record.array.sampled  = 1'b1;
+        record.array.rotation = reader.number[3:0];
+      end
+      well_formed &= reader.hex(3 + lanes, 32);
+      record.array.checksum = reader.number[31:0];
       if (!well_formed) begin
         error_text = $sformatf("scenario: malformed c record at %s", reader.where());
         return -1;
       end
 
-      cycle.rst_n  = reader.dec_value[0][0];
-      cycle.tready = reader.dec_value[1][0];
-      cycle.valid  = reader.hex_value[2][MaxLanes-1:0];
-      cycle.early  = reader.hex_value[3][MaxLanes-1:0];
-      for (int s = lanes - 1; s >= 0; s--) begin
-        if (!reader.hex_fits(4 + s, width)) begin
-          error_text = $sformatf("scenario: word %0d out of range at %s", s, reader.where());
+      for (int p = 0; p < lanes; p++) begin
+        if (!reader.signed_hex(3 + p, record.array.value[p])) begin
+          error_text = $sformatf("scenario: input %0d out of range at %s", p, reader.where());
           return -1;
         end
-        lane_word  = reader.hex_value[4+s][MaxWidth-1:0];
-        cycle.word = (cycle.word << width) | (MaxLanes * MaxWidth)'(lane_word);
       end
+      record.array.known = 1'b1;
       return 1;
     endfunction
   endclass
@@ -456,35 +573,6 @@ package skw_tb_pkg;
       $fwrite(log.fd, "b %0d %0d %h", clock, ready, user);
       for (int p = 0; p < M; p++) $fwrite(log.fd, " %h", data[16*p+:16]);
       $fwrite(log.fd, "\n");
-    endfunction
-  endclass
-
-  // ==========================================================================
-  // Divider model
-  // ==========================================================================
-
-  class skw_divider_model;
-    skw_tb_log log;
-    skip_set_t expected;
-
-    function new(input skw_tb_log log_handle, input skip_set_t skip_expected);
-      log      = log_handle;
-      expected = skip_expected;
-    endfunction
-
-    function void sample (input int unsigned clock, input logic skip);
-      bit wanted;
-
-      wanted = expected.exists(clock);
-      if (skip) log.put($sformatf("s %0d", clock));
-      if (skip && !wanted) log.error(clock, "divider: skip request without a k record");
-      if (!skip && wanted) log.error(clock, "divider: k record without a skip request");
-    endfunction
-
-    function void finish(input int unsigned last_clock);
-      foreach (expected[clock]) begin
-        if (clock > last_clock) log.error(last_clock, $sformatf("divider: k record at %0d", clock));
-      end
     endfunction
   endclass
 
