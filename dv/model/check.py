@@ -12,16 +12,20 @@ import numpy as np
 
 from skw_model import FIRST_PRESENTED, Model, Readback, parse_scenario
 from skw_model_arith import to_signed
-from skw_model_metrics import tone_metrics
-from skw_model_regs import decode
+from skw_model_metrics import blackman_harris, tone_metrics
+from skw_model_regs import ARRAYS, decode
 
 try:
+    import float_model
     from float_model import spectrum_metrics
 except ImportError:
-    spectrum_metrics = None
+    float_model = spectrum_metrics = None
 
 LATENCY_LIMIT = 40
 SHOWN_CASES   = 4
+
+# latency of each built configuration, the specification's table
+LATENCY = {(16, 12): 20, (8, 12): 21, (4, 12): 22, (2, 12): 26, (16, 10): 19, (16, 14): 20}
 
 
 # ============================================================================
@@ -33,6 +37,8 @@ class Log:
         self.beats, self.reads, self.writes, self.skips, self.irq, self.errors = {}, [], [], [], [], []
         self.end = None
         self.unparsed = []
+        if path is None:
+            return
         for number, line in enumerate(Path(path).read_text().splitlines(), 1):
             if not line.strip() or line.startswith("#"):
                 continue
@@ -62,10 +68,41 @@ class Log:
             except (ValueError, IndexError) as error:
                 self.unparsed.append(f"line {number}: {error}: {line[:80]}")
 
+    @classmethod
+    def empty(cls):
+        return cls(None, 0)
+
     def operations(self):
         merged = [(setup, end, True, address, None, slverr) for setup, end, address, slverr in self.writes]
         merged += [(setup, end, False, address, data, slverr) for setup, end, address, data, slverr in self.reads]
         return sorted(merged, key=lambda op: (op[1], op[0]))
+
+
+# ============================================================================
+# Interleaving spurs
+# ============================================================================
+
+def interleaving_spurs(samples, reference, m, carriers, spread):
+    """Worst spur at k*fs/M +- a carrier in samples less their fit to reference, relative to that carrier in
+    reference, in dBc; a Blackman-Harris window and spread bins either side of each line."""
+    basis = np.vstack([reference, np.ones_like(reference)]).T
+    error = samples - basis @ np.linalg.lstsq(basis, samples, rcond=None)[0]
+    size = len(samples)
+    window = blackman_harris(size)
+    carrier_power = np.abs(np.fft.fft(reference * window)) ** 2
+    error_power = np.abs(np.fft.fft(error * window)) ** 2
+
+    def band(power, centre):
+        return power[(centre + np.arange(-spread, spread + 1)) % size].sum()
+
+    worst = -np.inf
+    for frequency in carriers:
+        line = int(round(frequency * size))
+        for k in range(1, m):
+            for sign in (1, -1):
+                spur = (k * size // m + sign * line) % size
+                worst = max(worst, 10 * np.log10(max(band(error_power, spur), 1e-300) / band(carrier_power, line)))
+    return float(worst)
 
 
 # ============================================================================
@@ -78,7 +115,20 @@ class Checker:
         self.failures = {}
         self.cases = []
         self.metrics = {}
+        self.observations = []
+        self.sndr = {}
+        self.spur_levels = {}
         self.limit = min(log.end, model.scenario.clocks - 1) if log.end is not None else model.scenario.clocks - 1
+
+    @property
+    def decisions(self):
+        lines = []
+        for epoch in self.model.epochs:
+            for decision in epoch.decisions:
+                lines.append(f"epoch {epoch.index} window {decision.window}: {decision.action}, causes "
+                             f"{decision.causes | decision.holds:03x}, gear {decision.gear}, "
+                             f"RES {decision.solution['res']}" + "".join(f", {event}" for event in decision.events[1:]))
+        return lines
 
     def fail(self, category, text):
         self.failures[category] = self.failures.get(category, 0) + 1
@@ -195,8 +245,11 @@ class Checker:
             if bool(slverr) != expected.slverr:
                 self.fail("apb", f"{label} ending {op.end}: PSLVERR expected {int(expected.slverr)}, seen {slverr}")
                 continue
+            self.observations.append((op, data, 0xFFFFFFFF))
             if expected.slverr:
                 counts["reads"] += 1
+                if data != 0:
+                    self.fail("apb", f"{label} ending {op.end}: PRDATA {data:08x} with PSLVERR, zero expected")
                 continue
             if expected.mask == 0:
                 counts["skipped"] += 1
@@ -274,7 +327,7 @@ class Checker:
         model = self.model
         for measure in meta.get("measures", []):
             frequency = measure.get("signal_freq")
-            if frequency is None:
+            if frequency is None and "carriers" not in measure:
                 continue
             epoch = model.epochs[measure.get("epoch", 0)]
             first, count = measure["first_frame"], measure["frames"]
@@ -291,6 +344,12 @@ class Checker:
                     logged = None
                     break
                 logged.extend(to_signed(v, 16) >> (16 - model.n) for v in beat[2])
+            if "carriers" in measure:
+                if logged is None:
+                    self.fail("metrics", f"{label}: frames missing from the log")
+                else:
+                    self.report_spurs(label, logged, epoch, measure, meta)
+                continue
             expected = epoch.path.r[first * model.m:(first + count) * model.m]
             reference = self.tone(expected, frequency, measure)
             if logged is None:
@@ -298,7 +357,7 @@ class Checker:
                                   f"{reference['sndr_db']:.2f} dB SFDR {reference['sfdr_db']:.2f} dB")
                 continue
             result = self.tone(np.array(logged), frequency, measure)
-            floating = measure.get("yardstick", {}).get("sndr_db")
+            floating = self.yardstick(epoch, measure, meta)
             yardstick = f", floating-point yardstick {floating:.2f} dB" if floating is not None else ""
             spur = result.get("worst_skew_spur_dbc")
             self.notes.append(f"{label}: SNDR {result['sndr_db']:.2f} dB SFDR {result['sfdr_db']:.2f} dB"
@@ -306,6 +365,7 @@ class Checker:
                               + f" over {len(logged)} samples ({result['window']} window); "
                               f"model {reference['sndr_db']:.2f} dB" + yardstick)
             self.metrics[f"SNDR[{label}]"] = f"{result['sndr_db']:.2f}"
+            self.sndr[label] = result["sndr_db"]
 
     def tone(self, samples, frequency, measure):
         # the yardstick's spectrum helper when it is importable, the local one otherwise
@@ -317,6 +377,46 @@ class Checker:
         result = tone_metrics(samples, frequency)
         result["window"] = "rectangular" if result["coherent"] else "blackman-harris"
         return result
+
+    def genie_output(self, epoch, measure, meta):
+        # floating-point correction of the same capture values with the array's true skews, offsets and gains
+        model, pad = self.model, 8
+        if float_model is None:
+            raise ImportError("float_model is needed for a yardstick against the array truth")
+        truth = meta["array"]
+        first, count = measure["first_frame"] - pad, measure["frames"] + 2 * pad
+        x = epoch.capture.x[first * model.m:(first + count) * model.m].astype(float)
+        tags = epoch.capture.tag[first * model.m:(first + count) * model.m]
+        skew = np.asarray(truth["skew_ts"])
+        filters = float_model.filters_for(model.m, model.n, "package")
+        output, _ = float_model.correct(x, tags, skew - skew.mean(), np.asarray(truth["offset_lsb"]),
+                                        1 / np.asarray(truth["gain"]) - 1, filters)
+        return float_model.output_round(output, model.n)[pad * model.m:(pad + measure["frames"]) * model.m]
+
+    def genie(self, epoch, measure, meta):
+        return self.tone(self.genie_output(epoch, measure, meta), measure["signal_freq"], measure)["sndr_db"]
+
+    def spurs(self, samples, epoch, measure, meta):
+        # interleaving spurs at k*fs/M +- each carrier, in the output less its fit to the genie-corrected output,
+        # relative to that carrier; the uncorrected capture values give the level before calibration
+        model = self.model
+        reference = self.genie_output(epoch, measure, meta)
+        first, count = measure["first_frame"] * model.m, measure["frames"] * model.m
+        raw = epoch.capture.x[first:first + count].astype(float)
+        return (interleaving_spurs(np.asarray(samples, float), reference, model.m, measure["carriers"],
+                                   measure["spread"]),
+                interleaving_spurs(raw, reference, model.m, measure["carriers"], measure["spread"]))
+
+    def report_spurs(self, label, samples, epoch, measure, meta):
+        after, before = self.spurs(samples, epoch, measure, meta)
+        self.notes.append(f"{label}: worst interleaving spur {after:.2f} dBc, {before:.2f} dBc before calibration")
+        self.metrics[f"SPUR[{label}]"] = f"{after:.2f}"
+        self.spur_levels[label] = after
+
+    def yardstick(self, epoch, measure, meta):
+        if measure.get("coefficients") == "truth":
+            return self.genie(epoch, measure, meta)
+        return measure.get("yardstick", {}).get("sndr_db")
 
     # ------------------------------------------------------------------------
     # Run
@@ -344,18 +444,321 @@ class Checker:
         self.check_interrupt()
         if meta:
             self.check_metrics(meta)
+            Expectations(self, meta).run()
+
+
+# ============================================================================
+# Model alone
+# ============================================================================
+
+class ModelChecker(Checker):
+    """Runs the model without a log, at the specification's latency, and judges the case's properties on the
+    model's own predictions."""
+
+    def __init__(self, model, name):
+        super().__init__(model, Log.empty(), name)
+        self.limit = model.scenario.clocks - 1
+
+    def run(self, meta):
+        self.notes = []
+        model = self.model
+        latency = LATENCY[(model.m, model.n)]
+        model.set_latency(latency)
+        self.metrics["LAT"] = latency
+        self.metrics["beats"] = len(model.beat_clocks())
+
+        readback = Readback(model)
+        counts = {"reads": 0, "open": 0, "writes": 0}
+        for op in model.operations:
+            expected = readback.expected(op)
+            if op.write:
+                counts["writes"] += 1
+                continue
+            counts["reads" if expected.mask == 0xFFFFFFFF else "open"] += 1
+            self.observations.append((op, expected.value, expected.mask))
+        self.metrics.update(counts)
+
+        requests = model.skip_requests()
+        self.metrics["skips"] = len(requests)
+        if requests != sorted(model.scenario.skips):
+            differ = sorted(set(requests) ^ set(model.scenario.skips))
+            self.fail("skip", f"scenario k records and the model's skip requests differ at clocks {differ[:6]}")
+        if meta:
+            self.check_stimulus(meta)
+            self.model_metrics(meta)
+            Expectations(self, meta).run()
+
+    def check_stimulus(self, meta):
+        # the scenario writer keeps its own register file; its APB timing and PSLVERR must agree with the model
+        operations = self.model.operations
+        written = meta.get("apb", [])
+        if len(written) != len(operations):
+            self.fail("stimulus", f"{len(written)} accesses in the meta file, {len(operations)} in the model")
+            return
+        readback = Readback(self.model)
+        ordered = sorted(written, key=lambda entry: (entry["setup"], entry["end"]))
+        for entry, op in zip(ordered, operations):
+            expected = readback.expected(op)
+            if (entry["setup"], entry["end"]) != (op.setup, op.end) or bool(entry["slverr"]) != expected.slverr:
+                self.fail("stimulus", f"{entry.get('label')}: {entry['setup']}/{entry['end']} PSLVERR "
+                                      f"{int(entry['slverr'])} in the scenario writer, {op.setup}/{op.end} "
+                                      f"PSLVERR {int(expected.slverr)} in the model")
+
+    def model_metrics(self, meta):
+        model = self.model
+        for measure in meta.get("measures", []):
+            frequency = measure.get("signal_freq")
+            if frequency is None and "carriers" not in measure:
+                continue
+            epoch = model.epochs[measure.get("epoch", 0)]
+            first, count = measure["first_frame"], measure["frames"]
+            label = measure.get("name", f"frames {first}+{count}")
+            if epoch.lock is None or first + count > epoch.frames:
+                self.fail("metrics", f"{label}: frames {first}+{count} outside the stream of epoch "
+                                     f"{measure.get('epoch', 0)}")
+                continue
+            samples = epoch.path.r[first * model.m:(first + count) * model.m]
+            if "carriers" in measure:
+                self.report_spurs(label, samples, epoch, measure, meta)
+                continue
+            result = self.tone(samples, frequency, measure)
+            floating = self.yardstick(epoch, measure, meta)
+            yardstick = f", floating-point yardstick {floating:.2f} dB" if floating is not None else ""
+            spur = result.get("worst_skew_spur_dbc")
+            self.notes.append(f"{label}: model SNDR {result['sndr_db']:.2f} dB SFDR {result['sfdr_db']:.2f} dB"
+                              + (f" worst skew spur {spur:.2f} dBc" if spur is not None else "")
+                              + f" over {count * model.m} samples{yardstick}")
+            self.metrics[f"SNDR[{label}]"] = f"{result['sndr_db']:.2f}"
+            self.sndr[label] = result["sndr_db"]
+
+
+# ============================================================================
+# Properties stated by a case
+# ============================================================================
+
+class Expectations:
+    """Properties in the meta file's expect.properties, judged on the reads seen, or on the model's predictions."""
+
+    def __init__(self, checker, meta):
+        self.checker = checker
+        self.m = checker.model.m
+        self.properties = meta.get("expect", {}).get("properties", [])
+        self.formats = {name: (width, signed) for name, _, width, signed in ARRAYS.values()}
+
+    def run(self):
+        for number, entry in enumerate(self.properties):
+            label = entry.get("label", f"property {number}")
+            handler = getattr(self, "judge_" + entry["kind"], None)
+            if handler is None:
+                self.checker.fail("expect", f"{label}: no rule for property kind {entry['kind']!r}")
+                continue
+            passed, text = handler(entry)
+            self.checker.notes.append(f"expect {label}: {'pass' if passed else 'FAIL'}, {text}")
+            if not passed:
+                self.checker.fail("expect", f"{label}: {text}")
+
+    # ------------------------------------------------------------------------
+    # Reads
+    # ------------------------------------------------------------------------
+
+    def reads(self, register, first, last, mask=0xFFFFFFFF):
+        # end clock, index and value of every read of a register that ends in [first, last] with the masked bits known
+        result = []
+        for op, data, known in self.checker.observations:
+            if op.write or op.target is None or op.target[0] != register or not first <= op.end <= last:
+                continue
+            if known & mask != mask:
+                continue
+            width, signed = self.formats.get(register, (32, False))
+            value = to_signed(data, width) if signed else data & ((1 << width) - 1)
+            result.append((op.end, op.target[1], value))
+        return result
+
+    def sets(self, register, first, last):
+        # complete runs of reads of entries 0 to M-1, each as its last end clock and the values
+        result, current = [], {}
+        for end, index, value in self.reads(register, first, last):
+            if index == 0:
+                current = {}
+            current[index] = value
+            if index == self.m - 1 and sorted(current) == list(range(self.m)):
+                result.append((end, [current[i] for i in range(self.m)]))
+                current = {}
+        return result
+
+    @staticmethod
+    def span(entry, low="from", high="to"):
+        return entry.get(low, 0), entry.get(high, 2**62)
+
+    # ------------------------------------------------------------------------
+    # Property kinds
+    # ------------------------------------------------------------------------
+
+    def judge_still(self, entry):
+        first, last = self.span(entry)
+        worst, where, pairs = 0, "", 0
+        for register in entry["registers"]:
+            by_index = {}
+            for _, index, value in self.reads(register, first, last):
+                by_index.setdefault(index, []).append(value)
+            for index, values in by_index.items():
+                pairs += len(values) - 1
+                spread = max(values) - min(values)
+                if spread > worst or not where:
+                    worst, where = spread, register if index is None else f"{register}[{index}]"
+        if pairs == 0:
+            return False, f"fewer than two reads of {', '.join(entry['registers'])} in clocks {first} to {last}"
+        return worst <= entry["tolerance"], f"largest move {worst} LSB ({where}), limit {entry['tolerance']}"
+
+    def judge_sum(self, entry):
+        first, last = self.span(entry)
+        sums = [sum(values) for _, values in self.sets(entry["register"], first, last)]
+        wanted = entry.get("value")
+        if not sums or (wanted is None and len(sums) < 2):
+            return False, f"{len(sums)} complete sets of {entry['register']} reads in clocks {first} to {last}"
+        reference = sums[0] if wanted is None else wanted
+        wrong = [total for total in sums if total != reference]
+        return not wrong, f"{len(sums)} sets of {entry['register']}, sums {sorted(set(sums))}, expected {reference}"
+
+    def judge_match(self, entry):
+        references = self.sets(entry["reference"], *self.span(entry, "reference_from", "reference_to"))
+        checked = self.sets(entry["register"], *self.span(entry))
+        if not references or not checked:
+            return False, (f"{len(references)} sets of {entry['reference']} and {len(checked)} of "
+                           f"{entry['register']} reads")
+        wanted = references[-1][1]
+        wrong = [end for end, values in checked if values != wanted]
+        text = f"{len(checked)} sets of {entry['register']} against {entry['reference']} read by {references[-1][0]}"
+        if wrong:
+            text += f", the set ending in clock {wrong[0]} differs"
+        return not wrong, text
+
+    def judge_field(self, entry):
+        first, last = self.span(entry)
+        mask, minimum = entry["mask"], entry.get("min_reads", 1)
+        reads = self.reads(entry["register"], first, last, mask)
+        if len(reads) < minimum:
+            return False, f"{len(reads)} reads of {entry['register']} in clocks {first} to {last}, {minimum} needed"
+        if entry.get("any"):
+            wrong = [(end, value) for end, _, value in reads if not value & mask]
+            text = f"{len(reads)} reads of {entry['register']} with one of bits {mask:x} set"
+        else:
+            wrong = [(end, value) for end, _, value in reads if value & mask != entry["value"]]
+            text = f"{len(reads)} reads of {entry['register']} with bits {mask:x} at {entry['value']:x}"
+        if wrong:
+            text += f", the read ending in clock {wrong[0][0]} holds {wrong[0][1]:08x}"
+        return not wrong, text
+
+    def judge_counter(self, entry):
+        # a whole register, or the field of width bits from shift
+        first, last = self.span(entry)
+        shift, width = entry.get("shift", 0), entry.get("width", 32)
+        mask = ((1 << width) - 1) << shift
+        values = [(value & mask) >> shift for _, _, value in self.reads(entry["register"], first, last, mask)]
+        low, high = entry.get("min", 0), entry.get("max", 2**32 - 1)
+        name = entry.get("field", entry["register"])
+        if not values:
+            return False, f"no read of {name} in clocks {first} to {last}"
+        outside = [value for value in values if not low <= value <= high]
+        return not outside, f"{name} read {values}, allowed {low} to {high}"
+
+    def judge_monotonic(self, entry):
+        first, last = self.span(entry)
+        mask = ((1 << entry["width"]) - 1) << entry["shift"]
+        values = [(value & mask) >> entry["shift"] for _, _, value in self.reads(entry["register"], first, last, mask)]
+        if len(values) < 2:
+            return False, f"{len(values)} reads of {entry['register']} in clocks {first} to {last}"
+        falls = [i for i in range(1, len(values)) if values[i] < values[i - 1]]
+        return not falls, f"{entry.get('field', entry['register'])} over {len(values)} reads: {values}"
+
+    def judge_converges(self, entry):
+        truth = np.asarray(entry["truth"], float)
+        early = self.sets(entry["register"], *self.span(entry["first"]))
+        late = self.sets(entry["register"], *self.span(entry["last"]))
+        if not early or not late:
+            return False, f"{len(early)} early and {len(late)} late sets of {entry['register']} reads"
+        before = float(np.sqrt(np.mean((np.asarray(early[0][1]) - truth) ** 2)))
+        after = float(np.sqrt(np.mean((np.asarray(late[-1][1]) - truth) ** 2)))
+        text = (f"rms error of {entry['register']} from {before:.1f} to {after:.1f} LSB, at most {entry['ratio']} "
+                "of the first allowed")
+        return after <= entry["ratio"] * before, text
+
+    def judge_equals(self, entry):
+        checked = self.sets(entry["register"], *self.span(entry))
+        if not checked:
+            return False, f"no complete set of {entry['register']} reads"
+        wrong = [end for end, values in checked if values != list(entry["values"])]
+        text = f"{len(checked)} sets of {entry['register']} against the {entry.get('what', 'given values')}"
+        if wrong:
+            text += f", the set ending in clock {wrong[0]} differs"
+        return not wrong, text
+
+    def judge_rises(self, entry):
+        early = [value for _, _, value in self.reads(entry["register"], *self.span(entry["first"]))]
+        late = [value for _, _, value in self.reads(entry["register"], *self.span(entry["last"]))]
+        if not early or not late:
+            return False, f"{len(early)} early and {len(late)} late reads of {entry['register']}"
+        return max(late) >= entry["factor"] * max(early), (f"{entry['register']} from at most {max(early)} to "
+                                                           f"{max(late)}, a factor {entry['factor']} required")
+
+    def judge_rollback(self, entry):
+        # windows as spans between swap clocks; a window whose ROLLBACK_CNT read rose shows the snapshot read in
+        # the window before as its active bank
+        swaps = list(entry["swaps"]) + [2**62]
+        windows = []
+        for first, last in zip(swaps[:-1], swaps[1:]):
+            counts = [value for _, _, value in self.reads("ROLLBACK_CNT", first, last - 1)]
+            pairs = {name: self.sets(name, first, last - 1) for pair in entry["pairs"] for name in pair}
+            windows.append((counts[-1] if counts else None, pairs))
+        rollbacks, wrong = 0, []
+        for number in range(1, len(windows)):
+            count, pairs = windows[number]
+            previous, earlier = windows[number - 1]
+            if count is None or previous is None:
+                return False, f"no ROLLBACK_CNT read after swap {number - 1} or {number}"
+            if count == previous:
+                continue
+            rollbacks += count - previous
+            for active, snapshot in entry["pairs"]:
+                if not pairs[active] or not earlier[snapshot] or pairs[active][0][1] != earlier[snapshot][-1][1]:
+                    wrong.append(f"{active} after swap {number}")
+        text = f"{rollbacks} rollbacks, at least {entry['min_rollbacks']} required"
+        if wrong:
+            text += ", snapshot not restored in " + ", ".join(wrong)
+        return rollbacks >= entry["min_rollbacks"] and not wrong, text
+
+    def judge_sndr(self, entry):
+        figure = self.checker.sndr.get(entry["measure"])
+        if figure is None:
+            return False, f"no SNDR figure for {entry['measure']}"
+        return figure >= entry["min_db"], f"SNDR {figure:.2f} dB, at least {entry['min_db']} dB required"
+
+    def judge_spur_max(self, entry):
+        figure = self.checker.spur_levels.get(entry["measure"])
+        if figure is None:
+            return False, f"no interleaving spur figure for {entry['measure']}"
+        return figure <= entry["max_dbc"], f"worst interleaving spur {figure:.2f} dBc, at most {entry['max_dbc']} dBc"
+
+    def judge_sndr_rise(self, entry):
+        before, after = self.checker.sndr.get(entry["before"]), self.checker.sndr.get(entry["after"])
+        if before is None or after is None:
+            return False, f"no SNDR figure for {entry['before']} or {entry['after']}"
+        return after - before >= entry["min_db"], (f"SNDR from {before:.2f} to {after:.2f} dB, a rise of at least "
+                                                    f"{entry['min_db']} dB required")
 
 
 def main():
     parser = argparse.ArgumentParser(description="Compare a simulation log with the transaction model.")
     parser.add_argument("--scenario", required=True)
-    parser.add_argument("--log", required=True)
+    parser.add_argument("--log", help="simulation log; without it the model runs alone and the case's properties "
+                                      "are judged on its predictions")
     parser.add_argument("--meta")
     parser.add_argument("--name")
     parser.add_argument("--package", help="filter package, rtl/skw_filter_pkg.sv by default")
     parser.add_argument("--no-estimator", action="store_true",
                         help="treat window acceptance (WIN_REJECT, REJECT_CNT, DIAG) as open, as does "
                              "\"expect\": {\"estimator\": false} in the meta file")
+    parser.add_argument("--decisions", action="store_true", help="print every decision of the model")
     arguments = parser.parse_args()
     name = arguments.name or Path(arguments.scenario).stem
 
@@ -364,8 +767,10 @@ def main():
         estimator = not arguments.no_estimator and (meta or {}).get("expect", {}).get("estimator", True)
         scenario = parse_scenario(arguments.scenario)
         model = Model(scenario, package=arguments.package, estimator=estimator)
-        log = Log(arguments.log, scenario.m)
-        checker = Checker(model, log, name)
+        if arguments.log is None:
+            checker = ModelChecker(model, name)
+        else:
+            checker = Checker(model, Log(arguments.log, scenario.m), name)
         checker.run(meta)
     except Exception as error:  # a check that cannot run fails
         print(f"FAIL {name} check could not run: {type(error).__name__}: {error}")
@@ -375,6 +780,8 @@ def main():
         print(case)
     for note in checker.notes:
         print(note)
+    if arguments.decisions:
+        print("\n".join(checker.decisions))
     metrics = checker.metrics
     skipped = ", ".join(f"{k} {v}" for k, v in sorted(getattr(checker, "skipped_names", {}).items()))
     if metrics.get("skipped"):

@@ -25,6 +25,9 @@ SWAP_OFFSET      = 240
 WINDOW_GAP       = 256
 LOCK_TIMEOUT     = 1024
 SKIP_LEAD        = 4
+RATES            = 3
+ESTIMATOR_EVENTS = ("WIN_REJECT", "HOLD")
+ROTATION_LEAD    = 3
 
 
 # ============================================================================
@@ -53,6 +56,33 @@ def parse_scenario(path):
 
 
 def parse_scenario_text(text, path="scenario"):
+    # a cfg record with the input fraction width announces array inputs, which the array model turns into words
+    first = next((line.split() for line in text.split("\n") if line.startswith("cfg")), None)
+    if first is None:
+        raise ValueError(f"{path}: no cfg record")
+    if len(first) > 3:
+        return array_scenario(text, path)
+    return lane_scenario(text, path)
+
+
+def array_scenario(text, path):
+    from stimulus import read_scenario_text
+
+    parsed = read_scenario_text(text, path)
+    operations = []
+    for order, entry in enumerate(parsed["ops"]):
+        operation = Operation(order=order, clock=entry["clock"], write=entry["kind"] == "w", address=entry["address"])
+        if operation.write:
+            operation.data, operation.strobe = entry["data"], entry["strobe"]
+        operations.append(operation)
+    operations.sort(key=lambda op: (op.clock, op.order))
+    return Scenario(parsed["m"], parsed["n"], reset=np.asarray(parsed["rst_n"], bool),
+                    ready=np.asarray(parsed["tready"], bool), valid=np.asarray(parsed["valid"], bool),
+                    early=np.asarray(parsed["early"], bool), words=np.asarray(parsed["word"], np.int64),
+                    operations=operations, skips=sorted(parsed["skips"]))
+
+
+def lane_scenario(text, path):
     m = n = None
     clock_rows, operations, skips = [], [], []
     for number, line in enumerate(text.split("\n"), 1):
@@ -77,8 +107,6 @@ def parse_scenario_text(text, path="scenario"):
             m, n = int(fields[1]), int(fields[2])
         else:
             raise ValueError(f"{path}:{number}: unknown record {kind!r}")
-    if m is None:
-        raise ValueError(f"{path}: no cfg record")
 
     # every clock record holds rst_n, tready, valid, early and M words, all hex
     tokens = " ".join(clock_rows).split()
@@ -123,6 +151,17 @@ class Window:
     start:    int
     length:   int
     settings: object
+
+    @property
+    def rate(self):
+        return self.index % RATES
+
+    @property
+    def period(self):
+        if self.settings.log2_period < self.rate:
+            raise ValueError(f"window {self.index}: LOG2_PERIOD {self.settings.log2_period} has no rate "
+                             f"{self.rate} period")
+        return 1 << (self.settings.log2_period - self.rate)
 
     @property
     def decision(self):
@@ -352,8 +391,8 @@ class Epoch:
             if first >= stop or not window.settings.intervention:
                 continue
             frames = np.arange(first, stop)
-            period = 1 << window.settings.log2_period
-            skip[first:stop] = (frames % period) == window.settings.phase
+            period = window.period
+            skip[first:stop] = (frames % period) == window.settings.phase % period
         rot = np.cumsum(skip) % self.model.m
         self.skip_frames = np.flatnonzero(skip[:count])
         for frame in self.skip_frames:
@@ -395,16 +434,21 @@ class Epoch:
         previous_decision = -1
         pending_edges = [(edge, edge, 1) for edge in load_edges]
         clears = []
+        previous = None
         for window in self.windows:
             if window.decision >= self.frames:
                 break
+            restart = previous is not None and previous.agreement_fields() != window.settings.agreement_fields()
+            step_change = previous is not None and previous.step_fields() != window.settings.step_fields()
+            previous = window.settings
             self.path.advance(window.swap)
             decision_clock = self.clock(window.decision)
-            rotation = bool(np.any(self.rotation_frames < window.decision))
+            rotation = bool(np.any(self.rotation_frames <= window.decision - ROTATION_LEAD))
             measurement = measure(self.path, self.capture, window.start, window.length, rotation)
             pending = any(previous_decision <= e <= decision_clock - 1 for e in load_edges)
             staged = self.registers.staged(decision_clock)
-            decision = loop.decide(window.index, window.decision, window.settings, measurement, pending, staged)
+            decision = loop.decide(window.index, window.decision, window.settings, measurement, pending, staged,
+                                   restart=restart, step_change=step_change)
             previous_decision = decision_clock
             self.decisions.append(decision)
             self.decision_events(window, decision, pending, clears)
@@ -416,10 +460,11 @@ class Epoch:
         clock = self.clock(window.decision)
         swap_clock = self.clock(window.swap)
         for name in decision.events:
-            if name != "WIN_REJECT" or self.model.estimator:
+            if name not in ESTIMATOR_EVENTS or self.model.estimator:
                 self.events[name].add(clock)
         if not self.model.estimator:
-            self.events["WIN_REJECT"].add(clock, certain=False)
+            for name in ESTIMATOR_EVENTS:
+                self.events[name].add(clock, certain=False)
         if pending:
             clears.append((clock, clock + EVENT_DELAY - 1, 0))
         if decision.changed and window.swap < self.frames:
@@ -561,12 +606,12 @@ class Readback:
     def expected(self, operation):
         model = self.model
         if operation.target is None:
-            return Expected(0, 0, True, "unmapped, unaligned or index out of range")
+            return Expected(0, 0xFFFFFFFF, True, "unmapped, unaligned or index out of range")
         name, index, access = operation.target
         if operation.write:
             return Expected(0, 0, access == "RO" or operation.slverr, "")
         epoch = model.epochs[operation.epoch]
-        clock = operation.end
+        clock = operation.sample
         m, n = model.m, model.n
         if name == "ID":
             return Expected((ID_MAGIC << 16) | (m << 8) | n, 0xFFFFFFFF, False)
@@ -691,10 +736,11 @@ def main():
             if window.start >= epoch.frames:
                 break
             print(f"  window {window.index}: frames {window.start}+{window.length}, decision {window.decision}, "
-                  f"swap {window.swap}, intervention {window.settings.intervention} period "
-                  f"{1 << window.settings.log2_period} phase {window.settings.phase}")
+                  f"swap {window.swap}, intervention {window.settings.intervention} rate {window.rate} period "
+                  f"{window.period} phase {window.settings.phase}")
         for decision in epoch.decisions:
-            print(f"  decision frame {decision.frame}: {decision.action}, causes {decision.causes:02x}, "
+            causes = decision.causes | decision.holds
+            print(f"  decision frame {decision.frame}: {decision.action}, causes {causes:03x}, gear {decision.gear}, "
                   f"events {' '.join(decision.events)}")
         requests = epoch.skip_requests()
         print(f"  {len(requests)} skip requests, first {requests[:6]}")

@@ -4,11 +4,14 @@
 
 import numpy as np
 
-MITCHELL_Q     = 16
-SKEW_WIDTH     = 22
-OFFSET_WIDTH   = 16
-GAIN_WIDTH     = 16
-RESIDUE_LIMIT  = 2**32 - 1
+MITCHELL_Q      = 16
+SKEW_WIDTH      = 22
+OFFSET_WIDTH    = 16
+GAIN_WIDTH      = 16
+E_WIDTH         = 24
+RHO_WIDTH       = 32
+DIRECTION_WIDTH = 16
+NORM_LIMIT      = 2**32 - 1
 
 
 # ============================================================================
@@ -150,21 +153,31 @@ def pseudo_inverse_matrix(m):
     return pseudo_inverse_entry(distance, m).astype(object)
 
 
-def solve_skew(correlations, derivative, m, skew_shift, gear):
+def solve_skew(correlations, derivative, m, skew_shift, gear, skew_shift_max=15):
     correlations = [int(c) for c in correlations]
     differences = [correlations[i] - correlations[i - 1] for i in range(m)]
     exponent = clog2(derivative) if derivative > 0 else None
     if exponent is None:
-        return {"e": differences, "k": None, "sh0": None, "sh": None, "E": None, "v": None, "res": None}
+        return {"e": differences, "k": None, "sh0": None, "sh": None, "E": None, "v": None, "rho": None,
+                "res": None}
 
     base_shift = exponent + clog2(m) + 4 - 24
-    shift = base_shift + skew_shift + gear
-    scaled = [signed_shift(e, shift) for e in differences]
+    shift = base_shift + min(skew_shift + gear, skew_shift_max)
+    scaled = [saturate(signed_shift(e, shift), E_WIDTH) for e in differences]
     matrix = pseudo_inverse_matrix(m)
     update = [int(sum(matrix[i][j] * scaled[j] for j in range(m))) for i in range(m)]
-    residue = min(sum(abs(signed_shift(e, base_shift)) for e in differences), RESIDUE_LIMIT)
+    vector = [saturate(signed_shift(e, base_shift), RHO_WIDTH) for e in differences]
+    residue = min(sum(abs(r) for r in vector), NORM_LIMIT)
     return {"e": differences, "k": exponent, "sh0": base_shift, "sh": shift, "E": scaled, "v": update,
-            "res": residue}
+            "rho": vector, "res": residue}
+
+
+def direction(vector, previous):
+    return sum(saturate(a, DIRECTION_WIDTH) * saturate(b, DIRECTION_WIDTH) for a, b in zip(vector, previous))
+
+
+def norm(values):
+    return min(sum(abs(int(v)) for v in values), NORM_LIMIT)
 
 
 # ============================================================================

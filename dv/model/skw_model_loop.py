@@ -6,8 +6,8 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, gain_update, in_range, leading_one, mitchell,
-                             offset_update, power_exponent, project_skews, round_shift, solve_skew)
+from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, direction, gain_update, in_range, leading_one,
+                             mitchell, norm, offset_update, power_exponent, project_skews, round_shift, solve_skew)
 
 CAUSE_BAD_FRAME  = 1 << 0
 CAUSE_ROTATION   = 1 << 1
@@ -15,6 +15,13 @@ CAUSE_LOW_POWER  = 1 << 2
 CAUSE_CLIP       = 1 << 3
 CAUSE_STUCK      = 1 << 4
 CAUSE_DERIVATIVE = 1 << 5
+FIELD_MASK       = 0x3F
+WORD_MASK        = 0xFFFFFFFF
+
+RATES     = 3
+LOOPS     = ("skew", "offset", "gain")
+WIDTHS    = {"skew": SKEW_WIDTH, "offset": OFFSET_WIDTH, "gain": GAIN_WIDTH}
+HOLD_BITS = {"skew": 1 << 6, "offset": 1 << 7, "gain": 1 << 8}
 
 
 # ============================================================================
@@ -96,6 +103,7 @@ class Supervisor:
     growth_run:  int = 0
     gear_run:    int = 0
     gear:        int = 0
+    vector:      list = None
 
 
 @dataclass
@@ -108,6 +116,9 @@ class Decision:
     solution:     dict
     power:        int
     action:       str
+    holds:        int = 0
+    norms:        tuple = None
+    applied:      bool = False
     events:       list = field(default_factory=list)
     changed:      bool = False
     written:      bool = False
@@ -116,6 +127,9 @@ class Decision:
     snapshot_values: Coefficients = None
     gear:         int = 0
     load:         dict = None
+    updates:      dict = None
+    restart:      bool = False
+    step_change:  bool = False
 
 
 # ============================================================================
@@ -127,7 +141,8 @@ class Loop:
         self.m = m
         self.store = Coefficients.zero(m)
         self.snapshot = Coefficients.zero(m)
-        self.supervisor = Supervisor()
+        self.supervisor = Supervisor(vector=[0] * m)
+        self.history = [None] * RATES
 
     def causes(self, settings, measurement, solution, power):
         causes = 0
@@ -146,52 +161,119 @@ class Loop:
             causes |= CAUSE_DERIVATIVE
         return causes
 
-    def watch(self, settings, residue):
+    # ------------------------------------------------------------------------
+    # Agreement check
+    # ------------------------------------------------------------------------
+
+    def agreement(self, settings, rate, norms):
+        if not settings.intervention:
+            return [True] * len(norms)
+        others = [self.history[r] for r in range(RATES) if r != rate]
+        return [all(entry is not None and value <= entry[loop] << settings.agree_shift for entry in others)
+                for loop, value in enumerate(norms)]
+
+    def clear_history(self):
+        self.history = [None] * RATES
+
+    # ------------------------------------------------------------------------
+    # Residue watch of an applied window
+    # ------------------------------------------------------------------------
+
+    def watch(self, settings, residue, vector):
         state = self.supervisor
-        snapshot = rollback = False
+        previous, state.vector = state.vector, list(vector)
         if not state.valid:
-            # the first accepted window after reset, rollback or load only sets the reference
             state.reference, state.valid = residue, True
-            return snapshot, rollback
+            return False, False
         reference = state.reference
 
+        jump = residue > reference << settings.growth_shift
+        growth = jump and direction(vector, previous) > 0
+        if jump and not growth:
+            state.reference = residue
+            state.good_run = state.growth_run = 0
+            return False, False
+
+        snapshot = rollback = False
         state.good_run = state.good_run + 1 if residue <= 2 * reference else 0
         if state.good_run >= settings.snap_run:
             snapshot, state.good_run = True, 0
 
-        state.growth_run = state.growth_run + 1 if residue > reference << settings.growth_shift else 0
+        if growth:
+            state.growth_run += 1
+            state.gear = state.gear_run = 0
+        else:
+            state.growth_run = 0
         if state.growth_run >= settings.roll_run:
             rollback, state.growth_run = True, 0
 
-        state.gear_run = state.gear_run + 1 if residue >= reference else 0
-        if state.gear_run >= settings.gear_run and settings.skew_shift + state.gear < settings.skew_shift_max:
-            state.gear, state.gear_run = state.gear + 1, 0
+        if not growth and residue >= reference:
+            state.gear_run += 1
+            if state.gear_run >= settings.gear_run:
+                state.gear_run = 0
+                if settings.skew_shift + state.gear < settings.skew_shift_max:
+                    state.gear += 1
 
         state.reference = reference + ((residue - reference) >> settings.ref_shift)
         return snapshot, rollback
 
-    def decide(self, window, frame, settings, measurement, load_pending, staged):
+    def restart_supervisor(self):
+        state = self.supervisor
+        state.valid = False
+        state.good_run = state.growth_run = state.gear_run = state.gear = 0
+        self.clear_history()
+
+    # ------------------------------------------------------------------------
+    # Decision order
+    # ------------------------------------------------------------------------
+
+    def decide(self, window, frame, settings, measurement, load_pending, staged, restart=False, step_change=False):
         m = self.m
         state = self.supervisor
-        solution = solve_skew(measurement.correlations, measurement.derivative, m, settings.skew_shift, state.gear)
+        if restart:
+            self.clear_history()
+        if step_change:
+            state.gear = state.gear_run = 0
+
+        solution = solve_skew(measurement.correlations, measurement.derivative, m, settings.skew_shift, state.gear,
+                              settings.skew_shift_max)
         power = power_exponent(measurement.second_sums, m, settings.log2_length)
         causes = self.causes(settings, measurement, solution, power)
         accepted = causes == 0
         decision = Decision(window=window, frame=frame, causes=causes, accepted=accepted, measurement=measurement,
-                            solution=solution, power=power, action="none")
+                            solution=solution, power=power, action="none", restart=restart,
+                            step_change=step_change)
         decision.events.append("WIN_DONE")
         if not accepted:
             decision.events.append("WIN_REJECT")
 
+        # candidate updates of the three stores
+        offsets = offset_update(measurement.first_sums, m, settings.log2_length, settings.offset_shift)
+        gains = gain_update(measurement.second_sums, m, settings.log2_length, settings.gain_shift)
+        candidates = {
+            "skew":   [t + v for t, v in zip(self.store.skew, solution["v"])] if solution["v"] else None,
+            "offset": [o + d for o, d in zip(self.store.offset, offsets)],
+            "gain":   [g + d for g, d in zip(self.store.gain, gains)],
+        }
+        decision.updates = {"skew": solution["v"], "offset": offsets, "gain": gains}
+
+        # agreement, read before this window writes its own entry
+        agree = [True] * len(LOOPS)
+        if accepted:
+            norms = (solution["res"], norm(offsets), norm(gains))
+            agree = self.agreement(settings, window % RATES, norms)
+            decision.norms = norms
+            decision.holds = sum(HOLD_BITS[loop] for loop, agrees in zip(LOOPS, agree) if not agrees)
+            self.history[window % RATES] = norms
+        if decision.holds:
+            decision.events.append("HOLD")
+
         before = self.store.copy()
         snapshot = rollback = False
-        frozen = settings.freeze or not settings.skew_enable
-        if accepted and not frozen:
-            snapshot, rollback = self.watch(settings, solution["res"])
-            if snapshot:
-                self.snapshot = before.copy()
-                decision.snapshot = True
-                decision.events.append("SNAPSHOT")
+        decision.applied = (accepted and not load_pending and not settings.freeze and bool(settings.skew_enable)
+                            and agree[0] and in_range(candidates["skew"], SKEW_WIDTH))
+        if decision.applied:
+            snapshot, rollback = self.watch(settings, solution["res"], solution["rho"])
 
         if load_pending:
             projected, legal = project_skews(staged[0], m)
@@ -200,7 +282,7 @@ class Loop:
                 self.store = Coefficients(projected, list(staged[1]), list(staged[2]))
                 self.snapshot = self.store.copy()
                 decision.snapshot = True
-                state.valid, state.gear = False, 0
+                self.restart_supervisor()
                 decision.action = "load"
                 decision.events.append("LOAD_DONE")
             else:
@@ -210,12 +292,27 @@ class Loop:
             decision.action = "frozen"
         elif rollback:
             self.store = self.snapshot.copy()
-            state.valid, state.gear = False, 0
+            self.restart_supervisor()
             decision.action = "rollback"
             decision.events.append("ROLLBACK")
         elif accepted:
             decision.action = "update"
-            self.update(settings, measurement, solution, decision)
+            if snapshot:
+                self.snapshot = before.copy()
+                decision.snapshot = True
+                decision.events.append("SNAPSHOT")
+            enables = (settings.skew_enable, settings.offset_enable, settings.gain_enable)
+            saturated = False
+            for loop, enabled, agrees in zip(LOOPS, enables, agree):
+                if not (enabled and agrees):
+                    continue
+                if in_range(candidates[loop], WIDTHS[loop]):
+                    setattr(self.store, loop, candidates[loop])
+                    decision.written = True
+                else:
+                    saturated = True
+            if saturated:
+                decision.events.append("SATURATE")
 
         # the shadow bank is written, and the bank bit toggles, whenever the store is written
         decision.changed = decision.written or decision.action in ("load", "rollback")
@@ -224,46 +321,20 @@ class Loop:
         decision.gear = state.gear
         return decision
 
-    def update(self, settings, measurement, solution, decision):
-        m = self.m
-        if settings.skew_enable:
-            skew = [t + v for t, v in zip(self.store.skew, solution["v"])]
-            if in_range(skew, SKEW_WIDTH):
-                self.store.skew = skew
-                decision.written = True
-            else:
-                decision.events.append("SATURATE")
-        if settings.offset_enable:
-            offset = [o + d for o, d in
-                      zip(self.store.offset, offset_update(measurement.first_sums, m, settings.log2_length,
-                                                           settings.offset_shift))]
-            if in_range(offset, OFFSET_WIDTH):
-                self.store.offset = offset
-                decision.written = True
-            else:
-                decision.events.append("SATURATE")
-        if settings.gain_enable:
-            gain = [g + d for g, d in
-                    zip(self.store.gain, gain_update(measurement.second_sums, m, settings.log2_length,
-                                                     settings.gain_shift))]
-            if in_range(gain, GAIN_WIDTH):
-                self.store.gain = gain
-                decision.written = True
-            else:
-                decision.events.append("SATURATE")
-
 
 def diag_words(decision):
-    # value and mask of the four diagnostic registers, with undefined fields masked
+    # value and mask of the four diagnostic registers; reserved bits read zero, undefined fields are masked
     solution = decision.solution
-    positive = decision.measurement.derivative > 0
-    derivative = ((solution["k"] & 0x3F) if positive else 0) | (int(positive) << 8)
-    derivative_mask = 0x13F if positive else 0x100
-    residue, residue_mask = (solution["res"], 0xFFFFFFFF) if positive else (0, 0)
-    power, power_mask = (decision.power & 0x3F, 0x3F) if decision.power >= 0 else (0, 0)
+    derivative = decision.measurement.derivative
+    positive = derivative > 0
+    exponent_known = derivative >= 0
+    exponent = solution["k"] if positive else 0
+    residue, residue_mask = (solution["res"], WORD_MASK) if positive else (0, 0)
+    power = decision.power
     return {
-        "DIAG_DERIV":   (derivative, derivative_mask),
+        "DIAG_DERIV":   ((exponent & FIELD_MASK) | (int(positive) << 8),
+                         WORD_MASK if exponent_known else WORD_MASK & ~FIELD_MASK),
         "DIAG_RESIDUE": (residue, residue_mask),
-        "DIAG_CAUSE":   (decision.causes, 0x3F),
-        "DIAG_POWER":   (power, power_mask),
+        "DIAG_CAUSE":   (decision.causes | decision.holds, WORD_MASK),
+        "DIAG_POWER":   (power & FIELD_MASK, WORD_MASK),
     }

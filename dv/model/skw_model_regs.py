@@ -27,6 +27,7 @@ SCALARS = {
     0x018: ("REJECT",       "RW"),
     0x01C: ("CLIP_MAX",     "RW"),
     0x020: ("SUPV",         "RW"),
+    0x024: ("AGREE",        "RW"),
     0x040: ("STATUS",       "RW1C"),
     0x044: ("IRQ_EN",       "RW"),
     0x048: ("STATE",        "RO"),
@@ -66,11 +67,12 @@ FIELD_MASKS = {
     "REJECT":   0x003F3F3F,
     "CLIP_MAX": 0x0001FFFF,
     "SUPV":     0xF70F0F0F,
-    "IRQ_EN":   0x00000FFF,
+    "AGREE":    0x0000000F,
+    "IRQ_EN":   0x00001FFF,
 }
 
 STATUS_BITS = ("LOCK_TIMEOUT", "MISSING", "ET_ERR", "ROT_ERR", "OVERFLOW", "WIN_DONE", "WIN_REJECT", "SATURATE",
-               "LOAD_DONE", "LOAD_REFUSED", "ROLLBACK", "SNAPSHOT")
+               "LOAD_DONE", "LOAD_REFUSED", "ROLLBACK", "SNAPSHOT", "HOLD")
 STATUS_MASK = (1 << len(STATUS_BITS)) - 1
 
 COUNTERS = {
@@ -100,6 +102,7 @@ def reset_values(m, n):
         "REJECT":   (2 * n - 14) | (8 << 8) | (63 << 16),
         "CLIP_MAX": 64,
         "SUPV":     3 | (4 << 8) | (3 << 16) | (2 << 24) | (8 << 28),
+        "AGREE":    1,
         "IRQ_EN":   0,
     }
 
@@ -147,6 +150,7 @@ class Settings:
     roll_run:       int
     growth_shift:   int
     gear_run:       int
+    agree_shift:    int
 
     @classmethod
     def from_words(cls, words):
@@ -161,7 +165,14 @@ class Settings:
             power_min=bit_field(reject, 0, 6), dexp_min=bit_field(reject, 8, 6), dexp_max=bit_field(reject, 16, 6),
             clip_max=bit_field(words["CLIP_MAX"], 0, 17),
             ref_shift=bit_field(supv, 0, 4), snap_run=bit_field(supv, 8, 4), roll_run=bit_field(supv, 16, 4),
-            growth_shift=bit_field(supv, 24, 3), gear_run=bit_field(supv, 28, 4))
+            growth_shift=bit_field(supv, 24, 3), gear_run=bit_field(supv, 28, 4),
+            agree_shift=bit_field(words["AGREE"], 0, 4))
+
+    def agreement_fields(self):
+        return (self.log2_length, self.log2_period, self.phase, self.intervention) + self.step_fields()
+
+    def step_fields(self):
+        return self.skew_shift, self.skew_shift_max, self.offset_shift, self.gain_shift
 
 
 def legal_write(name, word, current, m):
@@ -171,7 +182,8 @@ def legal_write(name, word, current, m):
         return 10 <= log2_length <= 16 and log2_length >= bit_field(current["INTV"], 0, 5) + lm
     if name == "INTV":
         log2_period = bit_field(word, 0, 5)
-        return log2_period <= bit_field(current["WINDOW"], 0, 5) - lm and bit_field(word, 16, 16) < (1 << log2_period)
+        return (2 <= log2_period <= bit_field(current["WINDOW"], 0, 5) - lm
+                and bit_field(word, 16, 16) < (1 << log2_period))
     if name == "STEP":
         skew, skew_max, offset, gain = (bit_field(word, low, 4) for low in (0, 8, 16, 24))
         return 1 <= skew <= 15 and skew <= skew_max <= 15 and 1 <= offset <= 15 and 1 <= gain <= 15
@@ -205,6 +217,11 @@ class Operation:
     epoch:   int = -1
     target:  tuple = None
 
+    @property
+    def sample(self):
+        # the clock whose end samples the response, one before completion
+        return self.end - 1
+
 
 @dataclass
 class History:
@@ -235,7 +252,8 @@ class RegisterEpoch:
 
     def settings(self, clock):
         return Settings.from_words({name: self.value(name, clock) for name in
-                                    ("CTRL", "WINDOW", "INTV", "STEP", "REJECT", "CLIP_MAX", "SUPV")})
+                                    ("CTRL", "WINDOW", "INTV", "STEP", "REJECT", "CLIP_MAX", "SUPV",
+                                     "AGREE")})
 
     def staged(self, clock):
         return [[to_signed(self.value((name, i), clock), 32) for i in range(self.m)]
@@ -243,16 +261,17 @@ class RegisterEpoch:
 
 
 def schedule_operations(operations, active, epoch_of):
-    # setup in max(clock, previous end + 1); the access completes in the first active clock after setup
-    active_clocks = np.flatnonzero(active)
+    # The response is sampled at the end of an active clock and PREADY is high in the next one, which must be
+    # active too; an access that meets reset is sampled again in the first clock out of reset.
+    sampled = np.flatnonzero(active[:-1] & active[1:])
     previous_end = -1
     for operation in operations:
         operation.setup = max(operation.clock, previous_end + 1)
-        position = np.searchsorted(active_clocks, operation.setup + 1)
-        if position >= len(active_clocks):
+        position = np.searchsorted(sampled, operation.setup)
+        if position >= len(sampled):
             operation.end = None
             break
-        operation.end = int(active_clocks[position])
+        operation.end = int(sampled[position]) + 1
         operation.epoch = epoch_of[operation.end]
         previous_end = operation.end
     return [op for op in operations if op.end is not None]
@@ -290,7 +309,7 @@ def apply_writes(operations, epochs, m, n):
             continue
 
         key = name if index is None else (name, index)
-        current = registers.histories[key].at(edge)
+        current = registers.histories[key].at(operation.sample)
         merged = ((current & ~strobe) | (operation.data & strobe)) & WORD_MASK
         if index is not None:
             width = ARRAYS[operation.address & ~0x3F][2]
@@ -299,7 +318,7 @@ def apply_writes(operations, epochs, m, n):
                 continue
         else:
             merged &= FIELD_MASKS[name]
-            present = {k: registers.histories[k].at(edge) for k in ("WINDOW", "INTV")}
+            present = {k: registers.histories[k].at(operation.sample) for k in ("WINDOW", "INTV")}
             if not legal_write(name, merged, present, m):
                 operation.slverr = True
                 continue

@@ -3,6 +3,7 @@
 # ============================================================================
 
 import copy
+import itertools
 import json
 import math
 from fractions import Fraction
@@ -17,6 +18,7 @@ WINDOW_GAP         = 256
 DECISION_OFFSET    = 208
 SWAP_OFFSET        = 240
 SETTINGS_LEAD      = 16
+RATES              = 3
 REQUEST_LEAD       = 4
 LOCK_TIMEOUT       = 1024
 STATUS_DELAY       = 8
@@ -53,6 +55,7 @@ REGISTERS = {
     "REJECT":       (0x018, "RW"),
     "CLIP_MAX":     (0x01C, "RW"),
     "SUPV":         (0x020, "RW"),
+    "AGREE":        (0x024, "RW"),
     "STATUS":       (0x040, "RW1C"),
     "IRQ_EN":       (0x044, "RW"),
     "STATE":        (0x048, "RO"),
@@ -95,8 +98,9 @@ MASKS = {
     "REJECT":   0x003F3F3F,
     "CLIP_MAX": 0x0001FFFF,
     "SUPV":     0xF70F0F0F,
-    "STATUS":   0x00000FFF,
-    "IRQ_EN":   0x00000FFF,
+    "AGREE":    0x0000000F,
+    "STATUS":   0x00001FFF,
+    "IRQ_EN":   0x00001FFF,
 }
 
 FIELDS = {
@@ -123,11 +127,13 @@ FIELDS = {
     "ROLL_RUN":       ("SUPV", 16, 4),
     "GROWTH_SHIFT":   ("SUPV", 24, 3),
     "GEAR_RUN":       ("SUPV", 28, 4),
+    "AGREE_SHIFT":    ("AGREE", 0, 4),
 }
 
 STATUS_BITS = {
     "LOCK_TIMEOUT": 0, "MISSING": 1, "ET_ERR": 2, "ROT_ERR": 3, "OVERFLOW": 4, "WIN_DONE": 5,
     "WIN_REJECT": 6, "SATURATE": 7, "LOAD_DONE": 8, "LOAD_REFUSED": 9, "ROLLBACK": 10, "SNAPSHOT": 11,
+    "HOLD": 12,
 }
 
 def field_value(word, name):
@@ -142,7 +148,7 @@ def reset_values(m, n):
         "LOG2_L": 13, "LOG2_PERIOD": 13 - lm, "PHASE": 0,
         "SKEW_SHIFT": 1, "SKEW_SHIFT_MAX": 9, "OFS_SHIFT": 2, "GAIN_SHIFT": 2,
         "PWR_MIN_EXP": 2 * n - 14, "DEXP_MIN": 8, "DEXP_MAX": 63, "CLIP_MAX": 64,
-        "REF_SHIFT": 3, "SNAP_RUN": 4, "ROLL_RUN": 3, "GROWTH_SHIFT": 2, "GEAR_RUN": 8,
+        "REF_SHIFT": 3, "SNAP_RUN": 4, "ROLL_RUN": 3, "GROWTH_SHIFT": 2, "GEAR_RUN": 8, "AGREE_SHIFT": 1,
     }
     words = {name: 0 for name in MASKS}
     for name, value in fields.items():
@@ -196,7 +202,7 @@ class RegisterFile:
             return 10 <= log2_l <= 16 and log2_l >= self.field("LOG2_PERIOD") + self.lm
         if name == "INTV":
             log2_period = get("LOG2_PERIOD")
-            return log2_period <= self.field("LOG2_L") - self.lm and get("PHASE") <= (1 << log2_period) - 1
+            return 2 <= log2_period <= self.field("LOG2_L") - self.lm and get("PHASE") <= (1 << log2_period) - 1
         if name == "STEP":
             shift = get("SKEW_SHIFT")
             return (1 <= shift <= 15 and shift <= get("SKEW_SHIFT_MAX") <= 15 and get("OFS_SHIFT") >= 1
@@ -413,6 +419,50 @@ class Sequence(Signal):
         return {"kind": "sequence", "parts": [{"from_clock": start, **part.describe()} for start, part in self.parts]}
 
 
+class SkewDrift(Signal):
+    """Extra sampling-time offset per sub-ADC from a clock on, held for each step of the given length.
+
+    Step j after the start adds pattern * size * growth^j (Ts), so growth 1 is a step change of the skews and a
+    larger growth a run-away that the loop cannot follow.
+    """
+
+    def __init__(self, signal, m, start_clock, pattern, size, growth=1.0, step_clocks=None):
+        self.signal, self.m, self.start = signal, m, start_clock
+        self.pattern = np.asarray(pattern, float)
+        self.size, self.growth = size, growth
+        self.step = step_clocks or (1 << 40)
+
+    def extra(self, index, tag):
+        clock = np.asarray(index) // self.m
+        steps = np.maximum(clock - self.start, 0) // self.step
+        return np.where(clock >= self.start, self.pattern[tag] * self.size * self.growth ** steps, 0.0)
+
+    def evaluate(self, index, offset, tag):
+        return self.signal.evaluate(index, offset + self.extra(index, tag), tag)
+
+    def describe(self):
+        return {"kind": "skew_drift", "signal": self.signal.describe(), "from_clock": self.start,
+                "pattern": self.pattern.tolist(), "size_ts": self.size, "growth": self.growth,
+                "step_clocks": self.step}
+
+
+class StuckSubAdc(Signal):
+    """One sub-ADC's input held at a level (full-scale units) over a span of clocks, the others unchanged."""
+
+    def __init__(self, signal, m, sub_adc, level, first_clock, stop_clock):
+        self.signal, self.m, self.sub_adc, self.level = signal, m, sub_adc, level
+        self.first, self.stop = first_clock, stop_clock
+
+    def evaluate(self, index, offset, tag):
+        clock = np.asarray(index) // self.m
+        held = (np.asarray(tag) == self.sub_adc) & (clock >= self.first) & (clock < self.stop)
+        return np.where(held, self.level, self.signal.evaluate(index, offset, tag))
+
+    def describe(self):
+        return {"kind": "stuck_sub_adc", "signal": self.signal.describe(), "sub_adc": self.sub_adc,
+                "level": self.level, "from_clock": self.first, "to_clock": self.stop}
+
+
 def coherent_frequency(target, fft_size):
     """Odd FFT bin nearest target (in fs), so the tone is coherent and covers every code phase."""
     bin_index = int(round(target * fft_size))
@@ -424,6 +474,21 @@ def coherent_frequency(target, fft_size):
 # ============================================================================
 # Sub-ADC array
 # ============================================================================
+
+ANALOG_FRACTION = 8
+ANALOG_WIDTH    = 24
+
+
+def quantize(values, n):
+    """N-bit code of a fixed-point input: round half up, then clip to the code range."""
+    code = (np.asarray(values, np.int64) + (1 << (ANALOG_FRACTION - 1))) >> ANALOG_FRACTION
+    return np.clip(code, -(1 << (n - 1)), (1 << (n - 1)) - 1)
+
+
+def terminate_early(code, unresolved):
+    """An early-terminated conversion leaves its unresolved low bits at zero."""
+    return (np.asarray(code, np.int64) >> unresolved) << unresolved
+
 
 def noise_rms_for(n, enob):
     full_scale = 2.0 ** (n - 1)
@@ -445,10 +510,9 @@ class SubAdcArray:
         self.enob = float(min(11.0, n - 1.0) if enob is None else enob)
         self.noise_rms = noise_rms_for(n, self.enob) if np.isfinite(self.enob) else 0.0
         self.full_scale = 2.0 ** (n - 1)
-        self.code_min, self.code_max = -(1 << (n - 1)), (1 << (n - 1)) - 1
 
-    def convert(self, signal, frames, rotation, skip_next, rng):
-        """Codes of frames x positions; position p of frame t is taken by sub-ADC (p + rot) mod M."""
+    def analog(self, signal, frames, rotation, rng):
+        """Fixed-point inputs of frames x positions; position p of frame t is taken by sub-ADC (p + rot) mod M."""
         m = self.m
         positions = np.arange(m)
         tags = (positions[None, :] + np.asarray(rotation)[:, None]) % m
@@ -456,10 +520,16 @@ class SubAdcArray:
         value = signal.evaluate(index, self.skew[tags], tags) * self.full_scale
         if self.noise_rms > 0:
             value = value + rng.normal(0, self.noise_rms, value.shape)
-        code = np.floor(self.gain[tags] * value + self.offset[tags] + 0.5)
-        code = np.clip(code, self.code_min, self.code_max).astype(np.int64)
-        early = np.asarray(skip_next, bool)[:, None] & (positions[None, :] != 0)
-        code = np.where(early, (code >> self.u) << self.u, code)
+        scaled = np.floor((self.gain[tags] * value + self.offset[tags]) * 2**ANALOG_FRACTION + 0.5)
+        limit = 2.0 ** (ANALOG_WIDTH - 1)
+        return np.clip(scaled, -limit, limit - 1).astype(np.int64), tags
+
+    def convert(self, signal, frames, rotation, skip_next, rng):
+        """Codes of frames x positions with the early-terminated samples of each frame before a skip."""
+        values, tags = self.analog(signal, frames, rotation, rng)
+        early = np.asarray(skip_next, bool)[:, None] & (np.arange(self.m)[None, :] != 0)
+        code = quantize(values, self.n)
+        code = np.where(early, terminate_early(code, self.u), code)
         return code, early, tags
 
     def describe(self):
@@ -482,6 +552,128 @@ def project_skews(staged, m):
     values = [value - quotient - (1 if index < remainder else 0) for index, value in enumerate(staged)]
     limit = 1 << (STORE_WIDTH - 1)
     return values, all(-limit <= value < limit for value in values)
+
+
+# ============================================================================
+# Array and divider at the lanes
+# ============================================================================
+
+CHECKSUM_BASIS = 2166136261
+CHECKSUM_PRIME = 16777619
+
+
+def divider_schedule(m, rst_n, requests, spontaneous=(), held=()):
+    """Skip frames, early-termination marks and rotation of the divider in every clock.
+
+    A request in clock c makes the frame of clock c + 4 a skip frame unless rst_n is low in between. A clock in
+    spontaneous is a skip frame without a request. A reset returns the rotation to 0 and drops pending requests,
+    except that a reset starting in a clock of held keeps the rotation.
+    """
+    rst_n = np.asarray(rst_n, bool)
+    clocks = len(rst_n)
+    index = np.arange(clocks)
+    high_run = index - np.maximum.accumulate(np.where(rst_n, -1, index))
+    request = np.zeros(clocks + REQUEST_LEAD + 1, bool)
+    request[[clock for clock in requests if 0 <= clock < clocks]] = True
+    extra = np.zeros(clocks + 1, bool)
+    extra[[clock for clock in spontaneous if 0 <= clock <= clocks]] = True
+
+    lead = np.r_[np.zeros(REQUEST_LEAD, bool), request[:clocks - REQUEST_LEAD]]
+    lead_next = np.r_[np.zeros(REQUEST_LEAD - 1, bool), request[:clocks - REQUEST_LEAD + 1]]
+    skip = rst_n & ((lead & (high_run > REQUEST_LEAD)) | extra[:clocks])
+    terminated = (lead_next & (high_run >= REQUEST_LEAD)) | extra[1:]
+
+    count = np.cumsum(skip)
+    starts = np.flatnonzero(~rst_n & np.r_[True, rst_n[:-1]])
+    rotation = np.zeros(clocks, np.int64)
+    for first, stop in zip(np.r_[0, starts], np.r_[starts, clocks]):
+        base = rotation[first - 1] if first > 0 and first in held else 0
+        rotation[first:stop] = (base + count[first:stop] - count[first] + skip[first]) % m
+    return skip, terminated, rotation
+
+
+def present_lanes(m, n, rst_n, rotation, values, requests, lane_faults=(), divider_faults=()):
+    """Lane words, valid bits and flags of every clock as the array model presents them.
+
+    rotation holds the rotation that the input of each clock was written for, or -1 where the array samples
+    nothing, and values the fixed-point input of each position. The divider follows the skip requests, which
+    are those of the block when it keeps to the schedule.
+    """
+    rst_n = np.asarray(rst_n, bool)
+    rotation = np.asarray(rotation, np.int64)
+    clocks = len(rst_n)
+    spontaneous = [clock for clock, kind in divider_faults if kind == "s"]
+    held = {clock for clock, kind in divider_faults if kind == "h"}
+    _, terminated, divider = divider_schedule(m, rst_n, requests, spontaneous, held)
+    sampled = rst_n & (rotation >= 0)
+    wrong = np.flatnonzero(sampled & (divider != rotation))
+    if len(wrong):
+        clock = int(wrong[0])
+        raise ValueError(f"clock {clock}: divider at rotation {divider[clock]}, input written for "
+                         f"rotation {rotation[clock]}")
+
+    # quantize, terminate early, place each position on its sub-ADC's lane
+    positions = np.arange(m)
+    marked = terminated[:, None] & (positions[None, :] != 0)
+    code = quantize(values, n)
+    code = np.where(marked, terminate_early(code, math.ceil(n / m)), code)
+    position_of = (positions[None, :] - divider[:, None]) % m
+    frame_word = np.take_along_axis(code, position_of, axis=1)
+    frame_early = np.take_along_axis(marked, position_of, axis=1)
+
+    # group 0 in the frame's clock, group 1 one clock later unless reset intervenes
+    late_group = positions >= m // 2
+    valid = np.zeros((clocks + 1, m), bool)
+    early = np.zeros((clocks + 1, m), bool)
+    word = np.zeros((clocks + 1, m), np.int64)
+    valid[:clocks, ~late_group] = sampled[:, None]
+    word[:clocks, ~late_group] = frame_word[:, ~late_group]
+    early[:clocks, ~late_group] = frame_early[:, ~late_group]
+    valid[1:clocks, late_group] = (sampled[:-1] & rst_n[1:])[:, None]
+    word[1:clocks, late_group] = frame_word[:-1, late_group]
+    early[1:clocks, late_group] = frame_early[:-1, late_group]
+
+    # faults in clock order, a fault of an earlier clock first
+    for fault in sorted(lane_faults, key=lambda item: item["clock"]):
+        kind, lane, clock = fault["kind"], fault["lane"], fault["clock"]
+        if kind == "silent":
+            valid[clock:fault["until"], lane] = False
+        elif kind == "missing":
+            valid[clock, lane] = False
+        elif kind == "late":
+            if not valid[clock, lane]:
+                raise ValueError(f"late word on lane {lane} in clock {clock} has no word to delay")
+            word[clock + 1, lane], early[clock + 1, lane] = word[clock, lane], early[clock, lane]
+            valid[clock + 1, lane], valid[clock, lane] = True, False
+        elif kind == "flag":
+            early[clock, lane] = not early[clock, lane]
+        elif kind == "spurious":
+            if valid[clock, lane]:
+                raise ValueError(f"spurious word on lane {lane} in clock {clock} meets a real word")
+            valid[clock, lane], word[clock, lane], early[clock, lane] = True, sign_extend(fault["word"], n), False
+        else:
+            raise ValueError(f"unknown lane fault {kind!r}")
+
+    # no word while in reset, and an idle lane drives zero
+    valid, early, word = valid[:clocks] & rst_n[:, None], early[:clocks], word[:clocks]
+    early &= valid
+    word = np.where(valid, word, 0)
+    return valid, early, word
+
+
+def lane_checksum(valid, early, word, n):
+    """FNV-1a over the lanes of each clock, one 16-bit value a lane: valid, flag and the N-bit word."""
+    lane_value = ((np.asarray(valid, np.uint64) << np.uint64(15)) | (np.asarray(early, np.uint64) << np.uint64(14))
+                  | (np.asarray(word, np.int64) & ((1 << n) - 1)).astype(np.uint64))
+    digest = np.full(len(lane_value), CHECKSUM_BASIS, np.uint64)
+    for lane in range(lane_value.shape[1]):
+        digest = ((digest ^ lane_value[:, lane]) * np.uint64(CHECKSUM_PRIME)) & np.uint64(0xFFFFFFFF)
+    return digest
+
+
+def loop_clocks(windows, log2_l=10, lock=6, tail=480):
+    """Clocks that hold the given number of whole windows, the reads after the last swap and a margin."""
+    return lock + FIRST_SKIP_FRAME + windows * ((1 << log2_l) + WINDOW_GAP) - (WINDOW_GAP - SWAP_OFFSET) + tail
 
 
 # ============================================================================
@@ -599,7 +791,7 @@ class Scenario:
         free = self.ops[-1]["end"] + 1 if self.ops else 0
         setup = max(requested if requested is not None else free, free)
         end = setup + 1
-        while not self.ready(end):
+        while not (self.ready(end - 1) and self.ready(end)):
             end += 1
         return setup, end
 
@@ -664,22 +856,55 @@ class Scenario:
         """Writes LOG2_PERIOD ahead of LOG2_L, so the pair stays legal while the window shrinks."""
         if log2_period is None:
             log2_period = log2_l - self.lm
-        self.write("INTV", clock=clock, LOG2_PERIOD=log2_period, PHASE=phase)
-        return self.write("WINDOW", LOG2_L=log2_l)
+        first = self.write("INTV", clock=clock, LOG2_PERIOD=log2_period, PHASE=phase)
+        return first, self.write("WINDOW", LOG2_L=log2_l)
 
     def disable_loops(self, intervention, clock=None):
         return self.write("CTRL", clock=clock, SKEW_EN=0, OFS_EN=0, GAIN_EN=0, INTV_EN=int(intervention), FREEZE=0)
 
-    def configure(self, epoch=0, log2_l=10, log2_period=None, phase=0, intervention=False, clock=None):
-        """Shortens the windows and disables the loops before frame 48 of the epoch."""
+    def enable_loops(self, intervention, clock=None, skew=1, offset=1, gain=1):
+        return self.write("CTRL", clock=clock, SKEW_EN=skew, OFS_EN=offset, GAIN_EN=gain, INTV_EN=int(intervention),
+                          FREEZE=0)
+
+    def configure(self, epoch=0, log2_l=10, log2_period=None, phase=0, intervention=False, clock=None, loops=False):
+        """Shortens the windows and sets the loop enables before frame 48 of the epoch."""
         if clock is None:
             clock = self.resets[epoch][0] + 1 if epoch else 0
-        self.shorten_windows(log2_l, log2_period, phase, clock)
-        last = self.disable_loops(intervention)
+        written = [*self.shorten_windows(log2_l, log2_period, phase, clock)]
+        written.append(self.enable_loops(intervention) if loops else self.disable_loops(intervention))
+        refused = [op["label"] for op in written if op["slverr"]]
+        if refused:
+            raise ValueError(f"configure: {', '.join(refused)} refused with PSLVERR")
+        last = written[-1]
         deadline = self.frame_clock(FIRST_SAMPLE_FRAME, epoch)
         if last["end"] >= deadline:
             raise ValueError(f"settings end in clock {last['end']}, frame 48 is clock {deadline}")
         return last
+
+    def read_coefficients(self, clock=None, names=("ACT_SKEW", "ACT_OFS", "ACT_GAIN")):
+        """Reads every entry of each named array in turn, the first read from clock on."""
+        first = None
+        for name in names:
+            for index in range(self.m):
+                op = self.read(name, index=index, clock=clock if first is None else None)
+                first = first or op
+        return first
+
+    def read_window(self, window, epoch=0, names=("ACT_SKEW", "ACT_OFS", "ACT_GAIN"),
+                    status=("DIAG_CAUSE", "DIAG_DERIV", "DIAG_RESIDUE", "STATE")):
+        """Reads a window's diagnostics and the new active bank once the swap has passed and events are visible."""
+        clock = self.frame_clock(window["swap"] + STATUS_DELAY, epoch)
+        for number, name in enumerate(status):
+            self.read(name, clock=clock if number == 0 else None)
+        return self.read_coefficients(None if status else clock, names)
+
+    def expect_property(self, kind, label, **fields):
+        """A property that the checker judges on the reads, seen or predicted."""
+        self.expect.setdefault("properties", []).append({"kind": kind, "label": label, **fields})
+
+    def skew_truth(self):
+        """Array skews in store units, projected to zero mean as a host load would be."""
+        return project_skews(self.array.staged_values()[0], self.m)[0]
 
     def host_load(self, clock=None, skew=None, offset=None, gain=None):
         """Stages one value per sub-ADC (store units) and requests the load."""
@@ -720,12 +945,16 @@ class Scenario:
             sample_clock = lock + start - SETTINGS_LEAD
             words = self.registers_at(sample_clock)["words"]
             length = 1 << field_value(words["WINDOW"], "LOG2_L")
+            log2_period = field_value(words["INTV"], "LOG2_PERIOD")
+            rate = index % RATES
             result.append({
                 "index": index, "start": start, "length": length, "decision": start + length + DECISION_OFFSET,
                 "swap": start + length + SWAP_OFFSET, "end": start + length + WINDOW_GAP,
                 "sample_clock": sample_clock,
                 "intervention": field_value(words["CTRL"], "INTV_EN"),
-                "log2_period": field_value(words["INTV"], "LOG2_PERIOD"),
+                "log2_period": log2_period,
+                "rate": rate,
+                "period": 1 << (log2_period - rate),
                 "phase": field_value(words["INTV"], "PHASE"),
                 "ctrl": words["CTRL"],
             })
@@ -745,8 +974,8 @@ class Scenario:
         for window in self.windows(epoch):
             if not window["intervention"]:
                 continue
-            period = 1 << window["log2_period"]
-            first = window["start"] + (window["phase"] - window["start"]) % period
+            period = window["period"]
+            first = window["start"] + (window["phase"] % period - window["start"]) % period
             frames.extend(range(first, window["end"], period))
         return [f for f in frames if lock + f - REQUEST_LEAD < min(end, self.clocks)]
 
@@ -810,10 +1039,11 @@ class Scenario:
         self.signal = signal
         self.invalidate()
 
-    def measure(self, name, first_frame, frames, epoch=0, coefficients=None, signal_freq=None):
-        """Frame range for an SNDR report; coefficients are store values (skew, offset, gain) or None for zero."""
+    def measure(self, name, first_frame, frames, epoch=0, coefficients=None, signal_freq=None, **extra):
+        """Frame range for an SNDR report; coefficients are store values (skew, offset, gain), "truth" for the
+        array's own, or None for zero. Carriers (in fs) with a spread in bins ask for interleaving spur levels."""
         self.measures.append({"name": name, "epoch": epoch, "first_frame": first_frame, "frames": frames,
-                              "coefficients": coefficients, "signal_freq": signal_freq})
+                              "coefficients": coefficients, "signal_freq": signal_freq, **extra})
 
     # ------------------------------------------------------------------------
     # Build
@@ -824,9 +1054,8 @@ class Scenario:
             return self.built
         m, clocks = self.m, self.clocks
         self.catch_up_resets(clocks + 1)
-        valid = np.zeros((clocks + 1, m), bool)
-        early = np.zeros((clocks + 1, m), bool)
-        word = np.zeros((clocks + 1, m), np.int64)
+        rotation = np.full(clocks, -1, np.int64)
+        values = np.zeros((clocks, m), np.int64)
         requests, epochs = [], []
         rotation_end = 0
 
@@ -839,22 +1068,16 @@ class Scenario:
             extra = [self.frame_clock(f, epoch) for e, f in self.spontaneous if e == epoch]
             planned = np.array(sorted(set(block_skips + extra)), np.int64)
             rotation_start = rotation_end if epoch in self.divider_holds else 0
+            rotation_end = rotation_start
 
-            frames = np.arange(first, end, dtype=np.int64)
-            skipped = np.isin(frames, planned)
-            rotation = (rotation_start + np.cumsum(skipped)) % m
-            skip_next = np.isin(frames + 1, planned)
+            # the input of each sampled frame, written for the rotation the divider will take
+            frames = np.arange(first, min(end, clocks), dtype=np.int64)
+            frame_rotation = (rotation_start + np.cumsum(np.isin(frames, planned))) % m
             rng = np.random.default_rng([self.seed, epoch, 29])
             if len(frames):
-                code, flag, _ = self.array.convert(self.signal, frames, rotation, skip_next, rng)
-                for lane in range(m):
-                    position = (lane - rotation) % m
-                    clock = frames + group_delay(lane, m)
-                    keep = clock < end
-                    valid[clock[keep], lane] = True
-                    word[clock[keep], lane] = code[keep, position[keep]]
-                    early[clock[keep], lane] = flag[keep, position[keep]]
-                rotation_end = int(rotation[-1])
+                values[frames], _ = self.array.analog(self.signal, frames, frame_rotation, rng)
+                rotation[frames] = frame_rotation
+                rotation_end = int(frame_rotation[-1])
             epochs.append({
                 "index": epoch, "reset_clock": self.resets[epoch][0], "reset_length": self.resets[epoch][1],
                 "release": release, "ready": release + 2, "end": end, "array_start": first, "lock": lock,
@@ -864,29 +1087,10 @@ class Scenario:
                 "spontaneous_skip_frames": [f for e, f in self.spontaneous if e == epoch],
             })
 
-        for fault in self.faults:
-            lane, clock = fault["lane"], fault["clock"]
-            if fault["kind"] == "silent":
-                valid[clock:fault["until"], lane] = False
-                word[clock:fault["until"], lane] = 0
-                early[clock:fault["until"], lane] = False
-            elif fault["kind"] == "missing":
-                valid[clock, lane], word[clock, lane], early[clock, lane] = False, 0, False
-            elif fault["kind"] == "late":
-                if not valid[clock, lane]:
-                    raise ValueError(f"late word on lane {lane} in clock {clock} has no word to delay")
-                word[clock + 1, lane], early[clock + 1, lane] = word[clock, lane], early[clock, lane]
-                valid[clock + 1, lane] = True
-                valid[clock, lane], word[clock, lane], early[clock, lane] = False, 0, False
-            elif fault["kind"] == "flag":
-                early[clock, lane] = not early[clock, lane]
-            elif fault["kind"] == "spurious":
-                if valid[clock, lane]:
-                    raise ValueError(f"spurious word on lane {lane} in clock {clock} meets a real word")
-                valid[clock, lane], word[clock, lane], early[clock, lane] = True, fault["word"], False
-
         rst_n = np.array([self.rst_n(c) for c in range(clocks)], bool)
-        valid[:clocks][~rst_n] = False
+        requests = sorted(r for r in requests if 0 <= r < clocks)
+        divider_faults = self.divider_faults()
+        valid, early, word = present_lanes(m, self.n, rst_n, rotation, values, requests, self.faults, divider_faults)
         tready = np.ones(clocks, bool)
         for pattern in self.tready_patterns:
             span = slice(pattern["clock"], pattern["clock"] + pattern["length"])
@@ -896,9 +1100,16 @@ class Scenario:
                 draw = np.random.default_rng(pattern["seed"]).random(pattern["length"])
                 tready[span] = draw >= pattern["low_probability"]
 
-        self.built = {"valid": valid[:clocks], "early": early[:clocks], "word": word[:clocks], "rst_n": rst_n,
-                      "tready": tready, "requests": sorted(r for r in requests if 0 <= r < clocks), "epochs": epochs}
+        self.built = {"valid": valid, "early": early, "word": word, "rst_n": rst_n, "tready": tready,
+                      "requests": requests, "epochs": epochs, "rotation": rotation, "values": values,
+                      "divider_faults": divider_faults, "checksum": lane_checksum(valid, early, word, self.n)}
         return self.built
+
+    def divider_faults(self):
+        """Divider directives: a skip frame without a request, and a reset that keeps the rotation."""
+        faults = [(self.frame_clock(frame, epoch), "s") for epoch, frame in self.spontaneous]
+        faults += [(self.resets[epoch][0], "h") for epoch in sorted(self.divider_holds)]
+        return sorted(faults)
 
     # ------------------------------------------------------------------------
     # Capture values as the specification defines them
@@ -926,25 +1137,28 @@ class Scenario:
     def records(self):
         built = self.build()
         m, n = self.m, self.n
-        mask_digits = max(1, (m + 3) // 4)
-        word_digits = (n + 3) // 4
-        word_mask = (1 << n) - 1
-        weights = 1 << np.arange(m, dtype=np.int64)
-        valid_mask = built["valid"].astype(np.int64) @ weights
-        early_mask = built["early"].astype(np.int64) @ weights
-        words = built["word"] & word_mask
-        lines = [f"cfg {m} {n}"]
-        word_format = " ".join([f"{{:0{word_digits}x}}"] * m)
-        for clock in range(self.clocks):
-            lines.append(f"c {int(built['rst_n'][clock])} {int(built['tready'][clock])} "
-                         f"{valid_mask[clock]:0{mask_digits}x} {early_mask[clock]:0{mask_digits}x} "
-                         + word_format.format(*words[clock].tolist()))
+        lines = [f"cfg {m} {n} {ANALOG_FRACTION}"]
+        value_format = " ".join(["{:x}"] * m)
+        rotation = ["-" if r < 0 else f"{r:x}" for r in built["rotation"].tolist()]
+        values = built["values"].tolist()
+        for clock, (rst_n, tready, checksum) in enumerate(zip(built["rst_n"].tolist(), built["tready"].tolist(),
+                                                             built["checksum"].tolist())):
+            lines.append(f"c {int(rst_n)} {int(tready)} {rotation[clock]} "
+                         f"{value_format.format(*values[clock])} {checksum:08x}")
         for op in self.ops:
             if op["kind"] == "w":
                 lines.append(f"a {op['setup']} w {op['address']:x} {op['data']:x} {op['strobe']:x}")
             else:
                 lines.append(f"a {op['setup']} r {op['address']:x}")
         lines += [f"k {clock}" for clock in built["requests"]]
+        for fault in self.faults:
+            detail = ""
+            if fault["kind"] == "silent":
+                detail = f" {fault['until']}"
+            elif fault["kind"] == "spurious":
+                detail = f" {fault['word'] & ((1 << n) - 1):x}"
+            lines.append(f"f {fault['kind']} {fault['lane']} {fault['clock']}{detail}")
+        lines += [f"d {clock} {kind}" for clock, kind in built["divider_faults"]]
         return lines
 
     def meta(self, name):
@@ -1023,36 +1237,68 @@ def json_default(value):
 # ============================================================================
 
 def parse_scenario(path):
-    """Reads a scenario file into clock arrays, APB operations and skip records."""
+    return read_scenario_text(Path(path).read_text(), str(path))
+
+
+def read_scenario_text(text, path="scenario"):
+    """Reads a scenario into clock arrays, with the lane words of the array model, APB operations and skips."""
     m = n = None
-    rows, ops, skips = [], [], []
-    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
-        if not line or line.startswith("#"):
+    rows, ops, skips, faults, divider_faults = [], [], [], [], []
+    for number, line in enumerate(text.splitlines(), 1):
+        if line.startswith("c "):
+            rows.append(line[2:])
+            continue
+        if not line.strip() or line.startswith("#"):
             continue
         fields = line.split()
-        if fields[0] == "cfg":
+        kind = fields[0]
+        if kind == "cfg":
             m, n = int(fields[1]), int(fields[2])
-        elif fields[0] == "c":
-            if len(fields) != 5 + m:
-                raise ValueError(f"line {number}: {len(fields)} fields in a clock record")
-            rows.append([int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4], 16)]
-                        + [int(word, 16) for word in fields[5:]])
-        elif fields[0] == "a":
+            if len(fields) != 4 or int(fields[3]) != ANALOG_FRACTION:
+                raise ValueError(f"{path}:{number}: cfg record without {ANALOG_FRACTION} input fraction bits")
+        elif kind == "a":
             op = {"clock": int(fields[1]), "kind": fields[2], "address": int(fields[3], 16)}
             if fields[2] == "w":
                 op.update(data=int(fields[4], 16), strobe=int(fields[5], 16))
             ops.append(op)
-        elif fields[0] == "k":
+        elif kind == "k":
             skips.append(int(fields[1]))
+        elif kind == "f":
+            fault = {"kind": fields[1], "lane": int(fields[2]), "clock": int(fields[3])}
+            if fields[1] == "silent":
+                fault["until"] = int(fields[4])
+            elif fields[1] == "spurious":
+                fault["word"] = int(fields[4], 16)
+            faults.append(fault)
+        elif kind == "d":
+            divider_faults.append((int(fields[1]), fields[2]))
         else:
-            raise ValueError(f"line {number}: unknown record {fields[0]}")
-    table = np.array(rows, np.int64)
-    lanes = np.arange(m)
+            raise ValueError(f"{path}:{number}: unknown record {kind!r}")
+    if m is None:
+        raise ValueError(f"{path}: no cfg record")
+
+    # rst_n, tready, rotation or -, M input values and the lane checksum a clock
+    tokens = " ".join(rows).split()
+    width = 4 + m
+    if len(tokens) != width * len(rows):
+        raise ValueError(f"{path}: clock record with a lane count other than {m}")
+    table = np.array(tokens, dtype=object).reshape(len(rows), width)
+    rst_n = table[:, 0] == "1"
+    tready = table[:, 1] == "1"
+    rotation = np.array([-1 if r == "-" else int(r, 16) for r in table[:, 2]], np.int64)
+    values = np.fromiter(map(int, table[:, 3:3 + m].ravel(), itertools.repeat(16)), np.int64,
+                         count=len(rows) * m).reshape(len(rows), m)
+    checksum = np.fromiter(map(int, table[:, 3 + m], itertools.repeat(16)), np.uint64, count=len(rows))
+
+    skips.sort()
+    valid, early, word = present_lanes(m, n, rst_n, rotation, values, skips, faults, divider_faults)
+    differ = np.flatnonzero(lane_checksum(valid, early, word, n) != checksum)
+    if len(differ):
+        raise ValueError(f"{path}: lane checksum of clock {differ[0]} differs from the array model's words")
     return {
-        "m": m, "n": n, "rst_n": table[:, 0].astype(bool), "tready": table[:, 1].astype(bool),
-        "valid": (table[:, 2:3] >> lanes) & 1 == 1, "early": (table[:, 3:4] >> lanes) & 1 == 1,
-        "word": np.where(table[:, 4:] >> (n - 1), table[:, 4:] - (1 << n), table[:, 4:]),
-        "raw_word": table[:, 4:], "ops": ops, "skips": sorted(skips),
+        "m": m, "n": n, "rst_n": rst_n, "tready": tready, "valid": valid, "early": early, "word": word,
+        "raw_word": word & ((1 << n) - 1), "rotation": rotation, "values": values, "checksum": checksum,
+        "ops": ops, "skips": skips, "faults": faults, "divider_faults": divider_faults,
     }
 
 
@@ -1064,8 +1310,6 @@ def check_scenario(scenario, path):
     clocks = len(parsed["rst_n"])
     if (parsed["m"], parsed["n"]) != (m, n) or clocks != scenario.clocks:
         problems.append("configuration or clock count differs from the case")
-    if np.any(parsed["raw_word"] >> n):
-        problems.append("a word exceeds N bits")
     if np.any(parsed["valid"] & ~parsed["rst_n"][:, None]):
         problems.append("a valid word while rst_n is low")
 
@@ -1078,7 +1322,7 @@ def check_scenario(scenario, path):
     for op, expected in zip(parsed["ops"], scenario.ops):
         setup = max(op["clock"], free)
         end = setup + 1
-        while end < clocks and not ready[end]:
+        while end < clocks and not (ready[end - 1] and ready[end]):
             end += 1
         free = end + 1
         if (setup, end) != (expected["setup"], expected["end"]):

@@ -5,17 +5,16 @@
 
 import sys
 import traceback
-from pathlib import Path
 
 import numpy as np
 
 from skw_model import MainPath, Model, Readback, parse_scenario_text, reset_epochs
-from skw_model_arith import (clipped, clog2, fill, gain_update, leading_one, mitchell, offset_gain,
+from skw_model_arith import (clipped, clog2, direction, fill, gain_update, leading_one, mitchell, norm, offset_gain,
                              offset_update, power_exponent, project_skews, pseudo_inverse_entry, round_shift,
                              saturate, solve_skew, tau_first, tau_second, unresolved_bits)
 from skw_model_filters import DEFAULT_PACKAGE, FilterSet, load_filters
-from skw_model_loop import Coefficients, Loop, Measurement, measure
-from skw_model_regs import EventSet, Operation, Settings, Timeline, apply_writes, reset_values
+from skw_model_loop import Coefficients, Loop, Measurement, diag_words, measure
+from skw_model_regs import EventSet, Operation, Settings, Timeline, apply_writes, reset_values, schedule_operations
 
 RESULTS = {"passed": 0, "failed": 0}
 
@@ -140,11 +139,29 @@ def test_solver():
     check("sh0", solution["sh0"], 2)
     check("E", solution["E"], [-38, 25, -13, 25])
     check("v", solution["v"], [-603, 303, -3, 303])
+    check("rho", solution["rho"], [-75, 50, -25, 50])
     check("RES", solution["res"], 200)
     check("k of 2^20+1", solve_skew([0] * 4, 2**20 + 1, 4, 1, 0)["k"], 21)
+    capped = solve_skew([100, 300, 200, 400], 2**20, 4, 2, 6, 5)
+    check("shift capped at SKEW_SHIFT_MAX", (capped["sh"], capped["E"]), (7, [-3, 1, -1, 1]))
+    check("residue independent of the step", capped["res"], 200)
     small = solve_skew([0, 1, 0, 0], 1, 4, 1, 0)
     check("negative shift", (small["sh0"], small["E"]), (-18, [0, 1 << 17, -1 << 17, 0]))
     check("S <= 0 leaves the solver unused", solve_skew([1, 2, 3, 4], 0, 4, 1, 0)["v"], None)
+
+    # E at 24 bits and rho at 32 bits saturate, the update still sums to zero
+    large = solve_skew([0, 1 << 30, 0, 0], 1, 4, 1, 0)
+    check("E saturates", large["E"], [0, (1 << 23) - 1, -(1 << 23), 0])
+    check("rho saturates", large["rho"], [0, (1 << 31) - 1, -(1 << 31), 0])
+    check("RES saturates", large["res"], 2**32 - 1)
+    check("saturated E sums v to zero", sum(large["v"]), 0)
+    huge = solve_skew([0, 1 << 40, 0, -(1 << 40)], 1, 4, 1, 0)
+    check("RES limited to 32 bits", huge["res"], 2**32 - 1)
+
+    check("direction product", direction([40000, -5, 0, 3], [40000, 3, 7, -2]), 32767 * 32767 - 15 - 6)
+    check("direction saturates low", direction([-40000], [40000]), -32768 * 32767)
+    check("norm", norm([-3, 4, 0]), 7)
+    check("norm limit", norm([2**31, 2**31, 5]), 2**32 - 1)
 
     rng = np.random.default_rng(9)
     for m in (2, 4, 8, 16):
@@ -199,76 +216,180 @@ def test_measure():
 def settings(**changes):
     words = reset_values(4, 12)
     base = Settings.from_words(words)
+    base.log2_length, base.power_min = 10, 0
     for key, value in changes.items():
         setattr(base, key, value)
     return base
 
 
-def measurement(correlations, derivative=2**20, power=1 << 30, bad=False):
-    return Measurement(correlations=correlations, derivative=derivative, first_sums=[0] * 4,
+def measurement(correlations, derivative=2**20, power=1 << 30, bad=False, first_sums=None):
+    return Measurement(correlations=correlations, derivative=derivative, first_sums=first_sums or [0] * 4,
                        second_sums=[power] * 4, clip_count=0, stuck=False, bad=bad, rotation=False)
+
+
+NO_LOAD = [[0] * 4] * 3
 
 
 def test_supervisor():
     loop = Loop(4)
-    active = settings(offset_enable=0, gain_enable=0, log2_length=10, power_min=0)
-    first = loop.decide(0, 1296, active, measurement([100, 300, 200, 400]), False, [[0] * 4] * 3)
+    skew_only = settings(offset_enable=0, gain_enable=0, intervention=0)
+    first = loop.decide(0, 0, skew_only, measurement([100, 300, 200, 400]), False, NO_LOAD)
     check("first window sets REF", (loop.supervisor.valid, loop.supervisor.reference, loop.supervisor.good_run),
           (True, 200, 0))
-    check("first window updates the store", (first.action, loop.store.skew), ("update", [-603, 303, -3, 303]))
+    check("first window updates the store", (first.action, first.applied, loop.store.skew),
+          ("update", True, [-603, 303, -3, 303]))
+    check("residue vector kept", loop.supervisor.vector, [-75, 50, -25, 50])
 
-    loop.decide(1, 2576, active, measurement([100, 300, 200, 400]), False, [[0] * 4] * 3)
+    loop.decide(1, 1, skew_only, measurement([100, 300, 200, 400]), False, NO_LOAD)
     check("good run", loop.supervisor.good_run, 1)
     check("gear run", loop.supervisor.gear_run, 1)
     check("REF update", loop.supervisor.reference, 200)
 
-    growth = measurement([0, 2000, 0, 2000])
-    loop.decide(2, 3856, active, growth, False, [[0] * 4] * 3)
-    loop.decide(3, 5136, active, growth, False, [[0] * 4] * 3)
-    check("growth run", loop.supervisor.growth_run, 2)
+    # a jump whose direction disagrees restarts REF and leaves the gear run alone
+    turned = measurement([-1000, -3000, -2000, -4000])
+    decision = loop.decide(2, 2, skew_only, turned, False, NO_LOAD)
+    check("jump without direction", (loop.supervisor.reference, loop.supervisor.good_run,
+                                     loop.supervisor.growth_run, loop.supervisor.gear_run), (2000, 0, 0, 1))
+    check("jump window applied", decision.applied, True)
+
+    # a jump in the same direction is a growth window
+    loop.supervisor.gear = 2
+    grown = measurement([-10000, -30000, -20000, -40000])
+    loop.decide(3, 3, skew_only, grown, False, NO_LOAD)
+    check("growth window", (loop.supervisor.growth_run, loop.supervisor.gear, loop.supervisor.gear_run,
+                            loop.supervisor.good_run, loop.supervisor.reference), (1, 0, 0, 0, 2000 + (18000 >> 3)))
+
+    # gear run counts windows at or above REF whether consecutive or not
+    counting = Loop(4)
+    counting.decide(0, 0, skew_only, measurement([100, 300, 200, 400]), False, NO_LOAD)
+    runs = []
+    for number, correlations in enumerate(([100, 300, 200, 400], [10, 30, 20, 40], [100, 300, 200, 400])):
+        counting.decide(1 + number, 0, skew_only, measurement(correlations), False, NO_LOAD)
+        runs.append(counting.supervisor.gear_run)
+    check("gear run not cleared by a lower window", runs, [1, 1, 2])
+    geared = Loop(4)
+    fast = settings(offset_enable=0, gain_enable=0, intervention=0, gear_run=2, skew_shift_max=2)
+    gears = []
+    for number in range(6):
+        geared.decide(number, 0, fast, measurement([100, 300, 200, 400]), False, NO_LOAD)
+        gears.append(geared.supervisor.gear)
+    check("gear grows to SKEW_SHIFT_MAX", gears, [0, 0, 1, 1, 1, 1])
+    decision = geared.decide(6, 0, fast, measurement([100, 300, 200, 400]), False, NO_LOAD, step_change=True)
+    check("STEP change returns the gear to zero before the solver", (decision.solution["sh"], geared.supervisor.gear),
+          (3, 0))
+
     before = loop.store.copy()
-    decision = loop.decide(4, 6416, active, growth, True, [[8, 0, 0, 0], [1, 2, 3, 4], [0] * 4])
-    check("host load wins over rollback", decision.action, "load")
+    decision = loop.decide(4, 4, skew_only, grown, True, [[8, 0, 0, 0], [1, 2, 3, 4], [0] * 4])
+    check("host load wins over the window", (decision.action, decision.applied), ("load", False))
     check("load projection", loop.store.skew, [6, -2, -2, -2])
     check("load writes the snapshot", loop.snapshot, loop.store)
-    check("load invalidates REF", loop.supervisor.valid, False)
+    check("load invalidates REF, zeroes the gear and the runs",
+          (loop.supervisor.valid, loop.supervisor.gear, loop.supervisor.good_run, loop.supervisor.growth_run,
+           loop.supervisor.gear_run), (False, 0, 0, 0, 0))
     check("store changed", decision.changed, loop.store != before)
 
-    frozen = settings(freeze=1, log2_length=10, power_min=0)
+    frozen = settings(freeze=1, intervention=0)
     held = loop.store.copy()
-    decision = loop.decide(5, 7696, frozen, measurement([100, 300, 200, 400]), False, [[0] * 4] * 3)
+    supervisor = (loop.supervisor.valid, loop.supervisor.reference, loop.supervisor.good_run)
+    decision = loop.decide(5, 5, frozen, measurement([100, 300, 200, 400]), False, NO_LOAD)
     check("freeze holds", (decision.action, loop.store, decision.changed), ("frozen", held, False))
+    check("freeze holds the supervisor", (loop.supervisor.valid, loop.supervisor.reference,
+                                          loop.supervisor.good_run), supervisor)
     refused = [[1677722, -1677722, -1677722, -1677722], [0] * 4, [0] * 4]
-    decision = loop.decide(6, 8976, frozen, measurement([1, 2, 3, 4]), True, refused)
+    decision = loop.decide(6, 6, frozen, measurement([1, 2, 3, 4]), True, refused)
     check("refused load changes nothing", (decision.action, loop.store), ("refused", held))
     check("refused load event", "LOAD_REFUSED" in decision.events, True)
+    disabled = loop.decide(7, 7, settings(skew_enable=0, offset_enable=0, gain_enable=0, intervention=0),
+                           measurement([100, 300, 200, 400]), False, NO_LOAD)
+    check("all loops disabled", (disabled.action, disabled.changed), ("frozen", False))
 
-    rejected = loop.decide(7, 10256, active, measurement([1, 2, 3, 4], derivative=0), False, [[0] * 4] * 3)
-    check("S <= 0 rejects", (rejected.accepted, rejected.causes & 0x20), (False, 0x20))
-    low = loop.decide(8, 11536, settings(power_min=63, log2_length=10), measurement([1, 2, 3, 4]), False,
-                      [[0] * 4] * 3)
+    rejected = loop.decide(8, 8, skew_only, measurement([1, 2, 3, 4], derivative=0), False, NO_LOAD)
+    check("S <= 0 rejects", (rejected.accepted, rejected.causes, rejected.holds), (False, 0x20, 0))
+    low = loop.decide(9, 9, settings(power_min=63), measurement([1, 2, 3, 4]), False, NO_LOAD)
     check("low power rejects", low.causes & 0x04, 0x04)
+    quiet = loop.decide(9, 9, settings(power_min=0), measurement([1, 2, 3, 4], power=0), False, NO_LOAD)
+    check("EP is signed", (quiet.power, quiet.causes & 0x04), (-12, 0x04))
+    check("DIAG_POWER in two's complement", diag_words(quiet)["DIAG_POWER"], (64 - 12, 0xFFFFFFFF))
+    check("DIAG_CAUSE with reserved bits", diag_words(quiet)["DIAG_CAUSE"], (quiet.causes, 0xFFFFFFFF))
+    check("rejected window changes nothing", (loop.store, loop.supervisor.valid), (held, False))
 
     saturating = Loop(4)
-    saturating.store = Coefficients([2**21 - 10, 0, 0, 10 - 2**21], [0] * 4, [0] * 4)
-    decision = saturating.decide(0, 1296, active, measurement([0, 0, 0, -40000]), False, [[0] * 4] * 3)
-    check("saturation holds the whole store", (decision.events.count("SATURATE"), saturating.store.skew),
-          (1, [2**21 - 10, 0, 0, 10 - 2**21]))
+    saturating.store = Coefficients([2**21 - 10, 0, 0, 10 - 2**21], [32767, 0, 0, -32767], [0] * 4)
+    offsets = measurement([0, 0, 0, -40000], first_sums=[1 << 20, 0, 0, 0])
+    decision = saturating.decide(0, 0, settings(gain_enable=0, intervention=0), offsets, False, NO_LOAD)
+    check("saturation holds each store whole, one event a decision",
+          (decision.events.count("SATURATE"), saturating.store.skew, saturating.store.offset, decision.changed),
+          (1, [2**21 - 10, 0, 0, 10 - 2**21], [32767, 0, 0, -32767], False))
+    check("saturated skew update is not applied", (decision.applied, saturating.supervisor.valid), (False, False))
+
+
+def test_agreement():
+    loop = Loop(4)
+    steady = measurement([100, 300, 200, 400], first_sums=[1 << 16, 0, 0, 0])
+    active = settings()
+    first = loop.decide(0, 0, active, steady, False, NO_LOAD)
+    check("no history holds every loop", (first.holds, "HOLD" in first.events, first.changed), (0x1C0, True, False))
+    check("held window leaves the supervisor", loop.supervisor.valid, False)
+    loop.decide(1, 0, active, steady, False, NO_LOAD)
+    third = loop.decide(2, 0, active, steady, False, NO_LOAD)
+    check("three rates seen, all agree", (third.holds, third.applied, third.changed), (0, True, True))
+    check("norms of the window", third.norms, (200, loop.history[2][1], loop.history[2][2]))
+
+    # twice the norm agrees at AGREE_SHIFT 1, more does not
+    doubled = loop.decide(3, 0, active, measurement([200, 600, 400, 800]), False, NO_LOAD)
+    check("norm at the limit agrees", doubled.holds & 0x40, 0)
+    tripled = loop.decide(4, 0, active, measurement([300, 900, 600, 1200]), False, NO_LOAD)
+    check("norm past the limit holds", tripled.holds & 0x40, 0x40)
+    check("history written whatever the outcome", loop.history[1][0], 600)
+    wide = loop.decide(5, 0, settings(agree_shift=2), measurement([300, 900, 600, 1200]), False, NO_LOAD)
+    check("AGREE_SHIFT widens the check", wide.holds & 0x40, 0)
+
+    kept = list(loop.history)
+    rejected = loop.decide(6, 0, active, measurement([1, 2, 3, 4], bad=True), False, NO_LOAD)
+    check("rejected window leaves the history", (loop.history, rejected.holds), (kept, 0))
+    frozen = loop.decide(7, 0, settings(freeze=1), measurement([50, 150, 100, 200]), False, NO_LOAD)
+    check("frozen window writes the history", loop.history[7 % 3][0], 101)
+    check("frozen window may hold", frozen.holds & 0x40, 0)
+
+    restarted = loop.decide(8, 0, active, steady, False, NO_LOAD, restart=True)
+    check("settings change restarts the history", (restarted.holds, loop.history.count(None)), (0x1C0, 2))
+    off = loop.decide(9, 0, settings(intervention=0), steady, False, NO_LOAD)
+    check("no intervention, no hold", (off.holds, off.changed), (0, True))
+    loop.decide(10, 0, active, steady, True, [[0] * 4, [0] * 4, [0] * 4])
+    check("carried-out load clears the history", loop.history, [None] * 3)
+    loop.decide(11, 0, active, steady, False, NO_LOAD)
+    loop.decide(12, 0, active, steady, False, NO_LOAD)
+    refused = [[1677722, -1677722, -1677722, -1677722], [0] * 4, [0] * 4]
+    loop.decide(13, 0, active, steady, True, refused)
+    check("refused load keeps the history", loop.history.count(None), 0)
 
 
 def test_rollback():
     loop = Loop(4)
-    active = settings(offset_enable=0, gain_enable=0, log2_length=10, power_min=0, roll_run=2, snap_run=1)
+    active = settings(offset_enable=0, gain_enable=0, intervention=0, roll_run=2, snap_run=1)
     steady = measurement([100, 300, 200, 400])
-    loop.decide(0, 0, active, steady, False, [[0] * 4] * 3)
-    decision = loop.decide(1, 1, active, steady, False, [[0] * 4] * 3)
+    loop.decide(0, 0, active, steady, False, NO_LOAD)
+    decision = loop.decide(1, 1, active, steady, False, NO_LOAD)
     check("snapshot of the store in effect", (decision.snapshot, loop.snapshot.skew), (True, [-603, 303, -3, 303]))
+    check("snapshot event", "SNAPSHOT" in decision.events, True)
     growth = measurement([0, 4000, 0, 4000])
-    loop.decide(2, 2, active, growth, False, [[0] * 4] * 3)
-    decision = loop.decide(3, 3, active, growth, False, [[0] * 4] * 3)
-    check("rollback restores the snapshot", (decision.action, loop.store.skew),
-          ("rollback", [-603, 303, -3, 303]))
-    check("rollback clears gear and REF", (loop.supervisor.gear, loop.supervisor.valid), (0, False))
+    first = loop.decide(2, 2, active, growth, False, NO_LOAD)
+    check("first growth window applies", (first.action, loop.supervisor.growth_run), ("update", 1))
+    decision = loop.decide(3, 3, active, growth, False, NO_LOAD)
+    check("rollback restores the snapshot", (decision.action, loop.store.skew, decision.changed),
+          ("rollback", [-603, 303, -3, 303], True))
+    check("rollback clears gear, runs and REF", (loop.supervisor.gear, loop.supervisor.valid, loop.history,
+                                                 loop.supervisor.good_run, loop.supervisor.growth_run),
+          (0, False, [None] * 3, 0, 0))
+
+    frozen = Loop(4)
+    frozen.decide(0, 0, active, steady, False, NO_LOAD)
+    frozen.decide(1, 1, active, steady, False, NO_LOAD)
+    frozen.decide(2, 2, active, growth, False, NO_LOAD)
+    held = frozen.store.copy()
+    decision = frozen.decide(3, 3, settings(freeze=1, intervention=0, roll_run=2), growth, False, NO_LOAD)
+    check("no rollback under freeze", (decision.action, frozen.store, frozen.supervisor.growth_run),
+          ("frozen", held, 1))
 
 
 # ============================================================================
@@ -303,9 +424,43 @@ def test_register_legality():
           [False, True])
     check("read-only", apb_writes(16, [(0x000, 0, 0xF), (0x200, 0, 0xF)]), [True, True])
     check("index >= M", apb_writes(4, [(0x10C, 0, 0xF), (0x110, 0, 0xF)]), [False, True])
-    check("unaligned and unmapped", apb_writes(16, [(0x006, 0, 0xF), (0x024, 0, 0xF), (0x3C0, 0, 0xF)]),
+    check("unaligned and unmapped", apb_writes(16, [(0x006, 0, 0xF), (0x028, 0, 0xF), (0x3C0, 0, 0xF)]),
           [True, True, True])
     check("reserved bits ignored", apb_writes(16, [(0x004, 0xFFFFFFE0, 0xF)]), [False])
+    check("AGREE every shift", apb_writes(16, [(0x024, 0, 0xF), (0x024, 15, 0xF), (0x024, 0xFFFFFFF0, 0xF)]),
+          [False, False, False])
+    check("LOG2_PERIOD from 2", apb_writes(16, [(0x010, 1, 0xF), (0x010, 2, 0xF), (0x010, 0, 0xF)]),
+          [True, False, True])
+    check("LOG2_PERIOD up to LOG2_L - LM", apb_writes(2, [(0x010, 12, 0xF), (0x010, 13, 0xF)]), [False, True])
+
+
+def test_apb_timing():
+    # clocks 2 to 4 and 8 on are out of reset; a response is sampled in an active clock followed by another
+    active = np.array([0, 0, 1, 1, 1, 0, 0, 0, 1, 1, 1, 1, 1, 1], dtype=bool)
+    epoch_of = np.where(np.arange(14) >= 8, 1, 0)
+
+    def timing(clocks):
+        operations = [Operation(order=i, clock=c, write=False, address=0) for i, c in enumerate(clocks)]
+        return [(op.setup, op.end, op.sample, op.epoch) for op in schedule_operations(operations, active, epoch_of)]
+
+    check("setup in reset completes in the second clock out of reset", timing([0]), [(0, 3, 2, 0)])
+    check("access in flight when reset asserts", timing([4]), [(4, 9, 8, 1)])
+    check("setup in the first clock out of reset", timing([8]), [(8, 9, 8, 1)])
+    check("back to back after reset", timing([5, 5]), [(5, 9, 8, 1), (10, 11, 10, 1)])
+    check("no completion past the run", timing([13]), [])
+
+    # a write held through reset is judged on the registers after reset
+    active = np.array([0, 0, 1, 1, 1, 1, 1, 0, 0, 0, 1, 1, 1, 1, 1, 1], dtype=bool)
+    epoch_of = np.where(np.arange(16) >= 10, 1, 0)
+    operations = [Operation(order=0, clock=0, write=True, address=0x010, data=6, strobe=0xF),
+                  Operation(order=1, clock=1, write=True, address=0x00C, data=10, strobe=0xF),
+                  Operation(order=2, clock=6, write=True, address=0x00C, data=10, strobe=0xF)]
+    scheduled = schedule_operations(operations, active, epoch_of)
+    files = apply_writes(scheduled, [(2, 6), (10, 15)], 16, 12)
+    check("writes around reset", [(op.end, op.epoch, op.slverr) for op in scheduled],
+          [(3, 0, False), (5, 0, False), (11, 1, True)])
+    check("write before reset stays in its epoch", (files[0].value("WINDOW", 6), files[1].value("WINDOW", 14)),
+          (10, 13))
 
 
 def test_visibility():
@@ -406,12 +561,20 @@ def test_main_path():
 # Whole-model scenario at M = 4
 # ============================================================================
 
+def three_rate_skips(frames, log2_period=2, length=1024):
+    # windows of L + 256 frames from frame 64, the period halving twice and starting over
+    frame = np.arange(frames)
+    window = (frame - 64) // (length + 256)
+    period = 1 << (log2_period - window % 3)
+    return (frame >= 64) & (frame % period == 0)
+
+
 def scenario_text(m=4, n=12, clocks=1700, lock=7, faults=None, ready_low=(), writes=()):
-    # sub-ADC s converts frame f at lane s in clock t_f + d_s; skips every 4th frame from 64 on
+    # sub-ADC s converts frame f at lane s in clock t_f + d_s; skips at PERIOD 4, 2 and 1 in turn from frame 64
     faults = faults or {}
     unresolved = unresolved_bits(m, n)
     frames = clocks - lock + 2
-    skip = np.array([f >= 64 and f % 4 == 0 for f in range(frames + 2)])
+    skip = three_rate_skips(frames + 2)
     rotation = np.cumsum(skip) % m
     valid = np.zeros((clocks, m), dtype=bool)
     early = np.zeros((clocks, m), dtype=bool)
@@ -450,7 +613,7 @@ def test_scenario():
     writes += [(0, "w 100 5 f"), (0, "r 048"), (40, "w 008 1 f"), (41, "r 048")]
     decision_clock, swap_clock = lock + 1296, lock + 1328
     writes += [(decision_clock - 3, "r 200"), (swap_clock - 2, "r 200"), (swap_clock + 1, "r 200"),
-               (swap_clock + 3, "r 204"), (swap_clock + 5, "r 040"), (swap_clock + 7, "r 048"),
+               (swap_clock + 3, "r 204"), (swap_clock + 5, "r 040"), (swap_clock + 8, "r 048"),
                (swap_clock + 9, "r 050"), (swap_clock + 11, "r 054"), (swap_clock + 13, "r 04c"),
                (swap_clock + 15, "r 05c"), (swap_clock + 17, "r 240"), (swap_clock + 19, "r 300"),
                (swap_clock + 21, "w 040 fff f"), (swap_clock + 23, "r 040")]
@@ -463,6 +626,10 @@ def test_scenario():
     epoch = model.epochs[0]
     check("lock clock", epoch.lock, lock)
     check("skip requests", model.skip_requests()[:3], [lock + 60, lock + 64, lock + 68])
+    clocks = len(model.scenario.reset)
+    check("skip requests at three rates", model.skip_requests(),
+          [lock + int(f) - 4 for f in np.flatnonzero(skip) if lock + f - 4 < clocks])
+    check("skip requests reach the last window", model.skip_requests()[-1] >= lock + 64 + 1280, True)
     check("rotation", epoch.capture.rot[:200].tolist(), rotation[:200].tolist())
     check("missing word event", epoch.events["MISSING"].low, [missing_clock])
     check("ET error frame", epoch.capture.et_error.nonzero()[0].tolist(), [flag_clock - 1 - lock])
@@ -516,6 +683,17 @@ def test_scenario():
     check("SNAP_SKEW", results[0x300][0].value, 3)
 
 
+def test_settings_change():
+    # STEP written while window 0 measures, PHASE while window 1 measures, nothing while window 2 measures
+    lock = 7
+    writes = [(0, "w 004 8 f"), (0, "w 010 2 f"), (0, "w 00c a f"), (lock + 200, "w 014 02090202 f"),
+              (lock + 64 + 1280 + 200, "w 010 00010002 f")]
+    text, _, _ = scenario_text(m=4, lock=lock, clocks=4400, writes=writes)
+    model = Model(parse_scenario_text(text), filters=synthetic_filters())
+    flags = [(d.restart, d.step_change) for d in model.epochs[0].decisions]
+    check("settings comparison", flags, [(False, False), (True, True), (True, False)])
+
+
 # ============================================================================
 # Filter package
 # ============================================================================
@@ -537,8 +715,9 @@ def test_package():
 
 def main():
     tests = [test_notation, test_capture_fill, test_formats, test_products, test_solver, test_offset_gain_loops,
-             test_projection, test_measure, test_supervisor, test_rollback, test_register_legality, test_visibility,
-             test_main_path, test_scenario, test_package]
+             test_projection, test_measure, test_supervisor, test_agreement, test_rollback, test_register_legality,
+             test_apb_timing, test_visibility,
+             test_main_path, test_scenario, test_settings_change, test_package]
     for test in tests:
         try:
             test()
