@@ -10,7 +10,7 @@ def build(m, n, seed):
     scenario.play(LowpassNoise(rms=0.22, seed=seed + 3))
     scenario.configure(log2_l=10, log2_period=2, phase=1, intervention=True)
 
-    scenario.write("INTV", clock=scenario.frame_clock(200), LOG2_PERIOD=0, PHASE=0)
+    scenario.write("INTV", clock=scenario.frame_clock(200), LOG2_PERIOD=2, PHASE=0)
     log2_period = 10 - scenario.lm
     second = scenario.window(1)
     phase = (second["end"] + 8) % (1 << log2_period)

@@ -18,7 +18,7 @@ REGISTER_READS = ("ID", "CTRL", "CMD", "WINDOW", "INTV", "STEP", "REJECT", "CLIP
                   "ROLLBACK_CNT", "REFUSED_CNT")
 READ_ONLY      = ("ID", "STATE", "WINDOW_CNT", "MISSING_CNT", "OVERFLOW_CNT", "REJECT_CNT", "DIAG_CAUSE",
                   "ACT_SKEW", "ACT_SKEW2", "SNAP_OFS")
-UNMAPPED       = ((0x024, 0x040), (0x080, 0x100), (0x3C0, 0x1000))
+UNMAPPED       = ((0x028, 0x040), (0x080, 0x100), (0x3C0, 0x1000))
 ACCESS_KINDS   = ("read", "read", "read", "array_read", "array_read", "bad_read", "ctrl", "window", "intv", "intv",
                   "tuning", "status", "status", "irq_en", "clear", "stage", "bad_write")
 FAULT_KINDS    = ("missing", "late", "flag")
@@ -33,13 +33,15 @@ def random_strobe(rng):
 
 
 def random_period(rng, lm):
-    log2_period = 0 if rng.random() < 0.35 else int(rng.integers(LOG2_L - lm + 1))
+    log2_period = 2 if rng.random() < 0.35 else int(rng.integers(2, LOG2_L - lm + 1))
     return log2_period, int(rng.integers(1 << log2_period))
 
 
 def intv_word(rng, lm, legal):
     log2_period, phase = random_period(rng, lm)
-    if not legal and rng.random() < 0.5:
+    if not legal and rng.random() < 0.2:
+        log2_period = int(rng.integers(2))
+    elif not legal and rng.random() < 0.5:
         log2_period = int(rng.integers(LOG2_L - lm + 1, 32))
     elif not legal:
         phase = int(rng.integers(1 << log2_period, 1 << 16))

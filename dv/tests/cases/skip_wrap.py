@@ -12,8 +12,8 @@ def build(m, n, seed):
     k = min(range(1, 2 * m, 2), key=lambda odd: abs(odd - 0.75 * m))
     tone = Tone(Fraction(k, 2 * m), amplitude=0.7, phase=0.3)
     scenario.play(tone)
-    scenario.configure(log2_l=10, log2_period=1, phase=1, intervention=True)
-    scenario.write("INTV", clock=scenario.frame_clock(300), LOG2_PERIOD=0, PHASE=0)
+    scenario.configure(log2_l=10, log2_period=3, phase=1, intervention=True)
+    scenario.write("INTV", clock=scenario.frame_clock(300), LOG2_PERIOD=2, PHASE=0)
 
     second = scenario.window(1)
     scenario.read("STATE", clock=scenario.frame_clock(second["start"] + 100))
