@@ -116,6 +116,7 @@ class Checker:
         self.cases = []
         self.metrics = {}
         self.observations = []
+        self.responses = []
         self.sndr = {}
         self.spur_levels = {}
         self.limit = min(log.end, model.scenario.clocks - 1) if log.end is not None else model.scenario.clocks - 1
@@ -238,6 +239,7 @@ class Checker:
             expected = readback.expected(op)
             if op.write:
                 counts["writes"] += 1
+                self.responses.append((op, bool(slverr)))
                 if bool(slverr) != expected.slverr:
                     self.fail("apb", f"{label} data {op.data:08x} strobe {op.strobe:x} ending {op.end}: "
                                      f"PSLVERR expected {int(expected.slverr)}, seen {slverr}")
@@ -473,6 +475,7 @@ class ModelChecker(Checker):
             expected = readback.expected(op)
             if op.write:
                 counts["writes"] += 1
+                self.responses.append((op, expected.slverr))
                 continue
             counts["reads" if expected.mask == 0xFFFFFFFF else "open"] += 1
             self.observations.append((op, expected.value, expected.mask))
@@ -745,6 +748,85 @@ class Expectations:
             return False, f"no SNDR figure for {entry['before']} or {entry['after']}"
         return after - before >= entry["min_db"], (f"SNDR from {before:.2f} to {after:.2f} dB, a rise of at least "
                                                     f"{entry['min_db']} dB required")
+
+    def judge_member(self, entry):
+        # every checked set equals one of the reference sets, as a snapshot equals a bank that was in effect
+        references = self.sets(entry["reference"], *self.span(entry, "reference_from", "reference_to"))
+        checked = self.sets(entry["register"], *self.span(entry))
+        if not references or not checked:
+            return False, (f"{len(references)} sets of {entry['reference']} and {len(checked)} of "
+                           f"{entry['register']} reads")
+        known = [values for _, values in references]
+        wrong = [end for end, values in checked if values not in known]
+        text = (f"{len(checked)} sets of {entry['register']} against {len(known)} sets of {entry['reference']} "
+                f"read in clocks {references[0][0]} to {references[-1][0]}")
+        if wrong:
+            text += f", the set ending in clock {wrong[0]} matches none"
+        return not wrong, text
+
+    def judge_slverr(self, entry):
+        # the response of every write to an address ending in the span
+        first, last = self.span(entry)
+        wanted = bool(entry.get("value", True))
+        responses = [(op.end, slverr) for op, slverr in self.checker.responses
+                     if op.address == entry["address"] and first <= op.end <= last]
+        if not responses:
+            return False, f"no write to {entry['address']:03x} ending in clocks {first} to {last}"
+        wrong = [end for end, slverr in responses if slverr != wanted]
+        text = f"{len(responses)} writes to {entry['address']:03x}, PSLVERR {int(wanted)} expected"
+        if wrong:
+            text += f", the write ending in clock {wrong[0]} answered otherwise"
+        return not wrong, text
+
+    def judge_toward(self, entry):
+        # every move between successive sets points toward the truth: (next - this) . (truth - this) > 0
+        truth = np.asarray(entry["truth"], float)
+        checked = self.sets(entry["register"], *self.span(entry))
+        moves, away = 0, []
+        for (_, before), (end, after) in zip(checked[:-1], checked[1:]):
+            step = np.asarray(after, float) - np.asarray(before, float)
+            if not step.any():
+                continue
+            moves += 1
+            gap = truth - np.asarray(before, float)
+            cosine = float(step @ gap / (np.linalg.norm(step) * max(np.linalg.norm(gap), 1e-300)))
+            if cosine <= 0:
+                away.append((end, cosine))
+        minimum = entry.get("min_moves", 1)
+        text = (f"{moves} moves of {entry['register']} over {len(checked)} sets, {len(away)} away from the truth, "
+                f"at least {minimum} moves required")
+        if away:
+            text += f"; the set ending in clock {away[0][0]} moved at cosine {away[0][1]:.3f}"
+        return moves >= minimum and not away, text
+
+    def judge_spread(self, entry):
+        # mean rms distance from the truth over the sets of the last span, against that of the first span
+        truth = np.asarray(entry["truth"], float)
+        spans = {}
+        for name in ("first", "last"):
+            sets = self.sets(entry["register"], *self.span(entry[name]))
+            spans[name] = [float(np.sqrt(np.mean((np.asarray(values) - truth) ** 2))) for _, values in sets]
+        if len(spans["first"]) < entry.get("min_sets", 1) or len(spans["last"]) < entry.get("min_sets", 1):
+            return False, (f"{len(spans['first'])} first and {len(spans['last'])} last sets of "
+                           f"{entry['register']} reads, {entry.get('min_sets', 1)} each needed")
+        early, late = np.mean(spans["first"]), np.mean(spans["last"])
+        factor = entry.get("factor", 1.0)
+        listed = " ".join(f"{value:.0f}" for value in spans["first"] + spans["last"])
+        text = (f"rms spread of {entry['register']} from {early:.1f} to {late:.1f} LSB, at most {factor} of the "
+                f"first allowed (per set: {listed})")
+        return late <= factor * early, text
+
+    def judge_field_rises(self, entry):
+        # the field's last read in the last span exceeds its first read in the first span
+        mask = ((1 << entry["width"]) - 1) << entry["shift"]
+        early = [(value & mask) >> entry["shift"]
+                 for _, _, value in self.reads(entry["register"], *self.span(entry["first"]), mask)]
+        late = [(value & mask) >> entry["shift"]
+                for _, _, value in self.reads(entry["register"], *self.span(entry["last"]), mask)]
+        name = entry.get("field", entry["register"])
+        if not early or not late:
+            return False, f"{len(early)} early and {len(late)} late reads of {name}"
+        return late[-1] > early[0], f"{name} from {early[0]} to {late[-1]} (early {early}, late {late})"
 
 
 def main():
