@@ -50,7 +50,9 @@ candidates() {
   done
 }
 
-next_id=$(($(grep -c '^M' "$table" 2>/dev/null || true) + 1))
+# identifiers continue after the largest one in the table
+last_id=$(grep -oP '^M\K\d+' "$table" 2>/dev/null | sort -n | tail -1)
+next_id=$((10#${last_id:-0} + 1))
 
 for class in control data; do
   if [ "$class" = control ]; then count=$control_count; else count=$data_count; fi

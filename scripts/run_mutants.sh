@@ -54,7 +54,7 @@ PY
   local status unit_test=${test_name%@*} config=4_12
   [[ "$test_name" == *@* ]] && config=${test_name#*@}
   case "$unit_test" in
-    capture | regs | datapath)
+    capture | regs | datapath | corr | og | solver | supervisor)
       (cd "$copy" && timeout 900 "dv/unit/$unit_test/run.sh" "$copy/build/unit" "${config%_*}" "${config#*_}" \
         > "$copy/mutant_test.txt" 2>&1)
       status=$?
