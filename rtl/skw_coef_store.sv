@@ -6,27 +6,37 @@ module skw_coef_store
 #(
     parameter int M = 16
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
     // window timing
-    input  logic                              sched_store_decide,
-    input  logic                              sched_store_swap,
-    input  logic                              sched_reg_bank,
-    output logic                              store_sched_swap,
+    input  logic                                      sched_store_decide,
+    input  logic                                      sched_store_swap,
+    input  logic                                      sched_reg_bank,
+    output logic                                      store_sched_swap,
     // host load
-    input  logic                              reg_store_load_pending,
-    input  logic      [    M-1:0][ TAU_W-1:0] reg_store_stage_skew,
-    input  logic      [    M-1:0][ OFS_W-1:0] reg_store_stage_ofs,
-    input  logic      [    M-1:0][GAIN_W-1:0] reg_store_stage_gain,
-    output logic                              store_reg_load_taken,
-    output logic                              store_reg_load_done,
-    output logic                              store_reg_load_refused,
-    output skw_coef_t [    M-1:0]             store_reg_snap,
+    input  logic                                      reg_store_load_pending,
+    input  logic          [    M-1:0][     TAU_W-1:0] reg_store_stage_skew,
+    input  logic          [    M-1:0][     OFS_W-1:0] reg_store_stage_ofs,
+    input  logic          [    M-1:0][    GAIN_W-1:0] reg_store_stage_gain,
+    output logic                                      store_reg_load_taken,
+    output logic                                      store_reg_load_done,
+    output logic                                      store_reg_load_refused,
+    output skw_coef_t     [    M-1:0]                 store_reg_snap,
+    // loop updates and decisions
+    input  logic          [    M-1:0][ TAU_UPD_W-1:0] solver_store_update_q,
+    input  logic                                      solver_sup_done_q,
+    input  logic          [    M-1:0][ OFS_UPD_W-1:0] og_store_ofs_update_q,
+    input  logic          [    M-1:0][GAIN_UPD_W-1:0] og_store_gain_update_q,
+    input  logic                                      og_sup_done_q,
+    output logic          [      2:0]                 store_sup_saturate,
+    input  skw_decision_t                             sup_store_decision_q,
+    output logic                                      store_reg_saturate,
+    output logic                                      store_reg_rollback,
     // shadow bank writes
-    output logic                              store_bank_we,
-    output logic                              store_bank_sel,
-    output logic      [ROT_W-1:0]             store_bank_index,
-    output skw_coef_t                         store_bank_entry
+    output logic                                      store_bank_we,
+    output logic                                      store_bank_sel,
+    output logic          [ROT_W-1:0]                 store_bank_index,
+    output skw_coef_t                                 store_bank_entry
 );
 
   // ==========================================================================
@@ -54,8 +64,10 @@ module skw_coef_store
   logic          load_start;
   logic [LM+1:1] load_step_q;
   logic [LM+1:0] load_step;
+  logic          load_busy;
 
   assign load_start           = sched_store_decide && reg_store_load_pending;
+  assign load_busy            = |load_step_q;
   assign store_reg_load_taken = load_start;
   assign load_step            = {load_step_q, load_start};
 
@@ -163,39 +175,186 @@ module skw_coef_store
   assign store_reg_load_refused = load_refused_q;
 
   // ==========================================================================
+  // Loop candidates and range flags
+  // ==========================================================================
+  logic [M-1:0][ TAU_W-1:0] cand_tau;
+  logic [M-1:0][ OFS_W-1:0] cand_ofs;
+  logic [M-1:0][GAIN_W-1:0] cand_gain;
+  logic [M-1:0]             tau_outside;
+  logic [M-1:0]             ofs_outside;
+  logic [M-1:0]             gain_outside;
+  logic [M-1:0][ TAU_W-1:0] store_tau_q;
+  logic [M-1:0][ OFS_W-1:0] store_ofs_q;
+  logic [M-1:0][GAIN_W-1:0] store_gain_q;
+
+  for (genvar m = 0; m < M; m++) begin : g_candidate
+    logic signed [     TAU_W-1:0] tau_old;
+    logic signed [     OFS_W-1:0] ofs_old;
+    logic signed [    GAIN_W-1:0] gain_old;
+    logic signed [ TAU_UPD_W-1:0] tau_update;
+    logic signed [ OFS_UPD_W-1:0] ofs_update;
+    logic signed [GAIN_UPD_W-1:0] gain_update;
+    logic signed [   TAU_UPD_W:0] tau_sum;
+    logic signed [   OFS_UPD_W:0] ofs_sum;
+    logic signed [  GAIN_UPD_W:0] gain_sum;
+
+    assign tau_old         = store_tau_q[m];
+    assign ofs_old         = store_ofs_q[m];
+    assign gain_old        = store_gain_q[m];
+    assign tau_update      = solver_store_update_q[m];
+    assign ofs_update      = og_store_ofs_update_q[m];
+    assign gain_update     = og_store_gain_update_q[m];
+
+    // candidate sums
+    assign tau_sum         = (TAU_UPD_W + 1)'(tau_old) + (TAU_UPD_W + 1)'(tau_update);
+    assign ofs_sum         = (OFS_UPD_W + 1)'(ofs_old) + (OFS_UPD_W + 1)'(ofs_update);
+    assign gain_sum        = (GAIN_UPD_W + 1)'(gain_old) + (GAIN_UPD_W + 1)'(gain_update);
+
+    assign cand_tau[m]     = tau_sum[TAU_W-1:0];
+    assign cand_ofs[m]     = ofs_sum[OFS_W-1:0];
+    assign cand_gain[m]    = gain_sum[GAIN_W-1:0];
+
+    // out of range when the bits above the store's sign bit differ from it
+    assign tau_outside[m]  = !(&tau_sum[TAU_UPD_W:TAU_W-1]) && (|tau_sum[TAU_UPD_W:TAU_W-1]);
+    assign ofs_outside[m]  = !(&ofs_sum[OFS_UPD_W:OFS_W-1]) && (|ofs_sum[OFS_UPD_W:OFS_W-1]);
+    assign gain_outside[m] = !(&gain_sum[GAIN_UPD_W:GAIN_W-1]) && (|gain_sum[GAIN_UPD_W:GAIN_W-1]);
+  end
+
+  // {gain, ofs, skew}, zero until both loops have their results
+  logic [2:0] saturate_q;
+  logic [2:0] outside;
+
+  assign outside = {|gain_outside, |ofs_outside, |tau_outside};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saturate_q <= '0;
+    end else begin
+      saturate_q <= outside & {3{solver_sup_done_q && og_sup_done_q}};
+    end
+  end
+
+  assign store_sup_saturate = saturate_q;
+
+  // ==========================================================================
+  // Decision
+  // ==========================================================================
+  // The supervisor orders nothing in a window that takes a host load. Its
+  // verdict is still ignored while the load is under way, and a loop is never
+  // applied with an entry out of range, whatever the verdict says.
+  logic decision_take;
+  logic rollback_take;
+  logic snapshot_take;
+  logic tau_apply;
+  logic ofs_apply;
+  logic gain_apply;
+  logic range_held;
+  logic [2:0] order;
+  logic saturate_event_q;
+  logic rollback_event_q;
+
+  assign decision_take = sup_store_decision_q.valid && !load_busy;
+  assign rollback_take = decision_take && sup_store_decision_q.rollback;
+  assign snapshot_take = decision_take && sup_store_decision_q.snapshot && !rollback_take;
+  assign tau_apply = decision_take && !rollback_take && sup_store_decision_q.skew && !outside[0];
+  assign ofs_apply = decision_take && !rollback_take && sup_store_decision_q.ofs && !outside[1];
+  assign gain_apply = decision_take && !rollback_take && sup_store_decision_q.gain && !outside[2];
+  assign order = {sup_store_decision_q.gain, sup_store_decision_q.ofs, sup_store_decision_q.skew};
+  assign range_held = decision_take && !rollback_take && (|(order & outside));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saturate_event_q <= 1'b0;
+      rollback_event_q <= 1'b0;
+    end else begin
+      saturate_event_q <= decision_take && (sup_store_decision_q.saturate || range_held);
+      rollback_event_q <= rollback_take;
+    end
+  end
+
+  assign store_reg_saturate = saturate_event_q;
+  assign store_reg_rollback = rollback_event_q;
+
+  // ==========================================================================
   // Store and snapshot
   // ==========================================================================
   logic                     store_write_en;
+  logic                     tau_write_en;
+  logic                     ofs_write_en;
+  logic                     gain_write_en;
   logic [M-1:0][ TAU_W-1:0] store_tau_next;
   logic [M-1:0][ OFS_W-1:0] store_ofs_next;
   logic [M-1:0][GAIN_W-1:0] store_gain_next;
   logic                     snap_write_en;
+  logic [M-1:0][ TAU_W-1:0] snap_tau_next;
+  logic [M-1:0][ OFS_W-1:0] snap_ofs_next;
+  logic [M-1:0][GAIN_W-1:0] snap_gain_next;
+  logic [M-1:0][ TAU_W-1:0] load_tau;
 
-  logic [M-1:0][ TAU_W-1:0] store_tau_q;
-  logic [M-1:0][ OFS_W-1:0] store_ofs_q;
-  logic [M-1:0][GAIN_W-1:0] store_gain_q;
   logic [M-1:0][ TAU_W-1:0] snap_tau_q;
   logic [M-1:0][ OFS_W-1:0] snap_ofs_q;
   logic [M-1:0][GAIN_W-1:0] snap_gain_q;
 
-  // write sources
-  assign store_write_en  = load_commit;
-  assign snap_write_en   = load_commit;
-  assign store_ofs_next  = load_ofs_q;
-  assign store_gain_next = load_gain_q;
+  for (genvar m = 0; m < M; m++) begin : g_load_tau
+    assign load_tau[m] = proj_skew_q[m][TAU_W-1:0];
+  end
 
-  for (genvar m = 0; m < M; m++) begin : g_store_tau_next
-    assign store_tau_next[m] = proj_skew_q[m][TAU_W-1:0];
+  // write sources
+  assign tau_write_en   = load_commit || rollback_take || tau_apply;
+  assign ofs_write_en   = load_commit || rollback_take || ofs_apply;
+  assign gain_write_en  = load_commit || rollback_take || gain_apply;
+  assign store_write_en = tau_write_en || ofs_write_en || gain_write_en;
+  assign snap_write_en  = load_commit || snapshot_take;
+
+  always_comb begin
+    if (load_commit) begin
+      store_tau_next  = load_tau;
+      store_ofs_next  = load_ofs_q;
+      store_gain_next = load_gain_q;
+    end else if (rollback_take) begin
+      store_tau_next  = snap_tau_q;
+      store_ofs_next  = snap_ofs_q;
+      store_gain_next = snap_gain_q;
+    end else begin
+      store_tau_next  = cand_tau;
+      store_ofs_next  = cand_ofs;
+      store_gain_next = cand_gain;
+    end
+  end
+
+  // a snapshot ordered by a decision copies the store before its update
+  always_comb begin
+    if (load_commit) begin
+      snap_tau_next  = load_tau;
+      snap_ofs_next  = load_ofs_q;
+      snap_gain_next = load_gain_q;
+    end else begin
+      snap_tau_next  = store_tau_q;
+      snap_ofs_next  = store_ofs_q;
+      snap_gain_next = store_gain_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      store_tau_q  <= '0;
-      store_ofs_q  <= '0;
+      store_tau_q <= '0;
+    end else if (tau_write_en) begin
+      store_tau_q <= store_tau_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      store_ofs_q <= '0;
+    end else if (ofs_write_en) begin
+      store_ofs_q <= store_ofs_next;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       store_gain_q <= '0;
-    end else if (store_write_en) begin
-      store_tau_q  <= store_tau_next;
-      store_ofs_q  <= store_ofs_next;
+    end else if (gain_write_en) begin
       store_gain_q <= store_gain_next;
     end
   end
@@ -206,9 +365,9 @@ module skw_coef_store
       snap_ofs_q  <= '0;
       snap_gain_q <= '0;
     end else if (snap_write_en) begin
-      snap_tau_q  <= store_tau_next;
-      snap_ofs_q  <= store_ofs_next;
-      snap_gain_q <= store_gain_next;
+      snap_tau_q  <= snap_tau_next;
+      snap_ofs_q  <= snap_ofs_next;
+      snap_gain_q <= snap_gain_next;
     end
   end
 

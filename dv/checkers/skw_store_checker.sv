@@ -6,35 +6,55 @@ module skw_store_checker
 #(
     parameter int M = 16
 ) (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         sched_store_decide,
-    input logic                         sched_store_swap,
-    input logic                         sched_reg_bank,
-    input logic                         store_sched_swap,
-    input logic                         reg_store_load_pending,
-    input logic                         store_reg_load_taken,
-    input logic                         store_reg_load_done,
-    input logic                         store_reg_load_refused,
-    input logic                         store_bank_we,
-    input logic                         store_bank_sel,
-    input logic [ROT_W-1:0]             store_bank_index,
-    input logic                         store_write_en,
-    input logic                         snap_write_en,
-    input logic                         pass_active_q,
-    input logic [    M-1:0][ TAU_W-1:0] store_tau_q,
-    input logic [    M-1:0][ OFS_W-1:0] store_ofs_q,
-    input logic [    M-1:0][GAIN_W-1:0] store_gain_q,
-    input logic [    M-1:0][ TAU_W-1:0] snap_tau_q,
-    input logic [    M-1:0][ OFS_W-1:0] snap_ofs_q,
-    input logic [    M-1:0][GAIN_W-1:0] snap_gain_q
+    input logic                                      clk_i,
+    input logic                                      rst_ni,
+    input logic                                      sched_store_decide,
+    input logic                                      sched_store_swap,
+    input logic                                      sched_reg_bank,
+    input logic                                      store_sched_swap,
+    input logic                                      reg_store_load_pending,
+    input logic                                      store_reg_load_taken,
+    input logic                                      store_reg_load_done,
+    input logic                                      store_reg_load_refused,
+    input logic                                      store_bank_we,
+    input logic                                      store_bank_sel,
+    input logic          [ROT_W-1:0]                 store_bank_index,
+    input logic                                      store_write_en,
+    input logic                                      snap_write_en,
+    input logic                                      pass_active_q,
+    input logic          [    M-1:0][     TAU_W-1:0] store_tau_q,
+    input logic          [    M-1:0][     OFS_W-1:0] store_ofs_q,
+    input logic          [    M-1:0][    GAIN_W-1:0] store_gain_q,
+    input logic          [    M-1:0][     TAU_W-1:0] snap_tau_q,
+    input logic          [    M-1:0][     OFS_W-1:0] snap_ofs_q,
+    input logic          [    M-1:0][    GAIN_W-1:0] snap_gain_q,
+    input logic          [    M-1:0][ TAU_UPD_W-1:0] solver_store_update_q,
+    input logic                                      solver_sup_done_q,
+    input logic          [    M-1:0][ OFS_UPD_W-1:0] og_store_ofs_update_q,
+    input logic          [    M-1:0][GAIN_UPD_W-1:0] og_store_gain_update_q,
+    input logic                                      og_sup_done_q,
+    input logic          [      2:0]                 store_sup_saturate,
+    input skw_decision_t                             sup_store_decision_q,
+    input logic                                      store_reg_saturate,
+    input logic                                      store_reg_rollback,
+    input logic                                      load_busy,
+    input logic                                      load_commit
 );
   import skw_tb_report_pkg::report_failure;
 
-  localparam int LM = $clog2(M);
-  localparam int OUTCOME_LAG = LM + 2;
-  localparam int SWAP_DELAY = DECIDE_LEAD - SWAP_LEAD;
-  localparam int SWAP_BUDGET = SWAP_DELAY - OUTCOME_LAG;
+  // verilog_format: off
+  localparam int LM           = $clog2(M);
+  localparam int OUTCOME_LAG  = LM + 2;
+  localparam int SWAP_DELAY   = DECIDE_LEAD - SWAP_LEAD;
+  localparam int SWAP_BUDGET  = SWAP_DELAY - OUTCOME_LAG;
+  localparam int VERDICT_LAG  = 1;
+  localparam int READY_MARGIN = 8;
+  localparam int RUN_W        = 4;
+
+  localparam longint TAU_LIMIT  = longint'(1) << (TAU_W - 1);
+  localparam longint OFS_LIMIT  = longint'(1) << (OFS_W - 1);
+  localparam longint GAIN_LIMIT = longint'(1) << (GAIN_W - 1);
+  // verilog_format: on
 
   function automatic longint skew_sum(input logic [M-1:0][TAU_W-1:0] tau);
     longint total;
@@ -44,6 +64,123 @@ module skw_store_checker
     end
     return total;
   endfunction
+
+  function automatic longint ofs_sum(input logic [M-1:0][OFS_W-1:0] ofs);
+    longint total;
+    total = 0;
+    for (int m = 0; m < M; m++) begin
+      total += longint'($signed(ofs[m]));
+    end
+    return total;
+  endfunction
+
+  function automatic longint gain_sum(input logic [M-1:0][GAIN_W-1:0] gain);
+    longint total;
+    total = 0;
+    for (int m = 0; m < M; m++) begin
+      total += longint'($signed(gain[m]));
+    end
+    return total;
+  endfunction
+
+  // {gain, ofs, skew}: some entry of the loop's candidate leaves its format
+  function automatic logic [2:0] outside_ref(
+      input logic [M-1:0][TAU_W-1:0] tau, input logic [M-1:0][OFS_W-1:0] ofs,
+      input logic [M-1:0][GAIN_W-1:0] gain, input logic [M-1:0][TAU_UPD_W-1:0] tau_update,
+      input logic [M-1:0][OFS_UPD_W-1:0] ofs_update,
+      input logic [M-1:0][GAIN_UPD_W-1:0] gain_update);
+    logic   [2:0] outside;
+    longint       value;
+    outside = '0;
+    for (int m = 0; m < M; m++) begin
+      value = longint'($signed(tau[m])) + longint'($signed(tau_update[m]));
+      outside[0] |= (value < -TAU_LIMIT) || (value >= TAU_LIMIT);
+      value = longint'($signed(ofs[m])) + longint'($signed(ofs_update[m]));
+      outside[1] |= (value < -OFS_LIMIT) || (value >= OFS_LIMIT);
+      value = longint'($signed(gain[m])) + longint'($signed(gain_update[m]));
+      outside[2] |= (value < -GAIN_LIMIT) || (value >= GAIN_LIMIT);
+    end
+    return outside;
+  endfunction
+
+  // every entry is its old value plus its update, at full width
+  function automatic bit tau_added(input logic [M-1:0][TAU_W-1:0] old_tau,
+                                   input logic [M-1:0][TAU_UPD_W-1:0] update,
+                                   input logic [M-1:0][TAU_W-1:0] new_tau);
+    bit exact;
+    exact = 1'b1;
+    for (int m = 0; m < M; m++) begin
+      exact &= longint'($signed(new_tau[m])) ==
+          longint'($signed(old_tau[m])) + longint'($signed(update[m]));
+    end
+    return exact;
+  endfunction
+
+  function automatic bit ofs_added(input logic [M-1:0][OFS_W-1:0] old_ofs,
+                                   input logic [M-1:0][OFS_UPD_W-1:0] update,
+                                   input logic [M-1:0][OFS_W-1:0] new_ofs);
+    bit exact;
+    exact = 1'b1;
+    for (int m = 0; m < M; m++) begin
+      exact &= longint'($signed(new_ofs[m])) ==
+          longint'($signed(old_ofs[m])) + longint'($signed(update[m]));
+    end
+    return exact;
+  endfunction
+
+  function automatic bit gain_added(input logic [M-1:0][GAIN_W-1:0] old_gain,
+                                    input logic [M-1:0][GAIN_UPD_W-1:0] update,
+                                    input logic [M-1:0][GAIN_W-1:0] new_gain);
+    bit exact;
+    exact = 1'b1;
+    for (int m = 0; m < M; m++) begin
+      exact &= longint'($signed(new_gain[m])) ==
+          longint'($signed(old_gain[m])) + longint'($signed(update[m]));
+    end
+    return exact;
+  endfunction
+
+  // ==========================================================================
+  // Verdict as the store must read it
+  // ==========================================================================
+  logic   [  2:0]                         outside;
+  logic                                   verdict;
+  logic                                   verdict_empty;
+  logic                                   verdict_rollback;
+  logic                                   verdict_loops;
+  logic   [  2:0]                         verdict_order;
+  logic   [  2:0]                         verdict_apply;
+  logic                                   verdict_held;
+  longint                                 ofs_total;
+  longint                                 gain_total;
+  logic   [M-1:0][TAU_W+OFS_W+GAIN_W-1:0] store_image;
+  logic   [M-1:0][TAU_W+OFS_W+GAIN_W-1:0] snap_image;
+
+  assign outside = outside_ref(
+      store_tau_q,
+      store_ofs_q,
+      store_gain_q,
+      solver_store_update_q,
+      og_store_ofs_update_q,
+      og_store_gain_update_q
+  );
+  assign verdict = sup_store_decision_q.valid && !load_busy;
+  assign verdict_empty = !sup_store_decision_q.rollback && !sup_store_decision_q.snapshot &&
+      !sup_store_decision_q.skew && !sup_store_decision_q.ofs && !sup_store_decision_q.gain;
+  assign verdict_rollback = verdict && sup_store_decision_q.rollback;
+  assign verdict_loops = verdict && !sup_store_decision_q.rollback;
+  assign verdict_order = {
+    sup_store_decision_q.gain, sup_store_decision_q.ofs, sup_store_decision_q.skew
+  };
+  assign verdict_apply = verdict_order & ~outside & {3{verdict_loops}};
+  assign verdict_held = verdict_loops && (|(verdict_order & outside));
+  assign ofs_total = ofs_sum(store_ofs_q);
+  assign gain_total = gain_sum(store_gain_q);
+
+  for (genvar m = 0; m < M; m++) begin : g_image
+    assign store_image[m] = {store_tau_q[m], store_ofs_q[m], store_gain_q[m]};
+    assign snap_image[m]  = {snap_tau_q[m], snap_ofs_q[m], snap_gain_q[m]};
+  end
 
   // ==========================================================================
   // Store contents
@@ -79,6 +216,156 @@ module skw_store_checker
       snap_write_en
   ))
   else report_failure("store: snapshot changed without a load or snapshot");
+
+  // ==========================================================================
+  // Loop updates
+  // ==========================================================================
+  // An applied loop moves every entry by exactly its update, a held loop moves
+  // none, so an update is never partly applied and never wraps.
+  a_skew_update_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_loops |=> (tau_added(
+      $past(store_tau_q), $past(solver_store_update_q), store_tau_q
+  ) && $past(
+      verdict_apply[0]
+  )) || ($stable(
+      store_tau_q
+  ) && !$past(
+      verdict_apply[0]
+  )))
+  else report_failure("store: skew update not applied whole and exactly as ordered");
+
+  a_ofs_update_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_loops |=> (ofs_added(
+      $past(store_ofs_q), $past(og_store_ofs_update_q), store_ofs_q
+  ) && $past(
+      verdict_apply[1]
+  )) || ($stable(
+      store_ofs_q
+  ) && !$past(
+      verdict_apply[1]
+  )))
+  else report_failure("store: offset update not applied whole and exactly as ordered");
+
+  a_gain_update_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_loops |=> (gain_added(
+      $past(store_gain_q), $past(og_store_gain_update_q), store_gain_q
+  ) && $past(
+      verdict_apply[2]
+  )) || ($stable(
+      store_gain_q
+  ) && !$past(
+      verdict_apply[2]
+  )))
+  else report_failure("store: gain update not applied whole and exactly as ordered");
+
+  // the loops keep the sums of offsets and of gains, only a load or a rollback moves them
+  a_ofs_sum_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !load_commit && !verdict_rollback |=> ofs_total == $past(
+      ofs_total
+  ))
+  else report_failure("store: offset sum changed by a loop update");
+
+  a_gain_sum_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !load_commit && !verdict_rollback |=> gain_total == $past(
+      gain_total
+  ))
+  else report_failure("store: gain sum changed by a loop update");
+
+  a_freeze_changes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    verdict && verdict_empty && !load_commit |-> !store_write_en && !snap_write_en)
+  else report_failure("store: a verdict with no action wrote the store or the snapshot");
+
+  a_rollback_restores :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_rollback |=> store_image == $past(
+      snap_image
+  ))
+  else report_failure("store: rollback did not restore the snapshot");
+
+  a_snapshot_before_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    verdict_loops && sup_store_decision_q.snapshot |=> snap_image == $past(
+      store_image
+  ))
+  else report_failure("store: snapshot is not the store before the update");
+
+  // ==========================================================================
+  // Verdict and saturation flags
+  // ==========================================================================
+  a_saturate_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_sup_saturate == ($past(
+      outside
+  ) & {3{$past(
+      solver_sup_done_q && og_sup_done_q
+  )}}))
+  else report_failure("store: saturation flags differ from the candidates");
+
+  a_verdict_heeds_flags :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !verdict_held)
+  else report_failure("store: verdict applies a loop whose candidate is out of range");
+
+  a_verdict_empty_in_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_store_decision_q.valid && load_busy |-> verdict_empty)
+  else report_failure("store: verdict orders an action in a host load window");
+
+  a_saturate_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_reg_saturate == $past(
+      verdict && (sup_store_decision_q.saturate || verdict_held), VERDICT_LAG
+  ))
+  else report_failure("store: saturation event differs from the verdict");
+
+  a_rollback_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_reg_rollback == $past(
+      verdict_rollback, VERDICT_LAG
+  ))
+  else report_failure("store: rollback event differs from the verdict");
+
+  // ==========================================================================
+  // Results ready before the decision
+  // ==========================================================================
+  // Counted once the solver has delivered a window since reset, so a bench
+  // without the loop units still runs the store's own checks.
+  logic [RUN_W-1:0] solver_run_q;
+  logic [RUN_W-1:0] flags_run_q;
+  logic             flags_valid_q;
+  logic             results_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solver_run_q   <= '0;
+      flags_run_q    <= '0;
+      flags_valid_q  <= 1'b0;
+      results_seen_q <= 1'b0;
+    end else begin
+      flags_valid_q <= solver_sup_done_q && og_sup_done_q;
+      if (solver_sup_done_q) begin
+        results_seen_q <= 1'b1;
+      end
+      if (!solver_sup_done_q) begin
+        solver_run_q <= '0;
+      end else if (solver_run_q != '1) begin
+        solver_run_q <= solver_run_q + RUN_W'(1);
+      end
+      if (!(flags_valid_q && solver_sup_done_q && og_sup_done_q)) begin
+        flags_run_q <= '0;
+      end else if (flags_run_q != '1) begin
+        flags_run_q <= flags_run_q + RUN_W'(1);
+      end
+    end
+  end
+
+  a_solver_ready_before_decide :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide && results_seen_q |-> solver_run_q >= RUN_W'(READY_MARGIN))
+  else report_failure("store: solver results not up 8 clocks before the decision");
+
+  a_flags_ready_before_decide :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide && results_seen_q |-> flags_run_q >= RUN_W'(READY_MARGIN))
+  else report_failure("store: saturation flags not valid 8 clocks before the decision");
 
   // ==========================================================================
   // Host load handshake
@@ -143,6 +430,11 @@ module skw_store_checker
     store_reg_load_done |-> ##SWAP_BUDGET store_sched_swap)
   else report_failure("store: shadow bank not ready at the swap frame");
 
+  a_swap_in_time_after_verdict :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_write_en && !load_commit |-> ##(SWAP_DELAY - VERDICT_LAG) store_sched_swap)
+  else report_failure("store: shadow bank not ready at the swap frame after a verdict");
+
   a_pass_done_at_swap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sched_store_swap |-> !pass_active_q && !store_bank_we)
@@ -174,5 +466,16 @@ bind skw_coef_store skw_store_checker #(
     .store_gain_q          (store_gain_q),
     .snap_tau_q            (snap_tau_q),
     .snap_ofs_q            (snap_ofs_q),
-    .snap_gain_q           (snap_gain_q)
+    .snap_gain_q           (snap_gain_q),
+    .solver_store_update_q (solver_store_update_q),
+    .solver_sup_done_q     (solver_sup_done_q),
+    .og_store_ofs_update_q (og_store_ofs_update_q),
+    .og_store_gain_update_q(og_store_gain_update_q),
+    .og_sup_done_q         (og_sup_done_q),
+    .store_sup_saturate    (store_sup_saturate),
+    .sup_store_decision_q  (sup_store_decision_q),
+    .store_reg_saturate    (store_reg_saturate),
+    .store_reg_rollback    (store_reg_rollback),
+    .load_busy             (load_busy),
+    .load_commit           (load_commit)
 );

@@ -1,0 +1,310 @@
+#!/usr/bin/env python3
+# ============================================================================
+# skw_solver_cases.py : solver and store windows with expected results
+# ============================================================================
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
+
+from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, clog2, direction, gain_update, in_range,
+                             offset_update, project_skews, pseudo_inverse_matrix, saturate, signed_shift, solve_skew,
+                             tau_first, tau_second)
+
+UPDATE_WIDTH        = 24
+OFFSET_UPDATE_WIDTH = OFFSET_WIDTH + 2
+GAIN_UPDATE_WIDTH   = GAIN_WIDTH + 2
+RESIDUE_WIDTH       = 32
+DIRECTION_WIDTH     = 16
+STEP_LIMIT          = 15
+GEAR_LIMIT          = 15
+
+
+# ============================================================================
+# Solver of the specification, Section 9.3
+# ============================================================================
+# Expected values come from the transaction model's solver and direction
+# product. The same arithmetic is also written out here from the specification
+# and must agree, except for RES, which the specification saturates to the
+# signed 32-bit range and the model to 2^32 - 1.
+
+def solve(correlations, derivative, m, skew_shift, skew_shift_max, gear, applied):
+    differences = [correlations[i] - correlations[i - 1] for i in range(m)]
+    positive = derivative > 0
+    exponent = clog2(derivative) if positive else 0
+    base_shift = exponent + clog2(m) + 4 - 24
+    step = min(skew_shift + gear, skew_shift_max)
+    scaled = [saturate(signed_shift(e, base_shift + step), UPDATE_WIDTH) for e in differences]
+    matrix = pseudo_inverse_matrix(m)
+    update = [int(sum(matrix[i][j] * scaled[j] for j in range(m))) for i in range(m)]
+    residues = [saturate(signed_shift(e, base_shift), RESIDUE_WIDTH) for e in differences]
+    residue = saturate(sum(abs(r) for r in residues), RESIDUE_WIDTH)
+    short = [saturate(r, DIRECTION_WIDTH) for r in residues]
+
+    if positive:
+        model = solve_skew(correlations, derivative, m, skew_shift, gear, skew_shift_max)
+        assert model["k"] == exponent and model["E"] == scaled and model["v"] == update
+        assert model["rho"] == residues
+        assert model["res"] == residue or residue == (1 << (RESIDUE_WIDTH - 1)) - 1
+        forward = direction(model["rho"], applied)
+        assert forward == sum(a * b for a, b in zip(short, applied))
+    else:
+        forward = 0
+
+    return {
+        "positive": positive,
+        "exponent": exponent,
+        "residue": residue,
+        "direction": forward > 0,
+        "update": [saturate(v, UPDATE_WIDTH) for v in update],
+        "short": short,
+    }
+
+
+# ============================================================================
+# Random windows
+# ============================================================================
+
+def random_signed(rng, width):
+    return int(rng.integers(-(1 << (width - 1)), 1 << (width - 1), dtype=np.int64))
+
+
+def random_magnitude(rng, bits):
+    if bits <= 0:
+        return int(rng.integers(0, 2))
+    return (1 << (bits - 1)) + int(rng.integers(0, 1 << (bits - 1), dtype=np.int64))
+
+
+def random_derivative(rng, width):
+    kind = rng.integers(0, 10)
+    if kind == 0:
+        return -random_magnitude(rng, int(rng.integers(1, width - 1)))
+    if kind == 1:
+        return 0
+    if kind == 2:
+        return 1 << int(rng.integers(0, width - 1))
+    if kind == 3:
+        return (1 << (width - 1)) - 1
+    if kind == 4:
+        return int(rng.integers(1, 4))
+    return random_magnitude(rng, int(rng.integers(8, width)))
+
+
+def random_correlations(rng, m, width, base_shift, step):
+    limit = 1 << (width - 1)
+    if rng.integers(0, 8) == 0:
+        values = [random_signed(rng, width) for _ in range(m)]
+        for i in range(m):
+            if rng.integers(0, 6) == 0:
+                values[i] = -limit if rng.integers(0, 2) else limit - 1
+        return values
+
+    # differences near the scale that E resolves, sometimes past its range
+    shift = base_shift + step
+    while True:
+        spread = min(shift + int(rng.integers(-6, 28)), width - 2 - clog2(m))
+        base = random_signed(rng, max(2, width - 2)) if rng.integers(0, 2) else 0
+        values = [base]
+        for _ in range(m - 1):
+            step_value = random_magnitude(rng, max(0, spread - int(rng.integers(0, 6))))
+            values.append(values[-1] + (step_value if rng.integers(0, 2) else -step_value))
+        if all(-limit <= v < limit for v in values):
+            return values
+
+
+def random_update_vector(rng, m, width, scale):
+    sums = [int(rng.normal(0.0, scale)) for _ in range(m)]
+    if scale > 0 and rng.integers(0, 10) == 0:
+        sums[int(rng.integers(0, m))] += int(rng.choice([-1, 1])) * (1 << (width + 2))
+    total = sum(sums)
+    return [saturate(m * s - total, width) for s in sums]
+
+
+def random_staged(rng, m):
+    limit = 1 << (SKEW_WIDTH - 1)
+    kind = rng.integers(0, 4)
+    if kind == 0:
+        skew = [random_signed(rng, SKEW_WIDTH) for _ in range(m)]
+    elif kind == 1:
+        # one entry high and the rest low, whose projection leaves the range at M >= 4
+        skew = [limit - 1 - int(rng.integers(0, 1 << 10))]
+        skew += [-limit + int(rng.integers(0, 1 << 18)) for _ in range(m - 1)]
+    else:
+        skew = [int(rng.integers(-(1 << 19), 1 << 19)) for _ in range(m)]
+    offset = [random_signed(rng, OFFSET_WIDTH) for _ in range(m)]
+    gain = [random_signed(rng, GAIN_WIDTH) for _ in range(m)]
+    return skew, offset, gain
+
+
+# ============================================================================
+# Store and supervisor stand-in
+# ============================================================================
+
+def out_of_range(values, updates, width):
+    return not in_range([v + u for v, u in zip(values, updates)], width)
+
+
+def window_cases(m, n, windows, seed):
+    rng = np.random.default_rng(seed)
+    correlation_width = 2 * n + 18
+    derivative_width = 2 * n + 26
+    store = {"skew": [0] * m, "offset": [0] * m, "gain": [0] * m}
+    snapshot = {key: list(value) for key, value in store.items()}
+    applied = [0] * m
+    cases = []
+
+    for window in range(windows):
+        reset = window > 0 and rng.integers(0, 25) == 0
+        if reset:
+            store = {"skew": [0] * m, "offset": [0] * m, "gain": [0] * m}
+            snapshot = {key: list(value) for key, value in store.items()}
+            applied = [0] * m
+
+        skew_shift = int(rng.integers(0, STEP_LIMIT + 1))
+        skew_shift_max = int(rng.integers(0, STEP_LIMIT + 1))
+        gear = int(rng.integers(0, GEAR_LIMIT + 1))
+        derivative = random_derivative(rng, derivative_width)
+        exponent = clog2(derivative) if derivative > 0 else 0
+        step = min(skew_shift + gear, skew_shift_max)
+        correlations = random_correlations(rng, m, correlation_width, exponent + clog2(m) - 20, step)
+        solution = solve(correlations, derivative, m, skew_shift, skew_shift_max, gear, applied)
+
+        offset_scale = float(rng.choice([0.0, 4.0, 300.0, 3000.0]))
+        gain_scale = float(rng.choice([0.0, 4.0, 300.0, 3000.0]))
+        offset_updates = random_update_vector(rng, m, OFFSET_UPDATE_WIDTH, offset_scale)
+        gain_updates = random_update_vector(rng, m, GAIN_UPDATE_WIDTH, gain_scale)
+        if rng.integers(0, 4) == 0:
+            log2_length = int(rng.integers(10, 17))
+            first_sums = [int(rng.integers(-(1 << 28), 1 << 28)) for _ in range(m)]
+            offset_updates = [saturate(d, OFFSET_UPDATE_WIDTH) for d in
+                              offset_update(first_sums, m, log2_length, int(rng.integers(1, 16)))]
+            second_sums = [int(rng.integers(1 << 30, 1 << 34)) for _ in range(m)]
+            gain_updates = [saturate(d, GAIN_UPDATE_WIDTH) for d in
+                            gain_update(second_sums, m, log2_length, int(rng.integers(1, 16)))]
+
+        flags = {
+            "skew": out_of_range(store["skew"], solution["update"], SKEW_WIDTH),
+            "offset": out_of_range(store["offset"], offset_updates, OFFSET_WIDTH),
+            "gain": out_of_range(store["gain"], gain_updates, GAIN_WIDTH),
+        }
+
+        load_pending = rng.integers(0, 8) == 0
+        staged = random_staged(rng, m)
+        decision = {"valid": True, "rollback": False, "snapshot": False, "saturate": False,
+                    "skew": False, "offset": False, "gain": False}
+        outcome = {"load_done": False, "load_refused": False, "written": False, "applied": False}
+
+        if load_pending:
+            projected, legal = project_skews(staged[0], m)
+            if legal:
+                store = {"skew": projected, "offset": list(staged[1]), "gain": list(staged[2])}
+                snapshot = {key: list(value) for key, value in store.items()}
+                outcome["load_done"] = outcome["written"] = True
+            else:
+                outcome["load_refused"] = True
+        elif solution["positive"]:
+            choice = rng.integers(0, 10)
+            if choice == 0:
+                decision["rollback"] = True
+                store = {key: list(value) for key, value in snapshot.items()}
+                outcome["written"] = True
+            elif choice >= 2:
+                decision["snapshot"] = rng.integers(0, 4) == 0
+                if decision["snapshot"]:
+                    snapshot = {key: list(value) for key, value in store.items()}
+                wanted = {key: bool(rng.integers(0, 4) != 0) for key in ("skew", "offset", "gain")}
+                updates = {"skew": solution["update"], "offset": offset_updates, "gain": gain_updates}
+                for key in ("skew", "offset", "gain"):
+                    if wanted[key] and flags[key]:
+                        decision["saturate"] = True
+                    elif wanted[key]:
+                        decision[key] = True
+                        store[key] = [v + u for v, u in zip(store[key], updates[key])]
+                        outcome["written"] = True
+                outcome["applied"] = decision["skew"]
+
+        if outcome["applied"]:
+            applied = list(solution["short"])
+
+        cases.append({
+            "reset": reset, "load_pending": load_pending, "gear": gear, "skew_shift": skew_shift,
+            "skew_shift_max": skew_shift_max, "derivative": derivative, "correlations": correlations,
+            "offset_updates": offset_updates, "gain_updates": gain_updates, "staged": staged,
+            "decision": decision, "solution": solution, "flags": flags, "outcome": outcome,
+            "store": {key: list(value) for key, value in store.items()},
+            "snapshot": {key: list(value) for key, value in snapshot.items()},
+        })
+    return cases
+
+
+# ============================================================================
+# Case file
+# ============================================================================
+
+def field(value, width):
+    return format(int(value) & ((1 << width) - 1), "x")
+
+
+def decision_word(decision):
+    order = ("valid", "rollback", "snapshot", "saturate", "skew", "offset", "gain")
+    word = 0
+    for name in order:
+        word = (word << 1) | int(decision[name])
+    return word
+
+
+def write_cases(path, cases, n):
+    correlation_width = 2 * n + 18
+    derivative_width = 2 * n + 26
+    with open(path, "w") as out:
+        out.write(f"{len(cases):x} {n:x}\n")
+        for case in cases:
+            solution, outcome, store, snapshot = case["solution"], case["outcome"], case["store"], case["snapshot"]
+            words = [int(case["reset"]), int(case["load_pending"]), case["gear"], case["skew_shift"],
+                     case["skew_shift_max"], field(case["derivative"], derivative_width)]
+            words += [field(c, correlation_width) for c in case["correlations"]]
+            words += [field(d, OFFSET_UPDATE_WIDTH) for d in case["offset_updates"]]
+            words += [field(d, GAIN_UPDATE_WIDTH) for d in case["gain_updates"]]
+            words += [field(s, SKEW_WIDTH) for s in case["staged"][0]]
+            words += [field(s, OFFSET_WIDTH) for s in case["staged"][1]]
+            words += [field(s, GAIN_WIDTH) for s in case["staged"][2]]
+            words += [decision_word(case["decision"]), int(outcome["applied"])]
+            words += [int(solution["positive"]), solution["exponent"], field(solution["residue"], RESIDUE_WIDTH),
+                      int(solution["direction"])]
+            words += [field(v, UPDATE_WIDTH) for v in solution["update"]]
+            flags = case["flags"]
+            words += [(int(flags["gain"]) << 2) | (int(flags["offset"]) << 1) | int(flags["skew"])]
+            saturate_event = case["decision"]["saturate"]
+            words += [int(saturate_event), int(case["decision"]["rollback"]), int(outcome["load_done"]),
+                      int(outcome["load_refused"]), int(outcome["written"])]
+            words += [field(t, SKEW_WIDTH) for t in store["skew"]]
+            words += [field(int(tau_first(t)), 17) for t in store["skew"]]
+            words += [field(int(tau_second(t)), 16) for t in store["skew"]]
+            words += [field(o, OFFSET_WIDTH) for o in store["offset"]]
+            words += [field(g, GAIN_WIDTH) for g in store["gain"]]
+            words += [field(t, SKEW_WIDTH) for t in snapshot["skew"]]
+            words += [field(o, OFFSET_WIDTH) for o in snapshot["offset"]]
+            words += [field(g, GAIN_WIDTH) for g in snapshot["gain"]]
+            out.write(" ".join(format(w, "x") if isinstance(w, int) else w for w in words) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description="solver and store unit test windows")
+    parser.add_argument("--m", type=int, required=True)
+    parser.add_argument("--n", type=int, required=True)
+    parser.add_argument("--windows", type=int, default=300)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+    cases = window_cases(args.m, args.n, args.windows, args.seed)
+    write_cases(args.out, cases, args.n)
+    saturated = sum(1 for case in cases if any(abs(v) >= (1 << 23) - 1 for v in case["solution"]["update"]))
+    print(f"solver cases: {len(cases)} windows, {saturated} with a saturated update entry")
+
+
+if __name__ == "__main__":
+    main()

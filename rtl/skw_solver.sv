@@ -1,0 +1,684 @@
+// ============================================================================
+// skw_solver.sv : skew differences, residue and circulant update
+// ============================================================================
+module skw_solver
+  import skw_pkg::*;
+#(
+    parameter  int M       = 16,
+    parameter  int N       = 12,
+    localparam int CORR_W  = 2 * N + 18,
+    localparam int DERIV_W = 2 * N + 26
+) (
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     corr_solver_valid_q,
+    input  logic        [      M-1:0][   CORR_W-1:0] corr_solver_sum_q,
+    input  logic        [DERIV_W-1:0]                corr_solver_deriv_q,
+    // The solver reads only the skew step fields of the window settings
+    // verilator lint_off UNUSEDSIGNAL
+    input  skw_window_t                              sched_loop_window_q,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic        [ GEAR_W-1:0]                sup_solver_gear,
+    input  logic                                     sup_solver_applied,
+    output logic                                     solver_sup_done_q,
+    output logic                                     solver_sup_deriv_pos_q,
+    output logic        [  EXP_W-1:0]                solver_sup_deriv_exp_q,
+    output logic        [  RES_W-1:0]                solver_sup_residue_q,
+    output logic                                     solver_sup_dir_pos_q,
+    output logic        [      M-1:0][TAU_UPD_W-1:0] solver_store_update_q
+);
+
+  // ==========================================================================
+  // Formats
+  // ==========================================================================
+  // verilog_format: off
+  localparam int LM          = $clog2(M);
+  localparam int HALF        = M / 2;
+  localparam int TERMS       = HALF + 1;
+  localparam int TERM_W      = $clog2(TERMS);
+  localparam int INDEX_W     = LM;
+  localparam int DIFF_W      = CORR_W + 1;
+  localparam int DIFF_LO_W   = CORR_W / 2;
+  localparam int DIFF_HI_W   = DIFF_W - DIFF_LO_W;
+  localparam int PRE_SHIFT   = TAU_FRAC - upinv_shift(M);
+  localparam int WIDE_W      = DIFF_W + PRE_SHIFT;
+  localparam int STEP_W      = 4;
+  localparam int AMOUNT_W    = $clog2(DERIV_W + (1 << STEP_W));
+  localparam int RHO_W       = RES_W;
+  localparam int PAIR_W      = E_W + 1;
+  localparam int PAIR_LO_W   = E_W / 2;
+  localparam int PAIR_HI_W   = PAIR_W - PAIR_LO_W;
+  localparam int U_W         = 2 * LM + 1;
+  localparam int PROD_HI_W   = PAIR_HI_W + U_W;
+  localparam int PROD_LO_W   = PAIR_LO_W + 1 + U_W;
+  localparam int ACC_HI_W    = PROD_HI_W + TERM_W;
+  localparam int ACC_LO_W    = PROD_LO_W + TERM_W;
+  localparam int UPPER_W     = ACC_HI_W + 1;
+  localparam int V_W         = UPPER_W + PAIR_LO_W;
+  localparam int DIR_LO_W    = DIR_W / 2;
+  localparam int DIR_HI_W    = DIR_W - DIR_LO_W;
+  localparam int DPROD_HI_W  = DIR_W + DIR_HI_W;
+  localparam int DPROD_LO_W  = DIR_W + DIR_LO_W + 1;
+  localparam int DACC_HI_W   = DPROD_HI_W + LM;
+  localparam int DACC_LO_W   = DPROD_LO_W + LM;
+  localparam int DUPPER_W    = DACC_HI_W + 1;
+  localparam int DSUM_W      = DUPPER_W + DIR_LO_W;
+  localparam int PREP_STAGES = 2;
+
+  localparam logic [RES_W-1:0] RES_MAX = RES_W'((longint'(1) << (RES_W - 1)) - 1);
+  // verilog_format: on
+
+  // ==========================================================================
+  // Scaling and saturation
+  // ==========================================================================
+  // e * 2^PRE_SHIFT shifted right by amount, so that amount = k gives
+  // e >>> sh0 and amount = k + step gives e >>> sh for every k
+  function automatic logic signed [WIDE_W-1:0] scale(input logic [DIFF_W-1:0] diff,
+                                                     input logic [AMOUNT_W-1:0] amount);
+    logic signed [WIDE_W-1:0] wide;
+    wide = {diff, PRE_SHIFT'(0)};
+    return wide >>> amount;
+  endfunction
+
+  function automatic logic [E_W-1:0] saturate_e(input logic signed [WIDE_W-1:0] value);
+    logic fits;
+    fits = (value[WIDE_W-1:E_W-1] == '0) || (value[WIDE_W-1:E_W-1] == '1);
+    return fits ? value[E_W-1:0] : {value[WIDE_W-1], {(E_W - 1) {!value[WIDE_W-1]}}};
+  endfunction
+
+  function automatic logic [RHO_W-1:0] saturate_rho(input logic signed [WIDE_W-1:0] value);
+    logic fits;
+    fits = (value[WIDE_W-1:RHO_W-1] == '0) || (value[WIDE_W-1:RHO_W-1] == '1);
+    return fits ? value[RHO_W-1:0] : {value[WIDE_W-1], {(RHO_W - 1) {!value[WIDE_W-1]}}};
+  endfunction
+
+  function automatic logic [DIR_W-1:0] saturate_dir(input logic [RHO_W-1:0] value);
+    logic fits;
+    fits = (value[RHO_W-1:DIR_W-1] == '0) || (value[RHO_W-1:DIR_W-1] == '1);
+    return fits ? value[DIR_W-1:0] : {value[RHO_W-1], {(DIR_W - 1) {!value[RHO_W-1]}}};
+  endfunction
+
+  function automatic logic [TAU_UPD_W-1:0] saturate_update(input logic [V_W-1:0] value);
+    logic fits;
+    fits = (value[V_W-1:TAU_UPD_W-1] == '0) || (value[V_W-1:TAU_UPD_W-1] == '1);
+    return fits ? value[TAU_UPD_W-1:0] : {value[V_W-1], {(TAU_UPD_W - 1) {!value[V_W-1]}}};
+  endfunction
+
+  // ==========================================================================
+  // Window start
+  // ==========================================================================
+  logic                   start;
+  logic [PREP_STAGES-1:0] prep_q;
+  logic                   prep_done;
+  logic                   busy_q;
+  logic                   prod_finished_q;
+  logic                   rho_finished_q;
+
+  assign start     = corr_solver_valid_q;
+  assign prep_done = prep_q[PREP_STAGES-1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_q <= '0;
+    end else begin
+      prep_q <= {prep_q[PREP_STAGES-2:0], start};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q            <= 1'b0;
+      solver_sup_done_q <= 1'b0;
+    end else if (start) begin
+      busy_q            <= 1'b1;
+      solver_sup_done_q <= 1'b0;
+    end else if (busy_q && prod_finished_q && rho_finished_q) begin
+      busy_q            <= 1'b0;
+      solver_sup_done_q <= 1'b1;
+    end
+  end
+
+  // ==========================================================================
+  // Derivative exponent and shift amounts
+  // ==========================================================================
+  // clog2(S) is the position of the leading one, plus one when any lower bit
+  // is set, which needs no decrement of S.
+  logic               deriv_pos;
+  logic [DERIV_W-1:0] deriv_above;
+  logic [  EXP_W-1:0] deriv_floor;
+  logic               deriv_lower;
+  logic [ STEP_W-1:0] skew_shift;
+  logic [ STEP_W-1:0] skew_shift_max;
+  logic [   STEP_W:0] step_sum;
+  logic [ STEP_W-1:0] step;
+
+  assign deriv_pos = !corr_solver_deriv_q[DERIV_W-1] && (corr_solver_deriv_q != '0);
+
+  always_comb begin
+    deriv_above[DERIV_W-1] = 1'b0;
+    for (int i = DERIV_W - 2; i >= 0; i--) begin
+      deriv_above[i] = deriv_above[i+1] || corr_solver_deriv_q[i+1];
+    end
+  end
+
+  always_comb begin
+    deriv_floor = '0;
+    for (int i = 0; i < DERIV_W - 1; i++) begin
+      if (corr_solver_deriv_q[i]) begin
+        deriv_floor = EXP_W'(i);
+      end
+    end
+  end
+
+  assign deriv_lower = |(corr_solver_deriv_q & deriv_above);
+
+  // min(SKEW_SHIFT + gear, SKEW_SHIFT_MAX)
+  assign skew_shift = sched_loop_window_q.loop.skew_shift;
+  assign skew_shift_max = sched_loop_window_q.loop.skew_shift_max;
+  assign step_sum = (STEP_W + 1)'(skew_shift) + (STEP_W + 1)'(sup_solver_gear);
+  assign step = (step_sum > (STEP_W + 1)'(skew_shift_max)) ? skew_shift_max : step_sum[STEP_W-1:0];
+
+  logic [   EXP_W-1:0] floor_q;
+  logic                lower_q;
+  logic [  STEP_W-1:0] step_q;
+  logic [AMOUNT_W-1:0] rho_amount_q;
+  logic [AMOUNT_W-1:0] e_amount_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solver_sup_deriv_pos_q <= 1'b0;
+    end else if (start) begin
+      solver_sup_deriv_pos_q <= deriv_pos;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start) begin
+      floor_q <= deriv_pos ? deriv_floor : '0;
+      lower_q <= deriv_pos && deriv_lower;
+      step_q  <= step;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solver_sup_deriv_exp_q <= '0;
+    end else if (prep_q[0]) begin
+      solver_sup_deriv_exp_q <= floor_q + EXP_W'(lower_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prep_done) begin
+      rho_amount_q <= AMOUNT_W'(solver_sup_deriv_exp_q);
+      e_amount_q   <= AMOUNT_W'(solver_sup_deriv_exp_q) + AMOUNT_W'(step_q);
+    end
+  end
+
+  // ==========================================================================
+  // Differences, split subtraction
+  // ==========================================================================
+  logic [M-1:0][DIFF_LO_W-1:0] diff_lo_q;
+  logic [M-1:0]                diff_carry_q;
+  logic [M-1:0][   DIFF_W-1:0] diff_q;
+
+  for (genvar m = 0; m < M; m++) begin : g_diff
+    localparam int PREV = (m + M - 1) % M;
+
+    logic [   DIFF_W-1:0] minuend;
+    logic [   DIFF_W-1:0] subtrahend;
+    logic [  DIFF_LO_W:0] low_sum;
+    logic [DIFF_HI_W-1:0] high_sum;
+
+    assign minuend = DIFF_W'($signed(corr_solver_sum_q[m]));
+    assign subtrahend = ~DIFF_W'($signed(corr_solver_sum_q[PREV]));
+    assign low_sum = (DIFF_LO_W + 1)'(minuend[DIFF_LO_W-1:0]) +
+        (DIFF_LO_W + 1)'(subtrahend[DIFF_LO_W-1:0]) + (DIFF_LO_W + 1)'(1);
+    assign high_sum = minuend[DIFF_W-1:DIFF_LO_W] + subtrahend[DIFF_W-1:DIFF_LO_W] +
+        DIFF_HI_W'(diff_carry_q[m]);
+
+    // the sums stay stable until the next window, so the upper half reads them again
+    always_ff @(posedge clk_i) begin
+      if (start) begin
+        diff_lo_q[m]    <= low_sum[DIFF_LO_W-1:0];
+        diff_carry_q[m] <= low_sum[DIFF_LO_W];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (prep_q[0]) begin
+        diff_q[m] <= {high_sum, diff_lo_q[m]};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Circulant product sequence
+  // ==========================================================================
+  // Update m pairs E(m+d) with E(m-d) for d = 0 to M/2, one product per clock.
+  // Distances 0 and M/2 name one entry twice and take it once.
+  logic [  TERMS-1:0][U_W-1:0] upinv;
+  logic                        prod_run_q;
+  logic [INDEX_W-1:0]          prod_m_q;
+  logic [INDEX_W-1:0]          prod_d_q;
+  logic                        prod_last_d;
+
+  for (genvar d = 0; d < TERMS; d++) begin : g_upinv
+    assign upinv[d] = U_W'(upinv_entry(M, d));
+  end
+
+  assign prod_last_d = (prod_d_q == INDEX_W'(HALF));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_run_q <= 1'b0;
+      prod_m_q   <= '0;
+      prod_d_q   <= '0;
+    end else if (start) begin
+      prod_run_q <= 1'b0;
+    end else if (prep_done) begin
+      prod_run_q <= 1'b1;
+      prod_m_q   <= '0;
+      prod_d_q   <= '0;
+    end else if (prod_run_q) begin
+      if (prod_last_d) begin
+        prod_run_q <= (prod_m_q != INDEX_W'(M - 1));
+        prod_m_q   <= prod_m_q + INDEX_W'(1);
+        prod_d_q   <= '0;
+      end else begin
+        prod_d_q <= prod_d_q + INDEX_W'(1);
+      end
+    end
+  end
+
+  // operand read
+  logic                      read_valid_q;
+  logic                      read_first_q;
+  logic                      read_last_q;
+  logic                      read_single_q;
+  logic        [INDEX_W-1:0] read_index_q;
+  logic signed [    U_W-1:0] read_upinv_q;
+  logic        [ DIFF_W-1:0] read_diff_a_q;
+  logic        [ DIFF_W-1:0] read_diff_b_q;
+  logic        [INDEX_W-1:0] index_a;
+  logic        [INDEX_W-1:0] index_b;
+
+  assign index_a = prod_m_q + prod_d_q;
+  assign index_b = prod_m_q - prod_d_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= prod_run_q && !start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prod_run_q) begin
+      read_first_q  <= (prod_d_q == '0);
+      read_last_q   <= prod_last_d;
+      read_single_q <= (prod_d_q == '0) || prod_last_d;
+      read_index_q  <= prod_m_q;
+      read_upinv_q  <= upinv[prod_d_q];
+      read_diff_a_q <= diff_q[index_a];
+      read_diff_b_q <= diff_q[index_b];
+    end
+  end
+
+  // shift by sh and saturate to E_W bits
+  logic                      scale_valid_q;
+  logic                      scale_first_q;
+  logic                      scale_last_q;
+  logic                      scale_single_q;
+  logic        [INDEX_W-1:0] scale_index_q;
+  logic signed [    U_W-1:0] scale_upinv_q;
+  logic        [    E_W-1:0] scale_a_q;
+  logic        [    E_W-1:0] scale_b_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_valid_q <= 1'b0;
+    end else begin
+      scale_valid_q <= read_valid_q && !start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_valid_q) begin
+      scale_first_q  <= read_first_q;
+      scale_last_q   <= read_last_q;
+      scale_single_q <= read_single_q;
+      scale_index_q  <= read_index_q;
+      scale_upinv_q  <= read_upinv_q;
+      scale_a_q      <= saturate_e(scale(read_diff_a_q, e_amount_q));
+      scale_b_q      <= saturate_e(scale(read_diff_b_q, e_amount_q));
+    end
+  end
+
+  // pair sum
+  logic                      pair_valid_q;
+  logic                      pair_first_q;
+  logic                      pair_last_q;
+  logic        [INDEX_W-1:0] pair_index_q;
+  logic signed [    U_W-1:0] pair_upinv_q;
+  logic        [ PAIR_W-1:0] pair_q;
+  logic signed [ PAIR_W-1:0] pair_a;
+  logic signed [ PAIR_W-1:0] pair_b;
+
+  assign pair_a = PAIR_W'($signed(scale_a_q));
+  assign pair_b = scale_single_q ? '0 : PAIR_W'($signed(scale_b_q));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_valid_q <= 1'b0;
+    end else begin
+      pair_valid_q <= scale_valid_q && !start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scale_valid_q) begin
+      pair_first_q <= scale_first_q;
+      pair_last_q  <= scale_last_q;
+      pair_index_q <= scale_index_q;
+      pair_upinv_q <= scale_upinv_q;
+      pair_q       <= pair_a + pair_b;
+    end
+  end
+
+  // partial products, the multiply's first stage
+  logic                        mult_valid_q;
+  logic                        mult_first_q;
+  logic                        mult_last_q;
+  logic        [  INDEX_W-1:0] mult_index_q;
+  logic signed [PROD_HI_W-1:0] mult_hi_q;
+  logic signed [PROD_LO_W-1:0] mult_lo_q;
+  logic signed [PAIR_HI_W-1:0] pair_hi;
+  logic signed [  PAIR_LO_W:0] pair_lo;
+
+  assign pair_hi = $signed(pair_q[PAIR_W-1:PAIR_LO_W]);
+  assign pair_lo = $signed({1'b0, pair_q[PAIR_LO_W-1:0]});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mult_valid_q <= 1'b0;
+    end else begin
+      mult_valid_q <= pair_valid_q && !start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_valid_q) begin
+      mult_first_q <= pair_first_q;
+      mult_last_q  <= pair_last_q;
+      mult_index_q <= pair_index_q;
+      mult_hi_q    <= PROD_HI_W'(pair_hi) * PROD_HI_W'(pair_upinv_q);
+      mult_lo_q    <= PROD_LO_W'(pair_lo) * PROD_LO_W'(pair_upinv_q);
+    end
+  end
+
+  // accumulation of both partial products, the multiply's second stage
+  logic                       acc_done_q;
+  logic        [ INDEX_W-1:0] acc_index_q;
+  logic signed [ACC_HI_W-1:0] acc_hi_q;
+  logic signed [ACC_LO_W-1:0] acc_lo_q;
+  logic signed [ACC_HI_W-1:0] acc_hi_base;
+  logic signed [ACC_LO_W-1:0] acc_lo_base;
+
+  assign acc_hi_base = mult_first_q ? '0 : acc_hi_q;
+  assign acc_lo_base = mult_first_q ? '0 : acc_lo_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_done_q <= 1'b0;
+    end else begin
+      acc_done_q <= mult_valid_q && mult_last_q && !start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mult_valid_q) begin
+      acc_index_q <= mult_index_q;
+      acc_hi_q    <= acc_hi_base + ACC_HI_W'(mult_hi_q);
+      acc_lo_q    <= acc_lo_base + ACC_LO_W'(mult_lo_q);
+    end
+  end
+
+  // v = acc_hi * 2^PAIR_LO_W + acc_lo, whose low bits pass through
+  logic                      full_valid_q;
+  logic        [INDEX_W-1:0] full_index_q;
+  logic        [    V_W-1:0] full_q;
+  logic signed [UPPER_W-1:0] full_upper;
+
+  assign full_upper = UPPER_W'(acc_hi_q) + UPPER_W'(acc_lo_q >>> PAIR_LO_W);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_valid_q <= 1'b0;
+    end else begin
+      full_valid_q <= acc_done_q && !start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acc_done_q) begin
+      full_index_q <= acc_index_q;
+      full_q       <= {full_upper, acc_lo_q[PAIR_LO_W-1:0]};
+    end
+  end
+
+  // saturated update entry
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solver_store_update_q <= '0;
+      prod_finished_q       <= 1'b0;
+    end else if (start) begin
+      prod_finished_q <= 1'b0;
+    end else if (full_valid_q) begin
+      solver_store_update_q[full_index_q] <= saturate_update(full_q);
+      prod_finished_q                     <= (full_index_q == INDEX_W'(M - 1));
+    end
+  end
+
+  // ==========================================================================
+  // Residue vector, residue and direction product
+  // ==========================================================================
+  logic               rho_run_q;
+  logic [INDEX_W-1:0] rho_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rho_run_q   <= 1'b0;
+      rho_index_q <= '0;
+    end else if (start) begin
+      rho_run_q <= 1'b0;
+    end else if (prep_done) begin
+      rho_run_q   <= 1'b1;
+      rho_index_q <= '0;
+    end else if (rho_run_q) begin
+      rho_run_q   <= (rho_index_q != INDEX_W'(M - 1));
+      rho_index_q <= rho_index_q + INDEX_W'(1);
+    end
+  end
+
+  // entry read
+  logic               rho_read_valid_q;
+  logic               rho_read_first_q;
+  logic               rho_read_last_q;
+  logic [INDEX_W-1:0] rho_read_index_q;
+  logic [ DIFF_W-1:0] rho_read_diff_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rho_read_valid_q <= 1'b0;
+    end else begin
+      rho_read_valid_q <= rho_run_q && !start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rho_run_q) begin
+      rho_read_first_q <= (rho_index_q == '0);
+      rho_read_last_q  <= (rho_index_q == INDEX_W'(M - 1));
+      rho_read_index_q <= rho_index_q;
+      rho_read_diff_q  <= diff_q[rho_index_q];
+    end
+  end
+
+  // rho = sat(e >>> sh0, 32)
+  logic               rho_valid_q;
+  logic               rho_first_q;
+  logic               rho_last_q;
+  logic [INDEX_W-1:0] rho_entry_index_q;
+  logic [  RHO_W-1:0] rho_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rho_valid_q <= 1'b0;
+    end else begin
+      rho_valid_q <= rho_read_valid_q && !start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rho_read_valid_q) begin
+      rho_first_q       <= rho_read_first_q;
+      rho_last_q        <= rho_read_last_q;
+      rho_entry_index_q <= rho_read_index_q;
+      rho_q             <= saturate_rho(scale(rho_read_diff_q, rho_amount_q));
+    end
+  end
+
+  // magnitude, 16-bit residue entry and the last applied entry
+  logic [    M-1:0][DIR_W-1:0] rho_current_q;
+  logic [    M-1:0][DIR_W-1:0] rho_applied_q;
+  logic                        mag_valid_q;
+  logic                        mag_first_q;
+  logic                        mag_last_q;
+  logic [RHO_W-1:0]            mag_q;
+  logic [DIR_W-1:0]            mag_rho_q;
+  logic [DIR_W-1:0]            mag_applied_q;
+  logic [RHO_W-1:0]            rho_negated;
+
+  assign rho_negated = RHO_W'(0) - rho_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mag_valid_q <= 1'b0;
+    end else begin
+      mag_valid_q <= rho_valid_q && !start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rho_valid_q) begin
+      mag_first_q   <= rho_first_q;
+      mag_last_q    <= rho_last_q;
+      mag_q         <= rho_q[RHO_W-1] ? rho_negated : rho_q;
+      mag_rho_q     <= saturate_dir(rho_q);
+      mag_applied_q <= rho_applied_q[rho_entry_index_q];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rho_valid_q) begin
+      rho_current_q[rho_entry_index_q] <= saturate_dir(rho_q);
+    end
+  end
+
+  // an applied window's vector becomes the reference of the direction product
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rho_applied_q <= '0;
+    end else if (sup_solver_applied) begin
+      rho_applied_q <= rho_current_q;
+    end
+  end
+
+  // residue sum, saturated, and direction partial products
+  logic                         dprod_valid_q;
+  logic                         dprod_first_q;
+  logic                         dprod_last_q;
+  logic signed [DPROD_HI_W-1:0] dprod_hi_q;
+  logic signed [DPROD_LO_W-1:0] dprod_lo_q;
+  logic        [     RHO_W-1:0] residue_base;
+  logic        [     RHO_W-1:0] residue_sum;
+  logic signed [  DIR_HI_W-1:0] applied_hi;
+  logic signed [    DIR_LO_W:0] applied_lo;
+
+  assign residue_base = mag_first_q ? '0 : solver_sup_residue_q;
+  assign residue_sum  = residue_base + mag_q;
+  assign applied_hi   = $signed(mag_applied_q[DIR_W-1:DIR_LO_W]);
+  assign applied_lo   = $signed({1'b0, mag_applied_q[DIR_LO_W-1:0]});
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solver_sup_residue_q <= '0;
+    end else if (mag_valid_q && !start) begin
+      solver_sup_residue_q <= (residue_sum > RES_MAX) ? RES_MAX : residue_sum;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dprod_valid_q <= 1'b0;
+    end else begin
+      dprod_valid_q <= mag_valid_q && !start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mag_valid_q) begin
+      dprod_first_q <= mag_first_q;
+      dprod_last_q  <= mag_last_q;
+      dprod_hi_q    <= DPROD_HI_W'($signed(mag_rho_q)) * DPROD_HI_W'(applied_hi);
+      dprod_lo_q    <= DPROD_LO_W'($signed(mag_rho_q)) * DPROD_LO_W'(applied_lo);
+    end
+  end
+
+  // direction accumulation
+  logic                        dacc_done_q;
+  logic signed [DACC_HI_W-1:0] dacc_hi_q;
+  logic signed [DACC_LO_W-1:0] dacc_lo_q;
+  logic signed [DACC_HI_W-1:0] dacc_hi_base;
+  logic signed [DACC_LO_W-1:0] dacc_lo_base;
+
+  assign dacc_hi_base = dprod_first_q ? '0 : dacc_hi_q;
+  assign dacc_lo_base = dprod_first_q ? '0 : dacc_lo_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dacc_done_q <= 1'b0;
+    end else begin
+      dacc_done_q <= dprod_valid_q && dprod_last_q && !start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (dprod_valid_q) begin
+      dacc_hi_q <= dacc_hi_base + DACC_HI_W'(dprod_hi_q);
+      dacc_lo_q <= dacc_lo_base + DACC_LO_W'(dprod_lo_q);
+    end
+  end
+
+  // D > 0
+  logic signed [DUPPER_W-1:0] dir_upper;
+  logic        [  DSUM_W-1:0] dir_sum;
+
+  assign dir_upper = DUPPER_W'(dacc_hi_q) + DUPPER_W'(dacc_lo_q >>> DIR_LO_W);
+  assign dir_sum   = {dir_upper, dacc_lo_q[DIR_LO_W-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solver_sup_dir_pos_q <= 1'b0;
+      rho_finished_q       <= 1'b0;
+    end else if (start) begin
+      rho_finished_q <= 1'b0;
+    end else if (dacc_done_q) begin
+      solver_sup_dir_pos_q <= !dir_sum[DSUM_W-1] && (dir_sum != '0);
+      rho_finished_q       <= 1'b1;
+    end
+  end
+
+endmodule
