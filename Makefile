@@ -19,6 +19,10 @@ TOP_CASES   = $(shell $(PYTHON) dv/model/gen.py --list)
 UNIT_CAPTURE_CONFIGS := 4_12 16_12 2_12
 UNIT_REGS_CONFIGS    := 16_12 4_12 2_12
 UNIT_DP_CONFIGS      := $(CONFIGS)
+UNIT_CORR_CONFIGS    := 16_12 8_12 4_12 2_12 16_14
+UNIT_SOLVER_CONFIGS  := 16_12 8_12 4_12 2_12
+UNIT_OG_CONFIGS      := 16_12 8_12 4_12 2_12 16_14
+UNIT_SUPV_CONFIGS    := 16_12 4_12
 
 m_of = $(word 1,$(subst _, ,$(1)))
 n_of = $(word 2,$(subst _, ,$(1)))
@@ -74,7 +78,11 @@ py_res = $(RESULTS)/py_$(1).res
 
 UNIT_RES := $(foreach c,$(UNIT_CAPTURE_CONFIGS),$(RESULTS)/capture_$(c).res) \
             $(foreach c,$(UNIT_REGS_CONFIGS),$(RESULTS)/regs_$(c).res) \
-            $(foreach c,$(UNIT_DP_CONFIGS),$(RESULTS)/datapath_$(c).res)
+            $(foreach c,$(UNIT_DP_CONFIGS),$(RESULTS)/datapath_$(c).res) \
+            $(foreach c,$(UNIT_CORR_CONFIGS),$(RESULTS)/corr_$(c).res) \
+            $(foreach c,$(UNIT_SOLVER_CONFIGS),$(RESULTS)/solver_$(c).res) \
+            $(foreach c,$(UNIT_OG_CONFIGS),$(RESULTS)/og_$(c).res) \
+            $(foreach c,$(UNIT_SUPV_CONFIGS),$(RESULTS)/supervisor_$(c).res)
 
 test: test-py test-unit test-top
 	@$(PYTHON) scripts/summarize.py $(RESULTS) dv/tests/known_issues.txt

@@ -6,13 +6,8 @@
 // PPROT carries no meaning for this slave and is ignored by the specification
 lint_off -rule UNUSEDSIGNAL -file "*/skw_top.sv" -match "*apb_skw_pprot_i*"
 
-// The correlators, the supervisor and the offset and gain loops read these
-// taps. Those units are not built yet, so the taps end at the top level.
+// The settings sample strobe is a scheduler test point that checkers read
 lint_off -rule UNUSEDSIGNAL -file "*/skw_top.sv" -match "*sched_reg_sample*"
-lint_off -rule UNUSEDSIGNAL -file "*/skw_top.sv" -match "*cap_sup_*"
-lint_off -rule UNUSEDSIGNAL -file "*/skw_top.sv" -match "*fine_corr_yd_q*"
-lint_off -rule UNUSEDSIGNAL -file "*/skw_top.sv" -match "*out_corr_*"
-lint_off -rule UNUSEDSIGNAL -file "*/skw_top.sv" -match "*reg_loop_cfg*"
 
 // Package constants describe every configuration and the register map for
 // software and checkers, so one build does not read all of them

@@ -52,6 +52,8 @@ module skw_top
   localparam int YC_W = N + 8;
   localparam int XF_W = N + 10;
   localparam int YD_W = N + 8;
+  localparam int CORR_W = 2 * N + 18;
+  localparam int DERIV_W = 2 * N + 26;
 
   // capture and scheduler
   logic                                          cap_sched_lock;
@@ -61,6 +63,8 @@ module skw_top
   logic                                          sched_cap_measured_q;
   logic                                          sched_cap_out_en_q;
   logic                                          sched_cap_bank_q;
+  logic           [      RATE_W-1:0]             sched_cap_rate_q;
+  skw_window_t                                   sched_loop_window_q;
   logic                                          sched_reg_sample;
   logic                                          sched_reg_locked;
   logic           [       ROT_W-1:0]             sched_reg_rot;
@@ -112,6 +116,39 @@ module skw_top
   skw_coef_t                                     store_bank_entry;
   skw_coef_t      [             1:0][     M-1:0] bank_dp_coef;
 
+  // calibration loop
+  logic                                          corr_solver_valid_q;
+  logic           [           M-1:0][CORR_W-1:0] corr_solver_sum_q;
+  logic           [     DERIV_W-1:0]             corr_solver_deriv_q;
+  logic                                          solver_sup_done_q;
+  logic                                          solver_sup_deriv_pos_q;
+  logic           [       EXP_W-1:0]             solver_sup_deriv_exp_q;
+  logic           [       RES_W-1:0]             solver_sup_residue_q;
+  logic                                          solver_sup_dir_pos_q;
+  logic           [           M-1:0][TAU_UPD_W-1:0] solver_store_update_q;
+  logic                                          og_sup_done_q;
+  logic signed    [ POWER_EXP_W-1:0]             og_sup_power_exp_q;
+  logic           [      NORM_W-1:0]             og_sup_norm_ofs_q;
+  logic           [      NORM_W-1:0]             og_sup_norm_gain_q;
+  logic           [           M-1:0][OFS_UPD_W-1:0] og_store_ofs_update_q;
+  logic           [           M-1:0][GAIN_UPD_W-1:0] og_store_gain_update_q;
+  logic           [             2:0]             store_sup_saturate;
+  skw_decision_t                                 sup_store_decision_q;
+  logic           [      GEAR_W-1:0]             sup_solver_gear;
+  logic                                          sup_solver_applied;
+  logic                                          sup_reg_window_done;
+  logic                                          sup_reg_reject;
+  logic                                          sup_reg_hold;
+  logic           [     CAUSE_W-1:0]             sup_reg_cause;
+  logic           [       EXP_W-1:0]             sup_reg_deriv_exp;
+  logic                                          sup_reg_deriv_pos;
+  logic           [       RES_W-1:0]             sup_reg_residue;
+  logic           [       EXP_W-1:0]             sup_reg_power_exp;
+  logic           [      GEAR_W-1:0]             sup_reg_gear;
+  logic                                          sup_reg_snapshot;
+  logic                                          store_reg_saturate;
+  logic                                          store_reg_rollback;
+
   // ==========================================================================
   // Capture and scheduler
   // ==========================================================================
@@ -131,6 +168,7 @@ module skw_top
       .sched_cap_measured_q (sched_cap_measured_q),
       .sched_cap_out_en_q   (sched_cap_out_en_q),
       .sched_cap_bank_q     (sched_cap_bank_q),
+      .sched_cap_rate_q     (sched_cap_rate_q),
       .cap_og_frame_q       (cap_og_frame_q),
       .cap_og_word_q        (cap_og_word_q),
       .cap_og_mark_q        (cap_og_mark_q),
@@ -152,6 +190,7 @@ module skw_top
       .rst_ni               (rst_sync_n),
       .cap_sched_lock       (cap_sched_lock),
       .reg_sched_cfg        (reg_sched_cfg),
+      .reg_loop_cfg         (reg_loop_cfg),
       .store_sched_swap     (store_sched_swap),
       .sched_div_skip_q     (skw_div_skip_o),
       .sched_reg_sample     (sched_reg_sample),
@@ -165,7 +204,9 @@ module skw_top
       .sched_cap_skip_next_q(sched_cap_skip_next_q),
       .sched_cap_measured_q (sched_cap_measured_q),
       .sched_cap_out_en_q   (sched_cap_out_en_q),
-      .sched_cap_bank_q     (sched_cap_bank_q)
+      .sched_cap_bank_q     (sched_cap_bank_q),
+      .sched_cap_rate_q     (sched_cap_rate_q),
+      .sched_loop_window_q  (sched_loop_window_q)
   );
 
   // ==========================================================================
@@ -180,9 +221,16 @@ module skw_top
       .cap_og_frame_q   (cap_og_frame_q),
       .cap_og_word_q    (cap_og_word_q),
       .cap_og_mark_q    (cap_og_mark_q),
-      .bank_dp_coef     (bank_dp_coef),
-      .og_coarse_frame_q(og_coarse_frame_q),
-      .og_coarse_y_q    (og_coarse_y_q)
+      .bank_dp_coef          (bank_dp_coef),
+      .og_coarse_frame_q     (og_coarse_frame_q),
+      .og_coarse_y_q         (og_coarse_y_q),
+      .sched_loop_window_q   (sched_loop_window_q),
+      .og_sup_done_q         (og_sup_done_q),
+      .og_sup_power_exp_q    (og_sup_power_exp_q),
+      .og_sup_norm_ofs_q     (og_sup_norm_ofs_q),
+      .og_sup_norm_gain_q    (og_sup_norm_gain_q),
+      .og_store_ofs_update_q (og_store_ofs_update_q),
+      .og_store_gain_update_q(og_store_gain_update_q)
   );
 
   skw_coarse_corr #(
@@ -234,6 +282,83 @@ module skw_top
   assign skw_axis_tdata_o = out_axis_tdata;
 
   // ==========================================================================
+  // Calibration loop
+  // ==========================================================================
+  skw_corr_bank #(
+      .M(M),
+      .N(N)
+  ) u_corr_bank (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_sync_n),
+      .out_corr_frame_q   (out_corr_frame_q),
+      .out_corr_sample_q  (out_corr_sample_q),
+      .fine_corr_yd_q     (fine_corr_yd_q),
+      .corr_solver_valid_q(corr_solver_valid_q),
+      .corr_solver_sum_q  (corr_solver_sum_q),
+      .corr_solver_deriv_q(corr_solver_deriv_q)
+  );
+
+  skw_solver #(
+      .M(M),
+      .N(N)
+  ) u_solver (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_sync_n),
+      .corr_solver_valid_q   (corr_solver_valid_q),
+      .corr_solver_sum_q     (corr_solver_sum_q),
+      .corr_solver_deriv_q   (corr_solver_deriv_q),
+      .sched_loop_window_q   (sched_loop_window_q),
+      .sup_solver_gear       (sup_solver_gear),
+      .sup_solver_applied    (sup_solver_applied),
+      .solver_sup_done_q     (solver_sup_done_q),
+      .solver_sup_deriv_pos_q(solver_sup_deriv_pos_q),
+      .solver_sup_deriv_exp_q(solver_sup_deriv_exp_q),
+      .solver_sup_residue_q  (solver_sup_residue_q),
+      .solver_sup_dir_pos_q  (solver_sup_dir_pos_q),
+      .solver_store_update_q (solver_store_update_q)
+  );
+
+  skw_supervisor #(
+      .M(M),
+      .N(N)
+  ) u_supervisor (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_sync_n),
+      .sched_store_decide    (sched_store_decide),
+      .sched_loop_window_q   (sched_loop_window_q),
+      .reg_store_load_pending(reg_store_load_pending),
+      .store_reg_load_done   (store_reg_load_done),
+      .cap_sup_stats_valid   (cap_sup_stats_valid),
+      .cap_sup_clip_count    (cap_sup_clip_count),
+      .cap_sup_stuck         (cap_sup_stuck),
+      .cap_sup_bad           (cap_sup_bad),
+      .cap_reg_rot_fault     (cap_reg_rot_fault),
+      .solver_sup_done_q     (solver_sup_done_q),
+      .solver_sup_deriv_pos_q(solver_sup_deriv_pos_q),
+      .solver_sup_dir_pos_q  (solver_sup_dir_pos_q),
+      .solver_sup_deriv_exp_q(solver_sup_deriv_exp_q),
+      .solver_sup_residue_q  (solver_sup_residue_q),
+      .og_sup_done_q         (og_sup_done_q),
+      .og_sup_power_exp_q    (og_sup_power_exp_q),
+      .og_sup_norm_ofs_q     (og_sup_norm_ofs_q),
+      .og_sup_norm_gain_q    (og_sup_norm_gain_q),
+      .store_sup_saturate    (store_sup_saturate),
+      .sup_store_decision_q  (sup_store_decision_q),
+      .sup_solver_gear       (sup_solver_gear),
+      .sup_solver_applied    (sup_solver_applied),
+      .sup_reg_window_done   (sup_reg_window_done),
+      .sup_reg_reject        (sup_reg_reject),
+      .sup_reg_hold          (sup_reg_hold),
+      .sup_reg_cause         (sup_reg_cause),
+      .sup_reg_deriv_exp     (sup_reg_deriv_exp),
+      .sup_reg_deriv_pos     (sup_reg_deriv_pos),
+      .sup_reg_residue       (sup_reg_residue),
+      .sup_reg_power_exp     (sup_reg_power_exp),
+      .sup_reg_gear          (sup_reg_gear),
+      .sup_reg_snapshot      (sup_reg_snapshot)
+  );
+
+  // ==========================================================================
   // Registers, coefficient store and banks
   // ==========================================================================
   skw_regfile #(
@@ -272,18 +397,18 @@ module skw_top
       .store_reg_load_refused(store_reg_load_refused),
       .store_reg_snap        (store_reg_snap),
       .bank_reg_coef         (bank_dp_coef),
-      // every decision ends a window, with or without the supervisor's verdict
-      .sup_reg_window_done   (sched_store_decide),
-      .sup_reg_reject        (1'b0),
-      .sup_reg_cause         ('0),
-      .sup_reg_deriv_exp     ('0),
-      .sup_reg_deriv_pos     (1'b0),
-      .sup_reg_residue       ('0),
-      .sup_reg_power_exp     ('0),
-      .sup_reg_gear          ('0),
-      .sup_reg_snapshot      (1'b0),
-      .store_reg_saturate    (1'b0),
-      .store_reg_rollback    (1'b0)
+      .sup_reg_window_done   (sup_reg_window_done),
+      .sup_reg_reject        (sup_reg_reject),
+      .sup_reg_hold          (sup_reg_hold),
+      .sup_reg_cause         (sup_reg_cause),
+      .sup_reg_deriv_exp     (sup_reg_deriv_exp),
+      .sup_reg_deriv_pos     (sup_reg_deriv_pos),
+      .sup_reg_residue       (sup_reg_residue),
+      .sup_reg_power_exp     (sup_reg_power_exp),
+      .sup_reg_gear          (sup_reg_gear),
+      .sup_reg_snapshot      (sup_reg_snapshot),
+      .store_reg_saturate    (store_reg_saturate),
+      .store_reg_rollback    (store_reg_rollback)
   );
 
   skw_coef_store #(
@@ -303,6 +428,15 @@ module skw_top
       .store_reg_load_done   (store_reg_load_done),
       .store_reg_load_refused(store_reg_load_refused),
       .store_reg_snap        (store_reg_snap),
+      .solver_store_update_q (solver_store_update_q),
+      .solver_sup_done_q     (solver_sup_done_q),
+      .og_store_ofs_update_q (og_store_ofs_update_q),
+      .og_store_gain_update_q(og_store_gain_update_q),
+      .og_sup_done_q         (og_sup_done_q),
+      .store_sup_saturate    (store_sup_saturate),
+      .sup_store_decision_q  (sup_store_decision_q),
+      .store_reg_saturate    (store_reg_saturate),
+      .store_reg_rollback    (store_reg_rollback),
       .store_bank_we         (store_bank_we),
       .store_bank_sel        (store_bank_sel),
       .store_bank_index      (store_bank_index),

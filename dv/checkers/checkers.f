@@ -7,3 +7,8 @@ dv/checkers/skw_capture_bind.sv
 dv/checkers/skw_datapath_checker.sv
 dv/checkers/skw_regfile_checker.sv
 dv/checkers/skw_store_checker.sv
+dv/checkers/skw_corr_checker.sv
+dv/checkers/skw_solver_checker.sv
+dv/checkers/skw_og_checker.sv
+dv/checkers/skw_og_bind.sv
+dv/checkers/skw_supervisor_checker.sv
