@@ -33,8 +33,8 @@ The table below lists the findings of the first review.
        walks by half an LSB per window and the output DC drifts to its limit. The gain loop drifts the same way.
      - High
      - Both loops form exact zero-sum integer updates (interface specification, Section 9.5).
-     - Not built yet. Planned: a run of at least 200 windows with a steady tone and offset and gain mismatch, checking
-       that the sums never change.
+     - ``make test``: the top case ``loop_sums`` (24 windows at L = 2^10 in CI, every update vector and the sums of
+       offsets and gains checked), and the offset and gain checker assertions in every simulation.
    * - R2
      - At M = 4 with a skip at frame f+1, the plan flagged positions of frame f+1 as early-terminated, while the
        conversions cut short are positions 1 to 3 of frame f. The capture check would have rejected every window.
@@ -63,14 +63,17 @@ The table below lists the findings of the first review.
      - High
      - Freeze and loop disable block commit, snapshot and rollback and hold the supervisor's counts. A host load is
        the only thing that moves a coefficient under freeze (Sections 10.2 and 11).
-     - Not built yet. Planned: the same sequence in simulation and the formal freeze proof.
+     - ``make test``: the top case ``loop_freeze`` (snapshot, freeze, residue rise, host load under freeze), and
+       ``make formal``: the store proof that a decision with no apply bit changes no coefficient.
    * - R6
      - The snapshot reference was a running minimum, so after a level drop no window beat it, snapshots stopped and a
        later rollback restored stale coefficients.
      - Medium
      - The reference is a slow running average of accepted residues and restarts after a rollback or host load
        (Section 10.2).
-     - Not built yet. Planned: tone, a 20 dB level drop, back, then band-limited noise, with snapshots in every phase.
+     - ``make test``: the top case ``loop_snapshots`` (tone, a 20 dB level drop, back, low-passed noise, a snapshot
+       in every phase). A forced growth rolling back to a snapshot of the current phase is covered by
+       ``loop_rollback`` on a drifting input, not after a level change.
    * - R7
      - At M = 4, staged skews (+0.10, -0.10, -0.10, -0.10) Ts project to +0.15 Ts, outside the store's range.
      - Medium
@@ -105,8 +108,8 @@ The table below lists the findings of the first review.
      - The normalized loop gain spans about 0.7 to 1.8, so a skew step of 1 comes close to the stability limit of 2.
      - Medium
      - The smallest legal skew step shift is 1 and its reset value is 1 (Section 12.3).
-     - ``make test``: the top case ``apb_errors`` writes a shift of 0 and expects PSLVERR. Convergence at both ends of
-       the range is not built yet.
+     - ``make test``: the top cases ``apb_errors`` and ``loop_step_range`` (a write of 0 answered with PSLVERR, and
+       convergence on a tone at SKEW_SHIFT 1 and 6).
 
 3 Second review
 ===============
@@ -128,7 +131,8 @@ The table below lists the cases of the second review of the plan.
      - High
      - The derivative correlator follows the pair of sub-ADCs 0 and 1 wherever the rotation places it, so whole
        rotation cycles average over all positions (Section 9.2).
-     - Not built yet. Planned: a tone at fs/8 at several phases with intervention on, S positive in every window.
+     - ``make test``: the top case ``loop_deriv`` (a tone at fs/8 at several phases, intervention on, S positive in
+       every window).
    * - S2
      - At M = 16 with L = 2^13 and low-passed noise, the estimator noise at a step of 1/2 keeps the skews wandering
        by about 0.007 Ts rms, worse than no correction.

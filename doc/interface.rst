@@ -216,7 +216,7 @@ rotation cycles at each of the three periods, so every sub-ADC is skipped equall
 correlator sees the same number of pairs.
 
 Any fixed skip period makes one tone near each k*fs/M look stationary to every sub-ADC. At period P that is the tone
-at ``k*fs/M + fs/(M^2*P)``, because each skip takes back the phase drift of the preceding P frames. Such a tone appears
+at ``k*fs/M + k*fs/(M^2*P)`` (to first order), because each skip takes back the phase drift of the preceding P frames. Such a tone appears
 to the offset and gain estimators as a per-sub-ADC offset, and to the pair correlators as skew. A tone that is
 stationary, or drifts by half a cycle per window, at one of the three periods drifts by at least one whole cycle per
 window at another. The agreement check of Section 9.7 uses this to hold a loop whose estimate is biased by such a tone.
@@ -500,8 +500,8 @@ A window is accepted when none of the causes in the table below holds. Each caus
 Bit    Cause        Condition
 =====  ===========  ==================================================================================
 0      BAD_FRAME    A measured frame or the frame after the last measured frame was marked bad
-1      ROTATION     The rotation fault is latched
-2      LOW_POWER    EP < PWR_MIN_EXP
+1      ROTATION     The rotation fault is latched by a frame at least 3 frames before the decision frame
+2      LOW_POWER    EP < PWR_MIN_EXP, with EP signed (Section 9.5)
 3      CLIP         More than CLIP_MAX clipped samples in the measured frames
 4      STUCK        Some sub-ADC delivered the same upper N-U bits in every measured frame, none missing
 5      DERIVATIVE   S <= 0, k < DEXP_MIN or k > DEXP_MAX
@@ -548,8 +548,10 @@ them goes through the steps below in order, and every comparison uses REF as it 
 7. REF is updated as ``REF = REF + ((RES - REF) >>> REF_SHIFT)``.
 
 Every applied window keeps its residue vector as the last applied one, including a window that stops at step 1 or 3.
-REF becomes invalid after a rollback and a carried-out host load. The gear and the gear run return to zero after
-reset, a rollback, a carried-out host load and a change of any STEP field (Section 8.1). The solver of a window uses
+A run reaches its limit when its count, after the window's own increment, is at least the limit, so lowering a limit
+below a running count fires at the next counting window. After a rollback and a carried-out host load REF is
+invalid and the good run, the growth run, the gear run and the gear are zero. The gear and the gear run also return to
+zero after reset and at a change of any STEP field (Section 8.1). The solver of a window uses
 the gear left by the previous decision, after any such return to zero.
 
 A window whose skew update is not applied changes none of these values, because its residue did not fall only
@@ -617,7 +619,7 @@ Offset  Name              Access  Fields
 0x040   STATUS            RW1C    Sticky event bits, Section 13
 0x044   IRQ_EN            RW      Interrupt enables, same bit positions as STATUS
 0x048   STATE             RO      [0] LOCKED, [1] LOAD_PENDING, [2] BANK, [3] ROT_FAULT, [7:4] ROT,
-                                  [11:8] GEAR
+                                  [11:8] GEAR as left by the last decision
 0x04C   WINDOW_CNT        RO      Decisions since reset
 0x050   MISSING_CNT       RO      Missing words
 0x054   ET_ERR_CNT        RO      Frames with an early-termination error
@@ -630,7 +632,7 @@ Offset  Name              Access  Fields
 0x070   DIAG_DERIV        RO      Last window: [5:0] k, [8] S > 0
 0x074   DIAG_RESIDUE      RO      Last window: RES
 0x078   DIAG_CAUSE        RO      Last window: [5:0] reject causes, [8:6] hold causes, Section 10.1
-0x07C   DIAG_POWER        RO      Last window: [5:0] EP
+0x07C   DIAG_POWER        RO      Last window: [5:0] EP in two's complement, [31:6] zero
 0x100   STAGE_SKEW[m]     RW      Staged skew, signed 22 bits
 0x140   STAGE_OFS[m]      RW      Staged offset, signed 16 bits
 0x180   STAGE_GAIN[m]     RW      Staged gain, signed 16 bits
