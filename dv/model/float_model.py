@@ -3,17 +3,32 @@
 # ============================================================================
 
 import re
+from dataclasses import dataclass
 from functools import lru_cache
 from pathlib import Path
 
 import numpy as np
 
-from stimulus import SubAdcArray, Tone, clog2
+from stimulus import Signal, SubAdcArray, clog2
 
 PACKAGE = Path(__file__).resolve().parents[2] / "rtl" / "skw_filter_pkg.sv"
-WINDOW_GAP = 256
 BLACKMAN_HARRIS = (0.35875, 0.48829, 0.14128, 0.01168)
 LEAKAGE_BINS = 5
+
+# window timing and store widths of the specification
+WINDOW_GAP         = 256
+FIRST_WINDOW_FRAME = 64
+RATES              = 3
+RESIDUE_LIMIT      = 2**32 - 1
+NORM_LIMIT         = 2**32 - 1
+SKEW_STORE_WIDTH   = 22
+OFFSET_STORE_WIDTH = 16
+GAIN_STORE_WIDTH   = 16
+LOOPS              = ("skew", "offset", "gain")
+
+# skip phase dither, a 16-bit Galois LFSR of x^16 + x^14 + x^13 + x^11 + 1
+DITHER_SEED        = 0xACE1
+DITHER_TAPS        = 0xB400
 
 
 # ============================================================================
@@ -276,150 +291,414 @@ def leading_one_product(a, b):
     return np.where(zero, 0, np.sign(a) * np.sign(b) * (2.0 ** (ka + kb)))
 
 
-def window_statistics(r, derivative, tags, broken, m, products="exact"):
-    """Correlator sums C_m over unbroken pairs and the derivative sum S of pairs starting on tag 0."""
-    first, second = r[:-1], r[1:]
-    keep = ~broken
-    if products == "mitchell":
-        pair = mitchell(np.round(first), np.round(second)).astype(float)
-        slope = leading_one_product(np.round(second), np.floor(derivative[:-1])).astype(float)
-    else:
-        pair = first * second
-        slope = second * derivative[:-1]
-    correlations = np.bincount(tags[:-1][keep], weights=pair[keep], minlength=m)
-    start_zero = keep & (tags[:-1] == 0)
-    return correlations, float(np.sum(slope[start_zero]))
-
-
-def skew_update(correlations, slope, m, step, power_of_two=True):
-    """Residue estimate of equation (16) scaled by the step; zero-sum by construction."""
-    e = correlations - np.roll(correlations, 1)
-    if slope <= 0:
-        return np.zeros(m), e
-    scale = ceil_pow2(slope) if power_of_two else slope
-    return step * (u_pseudo_inverse(m) @ e) / scale, e
-
-
 # ============================================================================
-# Closed-loop float estimator
+# Loop settings and skip schedule
 # ============================================================================
 
-def skip_count(frames, period, phase, first_frame=64):
-    """Skips up to and including each frame, with skip frames f >= 64 and f mod period = phase."""
-    frames = np.asarray(frames, np.int64)
-    first = first_frame + (phase - first_frame) % period
-    return np.where(frames >= first, (frames - first) // period + 1, 0)
+@dataclass
+class LoopSettings:
+    """Register fields at their reset values, and switches for the loop rules.
 
-
-def run_loop(m, n, signal, cycles, log2_l=13, seed=1, array=None, filters="ideal", skew_shift=1, step=None,
-             power_of_two=True, products="exact", intervention=False, log2_period=None, phase=0,
-             offset_gain=False, offset_shift=2, gain_shift=2, measure_every=1, package_path=None,
-             gear=False, skew_shift_max=9, gear_run_limit=8, ref_shift=3):
-    """Runs the estimation and correction loop window by window; returns per-cycle figures.
-
-    With gear set, the step shift grows as the supervisor's residue watch orders: the residue is the sum of the
-    differences e normalized by the derivative term, and its running reference is an average of past residues.
+    With every switch at False or 0 the offset and gain stores have no extra fraction bits, their shifts ignore the
+    gear, the gear steps every GEAR_RUN counted windows, growth needs no two-sided residue agreement, every growth
+    window clears the gear, and the skip phase is PHASE in every window.
     """
-    array = array or SubAdcArray(m, n, seed, offset_sigma=0.0, gain_sigma=0.0)
-    chosen = filters_for(m, n, filters, package_path) if isinstance(filters, str) else filters
-    length = 1 << log2_l
-    period = 1 << (log2_period if log2_period is not None else log2_l - clog2(m))
-    base_step = 12 * m / 2 ** (clog2(m) + 4) * 2.0**-skew_shift if step is None else step
-    gear_value, gear_count, residue_reference = 0, 0, None
-    reach = max(len(chosen["h1"]), len(chosen["h2"])) + len(chosen["hc"])
-    pad = -(-reach // m) + 2
-    skew = np.zeros(m)
-    offset = np.zeros(m)
-    gain = np.zeros(m)
-    rng = np.random.default_rng([seed, 101])
-    frame0 = 64
-    history = []
 
-    for cycle in range(cycles):
-        source = signal(cycle) if callable(signal) and not hasattr(signal, "evaluate") else signal
-        frames = np.arange(frame0 - pad, frame0 + length + pad, dtype=np.int64)
-        if intervention:
-            counts = skip_count(frames, period, phase)
-            skip_here = np.diff(np.r_[skip_count(frames[:1] - 1, period, phase), counts]) > 0
-            skip_next = np.r_[skip_here[1:], skip_count(frames[-1:] + 1, period, phase) > counts[-1]]
-            rotation = counts % m
+    log2_l:              int  = 13
+    log2_period:         int  = None
+    phase:               int  = 0
+    intervention:        bool = True
+    skew_enable:         bool = True
+    offset_enable:       bool = True
+    gain_enable:         bool = True
+    skew_shift:          int  = 1
+    skew_shift_max:      int  = 12
+    offset_shift:        int  = 2
+    gain_shift:          int  = 2
+    gear_run:            int  = 1
+    agree_shift:         int  = 1
+    ref_shift:           int  = 2
+    snap_run:            int  = 4
+    roll_run:            int  = 3
+    growth_shift:        int  = 2
+    clip_max:            int  = 64
+    dexp_min:            int  = 8
+    dexp_max:            int  = 63
+    pwr_min_exp:         int  = None
+    store_extra_bits:    int  = 16
+    shared_gear:         bool = True
+    doubling_gear:       bool = True
+    consistent_growth:   bool = True
+    rollback_drops_gear: bool = True
+    phase_dither:        bool = True
+
+
+class SkipSchedule:
+    """Windows from frame 64, L + 256 frames apart; skip period PERIOD, PERIOD/2, PERIOD/4 by window."""
+
+    def __init__(self, m, settings):
+        self.length = 1 << settings.log2_l
+        self.span = self.length + WINDOW_GAP
+        self.log2_period = settings.log2_l - clog2(m) if settings.log2_period is None else settings.log2_period
+        self.phase = settings.phase
+        self.enabled = settings.intervention
+        self.dither = settings.phase_dither
+        self.states = [DITHER_SEED]
+
+    def window_start(self, window):
+        return FIRST_WINDOW_FRAME + window * self.span
+
+    def period(self, window):
+        return 1 << (self.log2_period - np.asarray(window) % RATES)
+
+    def window_phase(self, window):
+        """PHASE, plus the dither state of the window when dithering."""
+        window = np.asarray(window, np.int64)
+        if not self.dither:
+            return np.full(window.shape, self.phase, np.int64)
+        while len(self.states) <= int(np.max(window, initial=0)):
+            state = self.states[-1]
+            self.states.append((state >> 1) ^ (DITHER_TAPS if state & 1 else 0))
+        return self.phase + np.asarray(self.states, np.int64)[window]
+
+    def skip(self, frames):
+        frames = np.asarray(frames, np.int64)
+        if not self.enabled:
+            return np.zeros(frames.shape, bool)
+        window = np.maximum(frames - FIRST_WINDOW_FRAME, 0) // self.span
+        return (frames >= FIRST_WINDOW_FRAME) & ((frames - self.window_phase(window)) % self.period(window) == 0)
+
+    def skips_before(self, frame):
+        """Number of skip frames from frame 64 up to frame - 1."""
+        if not self.enabled or frame <= FIRST_WINDOW_FRAME:
+            return 0
+        windows = np.arange((frame - 1 - FIRST_WINDOW_FRAME) // self.span + 1)
+        low = self.window_start(windows)
+        high = np.minimum(self.window_start(windows + 1), frame)
+        period = self.period(windows)
+        first = self.window_phase(windows) % period
+        return int(np.sum((high - 1 - first) // period - (low - 1 - first) // period))
+
+
+# ============================================================================
+# Closed loop: estimation, agreement, supervisor and decision per window
+# ============================================================================
+
+def shift_right(values, shift):
+    """Arithmetic shift right of integers, a left shift for a negative amount."""
+    values = np.asarray(values, np.int64)
+    return values >> shift if shift >= 0 else values << -shift
+
+
+def in_range(values, width):
+    return bool(np.all((values >= -(1 << (width - 1))) & (values < (1 << (width - 1)))))
+
+
+def saturate16(values):
+    return np.clip(values, -(1 << 15), (1 << 15) - 1)
+
+
+def gain_truth(array):
+    """Gains that equalize sub-ADC powers at zero sum, the fixed point of the gain loop."""
+    inverse = 1 / array.gain
+    return inverse / inverse.mean() - 1
+
+
+class CalibrationLoop:
+    """Window-level closed loop with integer estimator arithmetic and floating-point correction.
+
+    Correlator sums, solver, offset and gain updates, agreement check and supervisor follow the integer rules of the
+    specification. The correction path (offset, gain, coarse and fine stages) is computed in floating point from the
+    integer store values, without the intermediate roundings of y, tau1, tau2 and the filter outputs.
+    """
+
+    def __init__(self, m, n, settings=None, array=None, seed=1, filters="ideal", products="mitchell",
+                 package_path=None):
+        self.m, self.n, self.lm = m, n, clog2(m)
+        self.settings = settings or LoopSettings()
+        self.array = array or SubAdcArray(m, n, seed)
+        self.filters = filters_for(m, n, filters, package_path) if isinstance(filters, str) else filters
+        self.products = products
+        self.schedule = SkipSchedule(m, self.settings)
+        self.rng = np.random.default_rng([seed, 101])
+        reach = max(len(self.filters["h1"]), len(self.filters["h2"])) + len(self.filters["hc"])
+        self.pad = -(-reach // m) + 2
+        self.u_table = u_integer(m).astype(np.int64)
+        extra = self.settings.store_extra_bits
+        self.widths = {"skew": SKEW_STORE_WIDTH, "offset": OFFSET_STORE_WIDTH + extra,
+                       "gain": GAIN_STORE_WIDTH + extra}
+        self.window = 0
+        self.store = {name: np.zeros(m, np.int64) for name in LOOPS}
+        self.snapshot = {name: values.copy() for name, values in self.store.items()}
+        self.history = [None] * RATES
+        self.records = []
+        self.previous_residue = np.zeros(m, np.int64)
+        self.restart_supervisor()
+
+    def restart_supervisor(self):
+        self.reference, self.reference_valid = 0, False
+        self.good_run = self.growth_run = self.gear_run = self.gear = 0
+
+    # ------------------------------------------------------------------------
+    # Measurement
+    # ------------------------------------------------------------------------
+
+    def convert(self, source):
+        m = self.m
+        start = self.schedule.window_start(self.window)
+        frames = np.arange(start - self.pad, start + self.schedule.length + self.pad, dtype=np.int64)
+        skip_here = self.schedule.skip(frames)
+        skip_next = self.schedule.skip(frames + 1)
+        rotation = (self.schedule.skips_before(int(frames[0])) + np.cumsum(skip_here)) % m
+        code, early, tags = self.array.convert(source, frames, rotation, skip_next, self.rng)
+        unresolved = self.array.u
+        filled = np.where(early, (code >> unresolved << unresolved) | (1 << (unresolved - 1)), code)
+        return frames, code.ravel(), filled.ravel().astype(float), tags.ravel(), skip_here
+
+    def measure(self, source):
+        m, n = self.m, self.n
+        frames, code, x, tags, skip_here = self.convert(source)
+        skew, offset, gain = self.applied()
+        y = (x - offset[tags]) * (1 + gain[tags])
+        xf, derivative = correct(x, tags, skew, offset, gain, self.filters)
+        r = output_round(xf, n).astype(np.int64)
+
+        # pairs whose second sample opens a skip frame are broken
+        first, last = self.pad * m, (self.pad + self.schedule.length) * m
+        second = np.arange(first + 1, last + 1)
+        unbroken = ~((second % m == 0) & skip_here[second // m])
+        pair_tags = tags[first:last]
+        if self.products == "mitchell":
+            pairs = mitchell(r[first:last], r[first + 1:last + 1])
+            slopes = leading_one_product(r[first + 1:last + 1], np.floor(derivative[first:last]).astype(np.int64))
         else:
-            skip_here = np.zeros(len(frames), bool)
-            skip_next = skip_here
-            rotation = np.zeros(len(frames), np.int64)
-        code, early, tags = array.convert(source, frames, rotation, skip_next, rng)
-        u = array.u
-        x = np.where(early, (code >> u << u) | (1 << (u - 1)), code).astype(float).ravel()
-        tags = tags.ravel()
+            pairs = r[first:last] * r[first + 1:last + 1]
+            slopes = r[first + 1:last + 1] * derivative[first:last]
+        correlations = np.bincount(pair_tags[unbroken], weights=pairs[unbroken], minlength=m)
+        slope = float(np.sum(slopes[unbroken & (pair_tags == 0)]))
 
-        xf, derivative = correct(x, tags, skew, offset, gain, chosen)
-        r = output_round(xf, n)
-        inner = slice(pad * m, (pad + length) * m + 1)
-        window_r, window_d, window_tags = r[inner], derivative[inner], tags[inner]
-        second = np.arange(pad * m + 1, pad * m + len(window_r))
-        broken = (second % m == 0) & skip_here[second // m]
+        rounded = np.floor(y[first:last] + 0.5)
+        first_sums = np.bincount(pair_tags, weights=rounded, minlength=m)
+        second_sums = np.bincount(pair_tags, weights=rounded**2, minlength=m)
+        clipped = np.sum((code[first:last] == -(1 << (n - 1))) | (code[first:last] == (1 << (n - 1)) - 1))
+        return {"frames": frames, "output": r[first:last], "correlations": np.round(correlations).astype(np.int64),
+                "slope": slope, "first_sums": np.round(first_sums).astype(np.int64),
+                "second_sums": np.round(second_sums).astype(np.int64), "clipped": int(clipped)}
 
-        correlations, slope = window_statistics(window_r, window_d, window_tags, broken, m, products)
-        update, differences = skew_update(correlations, slope, m, base_step * 2.0**-gear_value, power_of_two)
+    # ------------------------------------------------------------------------
+    # Solver and offset and gain updates
+    # ------------------------------------------------------------------------
 
-        figures = {"cycle": cycle, "slope": slope, "gear": gear_value}
-        if gear and slope > 0:
-            residue_sum = np.sum(np.abs(differences)) / ceil_pow2(slope)
-            if residue_reference is None:
-                residue_reference = residue_sum
+    def solve(self, measurement):
+        s, m, lm = self.settings, self.m, self.lm
+        differences = measurement["correlations"] - np.roll(measurement["correlations"], 1)
+        slope = measurement["slope"]
+        solution = {"k": None, "residue": None, "rho": None, "skew": None}
+        if slope > 0:
+            exponent = clog2(int(slope))
+            base_shift = exponent + lm + 4 - 24
+            rho = shift_right(differences, base_shift)
+            scaled = shift_right(differences, base_shift + min(s.skew_shift + self.gear, s.skew_shift_max))
+            solution.update(k=exponent, rho=rho, residue=min(int(np.sum(np.abs(rho))), RESIDUE_LIMIT),
+                            skew=self.u_table @ scaled)
+
+        # offset and gain updates
+        log2_l, extra = s.log2_l, s.store_extra_bits
+        gear = self.gear if s.shared_gear else 0
+        first = shift_right(measurement["first_sums"], log2_l + lm + s.offset_shift + gear - 6 - extra)
+        power = clog2(int(np.sum(measurement["second_sums"]))) - log2_l - lm
+        second = shift_right(measurement["second_sums"],
+                             log2_l + lm + s.gain_shift + gear + power + 1 - 16 - extra)
+        solution.update(offset=m * first - first.sum(), gain=second.sum() - m * second, power=power)
+        return solution
+
+    def causes(self, measurement, solution):
+        s = self.settings
+        minimum_power = 2 * self.n - 14 if s.pwr_min_exp is None else s.pwr_min_exp
+        causes = []
+        if solution["power"] < minimum_power:
+            causes.append("LOW_POWER")
+        if measurement["clipped"] > s.clip_max:
+            causes.append("CLIP")
+        if solution["k"] is None or not s.dexp_min <= solution["k"] <= s.dexp_max:
+            causes.append("DERIVATIVE")
+        return causes
+
+    # ------------------------------------------------------------------------
+    # Agreement across skip rates
+    # ------------------------------------------------------------------------
+
+    def agreement(self, norms, rate):
+        """Per loop, whether this window's norm is at most 2^AGREE_SHIFT times the last one at both other rates.
+
+        The entry "consistent" tells whether the skew residue is also at least 2^-AGREE_SHIFT times both of them.
+        """
+        names = list(norms) + ["consistent"]
+        if not self.settings.intervention:
+            return {name: True for name in names}
+        others = [self.history[(rate + step) % RATES] for step in (1, 2)]
+        if any(other is None for other in others):
+            return {name: False for name in names}
+        shift = self.settings.agree_shift
+        result = {name: all(norms[name] <= other[name] << shift for other in others) for name in norms}
+        result["consistent"] = result["skew"] and all(other["skew"] <= norms["skew"] << shift for other in others)
+        return result
+
+    # ------------------------------------------------------------------------
+    # Residue watch, gear and rollback
+    # ------------------------------------------------------------------------
+
+    def watch(self, residue, rho, consistent):
+        """Supervisor steps for a window whose skew update is applied; returns (snapshot, rollback, growth)."""
+        s = self.settings
+        previous, self.previous_residue = self.previous_residue, rho
+        if not self.reference_valid:
+            self.reference, self.reference_valid = residue, True
+            return False, False, False
+        reference = self.reference
+        jump = residue > reference << s.growth_shift
+        direction = int(np.sum(saturate16(rho) * saturate16(previous))) > 0
+        growth = jump and direction and (consistent or not s.consistent_growth)
+        if jump and not growth:
+            self.reference, self.good_run, self.growth_run = residue, 0, 0
+            return False, False, False
+
+        snapshot = rollback = False
+        self.good_run = self.good_run + 1 if residue <= 2 * reference else 0
+        if self.good_run >= s.snap_run:
+            snapshot, self.good_run = True, 0
+        self.growth_run = self.growth_run + 1 if growth else 0
+        if self.growth_run >= s.roll_run:
+            rollback, self.growth_run = True, 0
+        if growth:
+            if not s.rollback_drops_gear:
+                self.gear = self.gear_run = 0
+        elif residue >= reference:
+            self.gear_run += 1
+            if self.gear_run >= s.gear_run << (self.gear if s.doubling_gear else 0):
+                self.gear_run = 0
+                if s.skew_shift + self.gear < s.skew_shift_max:
+                    self.gear += 1
+        self.reference = reference + ((residue - reference) >> s.ref_shift)
+        return snapshot, rollback, growth
+
+    # ------------------------------------------------------------------------
+    # One window
+    # ------------------------------------------------------------------------
+
+    def step(self, source, metrics=True):
+        s = self.settings
+        rate = self.window % RATES
+        measurement = self.measure(source)
+        solution = self.solve(measurement)
+        causes = self.causes(measurement, solution)
+        figures = {"window": self.window, "rate": rate, "accepted": not causes, "causes": causes, "gear": self.gear,
+                   "k": solution["k"], "residue": solution["residue"], "reference": self.reference, "held": [],
+                   "saturated": [], "applied": [], "snapshot": False, "rollback": False, "growth": False}
+
+        if not causes:
+            norms = {name: min(int(np.sum(np.abs(solution[name]))), NORM_LIMIT) for name in ("offset", "gain")}
+            norms["skew"] = solution["residue"]
+            agree = self.agreement(norms, rate)
+            self.history[rate] = norms
+            figures["norms"] = norms
+            enabled = {"skew": s.skew_enable, "offset": s.offset_enable, "gain": s.gain_enable}
+            pending = {}
+            for name in LOOPS:
+                if not enabled[name]:
+                    continue
+                updated = self.store[name] + solution[name]
+                if not agree[name]:
+                    figures["held"].append(name)
+                elif not in_range(updated, self.widths[name]):
+                    figures["saturated"].append(name)
+                else:
+                    pending[name] = updated
+
+            rollback = False
+            if "skew" in pending:
+                snapshot, rollback, figures["growth"] = self.watch(solution["residue"], solution["rho"],
+                                                                   agree["consistent"])
+                if snapshot:
+                    self.snapshot = {name: values.copy() for name, values in self.store.items()}
+                    figures["snapshot"] = True
+            if rollback:
+                self.store = {name: values.copy() for name, values in self.snapshot.items()}
+                self.restart_supervisor()
+                self.history = [None] * RATES
+                figures["rollback"] = True
             else:
-                gear_count = gear_count + 1 if residue_sum >= residue_reference else 0
-                if gear_count >= gear_run_limit and skew_shift + gear_value < skew_shift_max:
-                    gear_value, gear_count = gear_value + 1, 0
-                residue_reference += (residue_sum - residue_reference) * 2.0**-ref_shift
-        if cycle % measure_every == 0 or cycle == cycles - 1:
-            measured = r[pad * m:(pad + length) * m]
-            freq = getattr(source, "freq", None)
-            if freq is not None:
-                size = len(measured)
-                figures.update(spectrum_metrics(measured, m, float(freq) * size, coherent=False))
-            else:
-                ideal_index = np.arange(frame0 * m, (frame0 + length) * m)
-                exact = source.evaluate(ideal_index, np.full(len(ideal_index), array.skew.mean()), 0)
-                figures["sndr_db"] = reference_sndr(measured, exact)
-        residue = array.skew - array.skew.mean() - skew
-        figures["residue_rms"] = float(np.sqrt(np.mean(residue**2)))
+                self.store.update(pending)
+                figures["applied"] = sorted(pending)
 
-        if offset_gain:
-            y = ((x - offset[tags]) * (1 + gain[tags]))[pad * m:(pad + length) * m]
-            y_tags = tags[pad * m:(pad + length) * m]
-            means = np.bincount(y_tags, weights=np.round(y), minlength=m) / length
-            powers = np.bincount(y_tags, weights=np.round(y) ** 2, minlength=m) / length
-            offset += 2.0**-offset_shift * (means - means.mean())
-            gain += 2.0 ** -(gain_shift + 1) * (powers.mean() - powers) / ceil_pow2(powers.mean())
+        if metrics:
+            figures.update(self.metrics(source, measurement["output"], measurement["frames"]))
+        figures.update(self.truth_errors())
+        self.records.append(figures)
+        self.window += 1
+        return figures
 
-        skew = skew + update
-        history.append(figures)
-        frame0 += length + WINDOW_GAP
+    def run(self, signal, windows, measure_every=1):
+        """Runs windows with signal, or signal(window) when it is a function; returns their figures."""
+        figures = []
+        for index in range(windows):
+            source = signal(self.window) if callable(signal) and not isinstance(signal, Signal) else signal
+            figures.append(self.step(source, index % measure_every == 0 or index == windows - 1))
+        return figures
 
-    return {"history": history, "skew": skew, "offset": offset, "gain": gain, "array": array,
-            "filters": chosen["name"]}
+    # ------------------------------------------------------------------------
+    # Figures against the array's truth
+    # ------------------------------------------------------------------------
+
+    def applied(self):
+        """Coefficients in effect as floats, offset and gain rounded from their wider stores."""
+        extra = self.settings.store_extra_bits
+        offset, gain = (shift_right(self.store[name] + (1 << extra >> 1), extra) for name in ("offset", "gain"))
+        return store_coefficients(self.store["skew"], offset, gain)
+
+    def metrics(self, source, output, frames):
+        freq = getattr(source, "freq", None)
+        if freq is not None:
+            size = len(output)
+            spectrum = spectrum_metrics(output, self.m, float(freq) * size, coherent=False)
+            bins = spectrum["skew_spur_bins"] + offset_spur_bins(size, self.m)
+            levels = spectrum["skew_spurs_dbc"] + spectrum["offset_spurs_dbc"]
+            clear = [level for spur, level in zip(bins, levels)
+                     if min(abs(spur - spectrum["signal_bin"]), spur) > 2 * LEAKAGE_BINS]
+            return {"sndr_db": spectrum["sndr_db"], "sfdr_db": spectrum["sfdr_db"], "worst_spur_dbc": max(clear)}
+        start = int(frames[self.pad]) * self.m
+        index = np.arange(start, start + len(output))
+        exact = source.evaluate(index, np.full(len(index), self.array.skew.mean()), 0)
+        return {"sndr_db": reference_sndr(output, exact)}
+
+    def truth_errors(self):
+        skew, offset, gain = self.applied()
+        array = self.array
+        skew_error = skew - (array.skew - array.skew.mean())
+        offset_error = offset - (array.offset - array.offset.mean())
+        gain_error = gain - gain_truth(array)
+        return {"skew_rms": float(np.sqrt(np.mean(skew_error**2))),
+                "offset_rms": float(np.sqrt(np.mean(offset_error**2))),
+                "gain_rms": float(np.sqrt(np.mean(gain_error**2)))}
 
 
-def sinusoid_sweep(m, n, frequencies, cycles=100, seeds=(1,), **options):
-    """Final SNDR of the loop for each sinusoid and array seed, and their mean."""
-    figures = []
-    for seed in seeds:
-        for freq in frequencies:
-            run = run_loop(m, n, Tone(freq, amplitude=0.891, phase=0.2 + seed), cycles, seed=seed, **options)
-            figures.append({"seed": seed, "freq": freq, "sndr_db": run["history"][-1]["sndr_db"],
-                            "settled_cycle": converged_within(run["history"])})
-    return figures, float(np.mean([entry["sndr_db"] for entry in figures]))
+def run_loop(m, n, signal, windows, seed=1, array=None, filters="ideal", products="mitchell", measure_every=1,
+             package_path=None, **fields):
+    """Closed loop from reset over a number of windows; fields override LoopSettings."""
+    loop = CalibrationLoop(m, n, LoopSettings(**fields), array, seed, filters, products, package_path)
+    loop.run(signal, windows, measure_every)
+    return loop
 
 
-def converged_within(history, margin_db=1.0, key="sndr_db"):
-    """First cycle from which every later figure stays within margin of the final one."""
-    values = [entry[key] for entry in history if key in entry]
-    final = values[-1]
-    for index in range(len(values)):
-        if all(abs(v - final) <= margin_db for v in values[index:]):
-            return index
-    return len(values)
+def settled_window(history, margin_db=1.0, tail=10, key="sndr_db"):
+    """First window from which every later figure stays above the mean of the last tail figures less margin."""
+    measured = [(entry["window"], entry[key]) for entry in history if key in entry]
+    values = np.array([value for _, value in measured])
+    final = float(np.mean(values[-tail:]))
+    for index, (window, _) in enumerate(measured):
+        if values[index:].min() >= final - margin_db:
+            return window, final
+    return measured[-1][0] + 1, final
 
 
 # ============================================================================

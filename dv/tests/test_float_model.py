@@ -6,6 +6,7 @@
 import argparse
 import sys
 import traceback
+from multiprocessing import Pool
 from pathlib import Path
 
 import numpy as np
@@ -13,11 +14,14 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import float_model as fm
+import loop_study as study
 from stimulus import AmCarriers, SubAdcArray, Tone, coherent_frequency
 
 CONFIGURATIONS = ((16, 12), (8, 12), (4, 12), (2, 12), (16, 10), (16, 14))
 RECORD = 1 << 15
 TARGET_SNDR = 64.5
+SINE_SETTLE = 40
+NOISE_SETTLE = 400
 results = []
 
 
@@ -186,19 +190,86 @@ def test_package(package):
 
 
 # ============================================================================
-# Closed loop
+# Skip schedule and loop arithmetic
+# ============================================================================
+
+def test_schedule():
+    m, log2_l = 8, 10
+    length = 1 << log2_l
+    ok, detail = True, []
+    for dither in (False, True):
+        settings = fm.LoopSettings(log2_l=log2_l, phase=5, phase_dither=dither)
+        schedule = fm.SkipSchedule(m, settings)
+        for window in range(6):
+            start = schedule.window_start(window)
+            frames = np.arange(start, start + length)
+            skips = frames[schedule.skip(frames)]
+            period = length // m >> (window % fm.RATES)
+            before = schedule.skips_before(start)
+            skipped = (before + np.arange(len(skips))) % m
+            phase = int(schedule.window_phase(window))
+            ok &= (len(skips) == length // period and np.all(np.diff(skips) == period)
+                   and np.all(skips % period == phase % period) and np.all(np.bincount(skipped, minlength=m)
+                                                                           == len(skips) // m))
+        early = fm.SkipSchedule(m, settings).skip(np.arange(fm.FIRST_WINDOW_FRAME))
+        off = fm.SkipSchedule(m, fm.LoopSettings(log2_l=log2_l, intervention=False)).skip(np.arange(4096))
+        ok &= not early.any() and not off.any()
+        detail.append(f"dither {'on' if dither else 'off'}")
+    check("skip_schedule M=8", ok, "L/P skips per window at P, P/2, P/4 in turn, at PHASE modulo P, every sub-ADC "
+          "skipped equally, none before frame 64 or with intervention off, " + " and ".join(detail))
+
+
+def test_loop_arithmetic():
+    loop = fm.run_loop(8, 12, Tone(0.2933, amplitude=0.891, phase=0.2), 30, seed=4, log2_l=10, measure_every=30)
+    records = loop.records
+    sums = {name: int(values.sum()) for name, values in loop.store.items()}
+    first_two = all(set(entry["held"]) == set(fm.LOOPS) for entry in records[:2])
+    third = set(records[2]["applied"]) == set(fm.LOOPS)
+    ok = not any(sums.values()) and first_two and third
+    check("loop_arithmetic M=8", ok, f"store sums {sums} after 30 windows, every loop held until both other rates "
+          f"are measured: {first_two}, all applied in window 2: {third}")
+
+
+# ============================================================================
+# Loop targets at short length
 # ============================================================================
 
 def test_loop_sine():
-    for m, products in ((8, "exact"), (16, "exact"), (8, "mitchell")):
-        run = fm.run_loop(m, 12, Tone(0.41, amplitude=0.891, phase=0.2), 40, log2_l=13, seed=3, products=products)
-        history = run["history"]
-        final = history[-1]["sndr_db"]
-        settled = fm.converged_within(history)
-        ok = final >= TARGET_SNDR and settled <= 40 and abs(run["skew"].sum()) < 1e-12
-        check(f"loop_sine M={m} {products}", ok,
-              f"SNDR {history[0]['sndr_db']:.1f} -> {final:.2f} dB, within 1 dB from cycle {settled}, "
-              f"residue {history[-1]['residue_rms']:.1e} Ts, coefficient sum {run['skew'].sum():.1e}")
+    for m, freq in ((8, 0.1956), (8, 0.3911), (16, 0.2933)):
+        row = study.sine_run((m, freq, 1, 100, {}, "ideal"))
+        ok = row["sndr_db"] >= TARGET_SNDR and row["settled"] <= SINE_SETTLE
+        check(f"loop_sine M={m} f={freq}", ok,
+              f"SNDR {row['sndr_db']:.2f} dB after 100 windows, within 1 dB from window {row['settled']}, gear "
+              f"{row['gear']}, skew {row['skew_rms']:.1e} Ts, offset {row['offset_rms']:.3f} LSB, gain "
+              f"{row['gain_rms']:.1e} rms")
+
+
+def test_loop_stationary():
+    row = study.stationary_run((8, 1, 3, 100, 60, {}))
+    check("loop_stationary M=8 (C3)", row["settled"] <= SINE_SETTLE,
+          f"tone at {row['freq']:.6f} fs for 100 windows, gear {row['gear_at_change']} at the change, a sinusoid "
+          f"then within 1 dB of {row['final_db']:.2f} dB after {row['settled']} windows")
+
+
+def test_loop_burst():
+    row = study.burst_run((8, 1, 100, {}))
+    ok = row["gear_min"] >= row["gear_before"] and not row["rollbacks"]
+    check("loop_burst M=8 (C1)", ok,
+          f"gear {row['gear_before']} after 100 noise windows, lowest {row['gear_min']} through a "
+          f"{study.BURST_WINDOWS}-window tone burst and 30 noise windows, rollbacks {row['rollbacks']}")
+
+
+def test_loop_stationary_offset():
+    loop, spread = study.converged_loop(8, 1, 10, 100, {})
+    freq = study.stationary_frequency(8, 10, 1)
+    initial = loop.applied()
+    loop.run(Tone(freq, amplitude=study.C2_AMPLITUDE, phase=0.5), 30, measure_every=30)
+    final = loop.applied()
+    offset = float(np.max(np.abs(final[1] - initial[1])))
+    gain = float(np.max(np.abs(final[2] - initial[2]))) * 2.0**11
+    check("loop_stationary_tone M=8 (C2)", offset <= 1 and gain <= 1,
+          f"-20 dBFS tone at {freq:.6f} fs for 30 windows after 100 of a sinusoid: offsets move {offset:.2f} LSB, "
+          f"gains {gain:.2f} LSB at full scale")
 
 
 def probe_spur(array, skew, freq=373 / 1024):
@@ -213,13 +284,73 @@ def probe_spur(array, skew, freq=373 / 1024):
 def test_spur_coincident():
     spurs = {}
     for intervention in (False, True):
-        run = fm.run_loop(2, 12, AmCarriers(), 40, log2_l=13, seed=3, intervention=intervention)
-        spurs[intervention] = (probe_spur(run["array"], run["skew"]), run["history"][-1]["residue_rms"])
-        initial = probe_spur(run["array"], np.zeros(2))
+        loop = fm.run_loop(2, 12, AmCarriers(), 40, seed=3, intervention=intervention, measure_every=40,
+                           array=SubAdcArray(2, 12, 3, offset_sigma=0.0, gain_sigma=0.0))
+        skew = loop.applied()[0]
+        spurs[intervention] = (probe_spur(loop.array, skew), loop.records[-1]["skew_rms"])
+        initial = probe_spur(loop.array, np.zeros(2))
     ok = spurs[True][0] <= initial - 25 and spurs[False][1] > 10 * spurs[True][1]
     check("am_carriers M=2", ok,
           f"probe spur {initial:.1f} dBc uncorrected, {spurs[False][0]:.1f} dBc without intervention "
           f"(residue {spurs[False][1]:.1e}), {spurs[True][0]:.1f} dBc with intervention (residue {spurs[True][1]:.1e})")
+
+
+# ============================================================================
+# Loop targets at full length, outside CI
+# ============================================================================
+
+def test_long_sine(pool):
+    jobs = [(m, freq, seed, 100, {}, "ideal") for m in (8, 16) for seed in (1, 2) for freq in study.band_tones(9)]
+    rows = pool.map(study.sine_run, jobs)
+    for m in (8, 16):
+        chosen = [row for row in rows if row["m"] == m]
+        mean = float(np.mean([row["sndr_db"] for row in chosen]))
+        slow = [f"{row['freq']:.4f}" for row in chosen if row["settled"] > SINE_SETTLE]
+        check(f"long_sine_mean M={m}", mean >= TARGET_SNDR,
+              f"mean SNDR {mean:.2f} dB over {len(chosen)} runs of 9 tones up to 0.44 fs, lowest "
+              f"{min(row['sndr_db'] for row in chosen):.2f} dB")
+        check(f"long_sine_settling M={m}", not slow,
+              f"worst {max(row['settled'] for row in chosen)} windows to within 1 dB, slower than "
+              f"{SINE_SETTLE}: {', '.join(slow) or 'none'}")
+
+
+def test_long_noise(pool):
+    for run in pool.map(study.noise_run, [(m, 1, 800, {}) for m in (8, 16)]):
+        settled, final, _ = study.block_settling(run["history"])
+        history = run["history"]
+        spread = [float(np.mean([entry["skew_rms"] for entry in history if low <= entry["window"] < low + 100]))
+                  for low in (150, 350, 700)]
+        gear = {entry["window"]: entry["gear"] for entry in history}
+        falling = spread[2] < spread[1] < spread[0] and gear[799] > gear[200]
+        check(f"long_noise M={run['m']}", settled <= NOISE_SETTLE and falling,
+              f"within 1 dB of {final:.2f} dB from window {settled}, mean skew rms {spread[0]:.2e}, {spread[1]:.2e}, "
+              f"{spread[2]:.2e} Ts over windows 150, 350 and 700 onwards (100 each), gear {gear[200]} at window 200 "
+              f"and {gear[799]} at 799")
+
+
+def test_long_burst(pool):
+    for row in pool.map(study.burst_run, [(m, seed, 300, {}) for m in (8, 16) for seed in (1, 2, 3)]):
+        check(f"long_burst M={row['m']} seed {row['seed']}",
+              row["gear_min"] >= row["gear_before"] and not row["rollbacks"],
+              f"gear {row['gear_before']} before, lowest {row['gear_min']}, rollbacks {row['rollbacks']}")
+
+
+def test_long_stationary(pool):
+    for row in pool.map(study.stationary_run, [(m, 1, k, 100, 60, {}) for m in (8, 16) for k in (1, 3)]):
+        check(f"long_stationary M={row['m']} k={row['k']}", row["settled"] <= SINE_SETTLE,
+              f"gear {row['gear_at_change']}, skew {row['skew_at_change']:.1e} Ts at the change, within 1 dB "
+              f"after {row['settled']} windows")
+
+
+def test_long_c2(pool):
+    for m in (8, 16):
+        for period, gear, spread, rows in study.c2_sweep(pool, m, 1, 500, {}):
+            failed = [row for row in rows if study.c2_failed(row, spread)]
+            check(f"long_c2 M={m} PERIOD={period}", not failed,
+                  f"{len(rows)} tones from gear {gear}: offsets up to {max(row['offset_lsb'] for row in rows):.2f} "
+                  f"LSB, gains {max(row['gain_lsb'] for row in rows):.2f} LSB, skew error up to "
+                  f"{max(row['skew_error'] for row in rows):.1e} against a converged spread of {spread:.1e} Ts, "
+                  f"largest spur rise {max(row['spur_end_dbc'] - row['spur_start_dbc'] for row in rows):.1f} dB")
 
 
 # ============================================================================
@@ -231,20 +362,32 @@ def main():
     parser.add_argument("--package", help="filter package to test instead of rtl/skw_filter_pkg.sv")
     parser.add_argument("--group", choices=("all", "model", "package"), default="all",
                         help="model: the equations and the loop, package: the filter package's correction")
+    parser.add_argument("--long", action="store_true", help="also the loop targets at full length (minutes)")
+    parser.add_argument("--jobs", type=int, default=3, help="processes for the full-length runs")
     arguments = parser.parse_args()
     model_tests = [test_pseudo_inverse, test_ideal_filters, test_mitchell, test_quantization_sndr, test_noise_sndr,
-                   test_window, test_skew_degradation, test_genie, test_loop_sine, test_spur_coincident]
+                   test_window, test_skew_degradation, test_genie, test_schedule, test_loop_arithmetic,
+                   test_loop_sine, test_loop_stationary, test_loop_burst, test_loop_stationary_offset,
+                   test_spur_coincident]
     package_tests = [lambda: test_package(arguments.package)]
     tests = {"all": model_tests + package_tests, "model": model_tests, "package": package_tests}[arguments.group]
     for test in tests:
-        try:
-            test()
-        except Exception:
-            check(getattr(test, "__name__", "test"), False, traceback.format_exc().strip().splitlines()[-1])
+        run_test(test)
+    if arguments.long:
+        with Pool(arguments.jobs) as pool:
+            for test in (test_long_sine, test_long_noise, test_long_burst, test_long_stationary, test_long_c2):
+                run_test(test, pool)
     passed = sum(results)
     failed = len(results) - passed
     print(f"float_model: {passed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+def run_test(test, *arguments):
+    try:
+        test(*arguments)
+    except Exception:
+        check(getattr(test, "__name__", "test"), False, traceback.format_exc().strip().splitlines()[-1])
 
 
 if __name__ == "__main__":
