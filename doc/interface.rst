@@ -210,7 +210,10 @@ Skips are scheduled on the frame number. Windows are numbered w = 0, 1, 2 and so
 window w has the rate ``rate_w = w mod 3`` and the skip period ``P_w = 2^(LOG2_PERIOD - rate_w)``, with the LOG2_PERIOD
 of that window. The skip period therefore cycles through PERIOD, PERIOD/2 and PERIOD/4 in successive windows, where
 ``PERIOD = 2^LOG2_PERIOD``. Frame f is a skip frame when f >= 64, the window that contains f has intervention enabled,
-and ``f mod P_w = PHASE mod P_w`` with the PHASE of that window. A window contains its measured frames and its gap.
+and ``f mod P_w = (PHASE + D_w) mod P_w`` with the PHASE of that window. A window contains its measured frames and its
+gap. D_w is the skip dither of window w, the state of a 16-bit Galois shift register. D_0 is 0xACE1, and
+``D_(w+1) = (D_w >> 1) XOR (0xB400 if bit 0 of D_w is 1, else 0)``. The register steps once per window whether
+intervention is enabled or not.
 Frames before 64 are never skip frames. With M*PERIOD dividing L, every L consecutive frames hold a whole number of
 rotation cycles at each of the three periods, so every sub-ADC is skipped equally often within a window and every pair
 correlator sees the same number of pairs.
@@ -220,6 +223,9 @@ at ``k*fs/M + k*fs/(M^2*P)`` (to first order), because each skip takes back the 
 to the offset and gain estimators as a per-sub-ADC offset, and to the pair correlators as skew. A tone that is
 stationary, or drifts by half a cycle per window, at one of the three periods drifts by at least one whole cycle per
 window at another. The agreement check of Section 9.7 uses this to hold a loop whose estimate is biased by such a tone.
+A tone that drifts by a fraction of a cycle per window keeps that fraction at every period, so the check alone leaves a
+bias of the order of the tone amplitude divided by pi times the largest drift. The dither moves the skip phase from
+window to window, so the phase of that bias changes from window to window and it averages out in the loops.
 
 6 Correction arithmetic
 =======================
@@ -235,8 +241,10 @@ Quantity          Width   Fraction   Range or rule
 ================  ======  =========  =========================================================
 x (capture)       N       0          Signed word after fill
 y (offset, gain)  N+6     4          Signed, no saturation needed
-offset o          16      6          [-512, 512) LSB
-gain g            16      16         [-0.5, 0.5), applied as 1+g
+offset o (bank)   16      6          sat(round(o_store, 16), 16)
+gain g (bank)     16      16         sat(round(g_store, 16), 16), applied as 1+g
+o_store           32      22         [-512, 512) LSB
+g_store           32      32         [-0.5, 0.5)
 skew tau (store)  22      24         [-0.125, 0.125) Ts
 tau1              17      18         round(tau, 6)
 tau2              16      22         Unsigned, round(tau_int^2, 27)
@@ -438,15 +446,19 @@ For each measured frame and tag, the sample after offset and gain correction is 
 ``yi = round(y, 4)``. Per tag m over the measured frames, ``S1_m`` is the sum of yi and ``S2_m`` the sum of yi squared.
 With ``LM = clog2(M)`` and ``LL = LOG2_L``::
 
-    A_m  = S1_m >>> (LL + LM + OFS_SHIFT - 6)
+    ko   = LL + LM + OFS_SHIFT - 22
+    A_m  = S1_m >>> ko                 (S1_m << -ko when ko < 0)
     dO_m = M * A_m - (sum over j of A_j)
     EP   = clog2(sum over j of S2_j) - LL - LM
-    kg   = LL + LM + GAIN_SHIFT + EP + 1 - 16
+    kg   = LL + LM + GAIN_SHIFT + EP + 1 - 32
     B_m  = S2_m >>> kg                 (S2_m << -kg when kg < 0)
     dG_m = (sum over j of B_j) - M * B_m
 
-The new offset is ``o_m + dO_m`` and the new gain ``g_m + dG_m``. Both updates sum to exactly zero, so the sums of the
-offsets and of the gains stay at their loaded values and the signal's own DC and overall gain are left alone.
+The updates act on the stores of Section 6.1, which carry 16 fraction bits more than the banks. The new offset store is
+``o_store_m + dO_m`` and the new gain store ``g_store_m + dG_m``. Both updates sum to exactly zero, so the sums of the
+stored offsets and gains stay at their loaded values and the signal's own DC and overall gain are left alone. The extra
+fraction bits keep the loops from stalling in a dead zone, because one unit of A_m is then far below one LSB of a
+sub-ADC's mean.
 
 9.6 Host load
 -------------
@@ -455,7 +467,8 @@ The staging registers hold a skew, an offset and a gain per sub-ADC. A host load
 frame. The skews are projected to zero mean exactly, with ``T`` the sum of the staged skews,
 ``q = T >>> clog2(M)`` and ``R = T - q*M``. Entries 0 to R-1 become ``stage_m - q - 1`` and the others
 ``stage_m - q``. If every projected skew is inside the store's range, the projected skews, the staged offsets and the
-staged gains are written into the store, the snapshot and the shadow bank. Otherwise the load is refused whole and
+staged gains are written into the store, the snapshot and the shadow bank. A staged offset or gain s enters its store as
+``s << 16``. Otherwise the load is refused whole and
 nothing changes.
 
 9.7 Agreement check
@@ -469,8 +482,8 @@ the table below. Every norm is an unsigned 32-bit value.
 Loop       Norm
 =========  ==========================================
 Skew       ``RES`` (Section 9.3)
-Offset     ``NO = sat(sum over m of |dO_m|, 32)``
-Gain       ``NG = sat(sum over m of |dG_m|, 32)``
+Offset     ``NO = sat((sum over m of |dO_m|) >>> 16, 32)``
+Gain       ``NG = sat((sum over m of |dG_m|) >>> 16, 32)``
 =========  ==========================================
 
 The agreement history holds one entry per rate, each with a valid flag and the three norms. A loop agrees in window w
@@ -533,15 +546,16 @@ is applied when the window is accepted, no host load is pending, FREEZE is clear
 them goes through the steps below in order, and every comparison uses REF as it stood before the window.
 
 1. If REF is invalid, REF is set to RES and made valid, and the remaining steps are skipped.
-2. The window is a jump when ``RES > REF << GROWTH_SHIFT``, and a growth window when it is a jump and the direction
-   product D of its residue vector with that of the last applied window is positive (Section 9.3).
+2. The window is a jump when ``RES > REF << GROWTH_SHIFT``. It is a growth window when it is a jump, the direction
+   product D of its residue vector with that of the last applied window is positive (Section 9.3), and, with
+   intervention enabled, the skew norm of each other rate's history entry is at most ``RES << AGREE_SHIFT``.
 3. A jump that is not a growth window sets REF to RES, clears the good run and the growth run, and skips the
    remaining steps. The gear and the gear run are left alone.
 4. A window with ``RES <= 2*REF`` adds one to the good run, and any other clears it. When the good run reaches
    SNAP_RUN, the store values in effect during the window are copied into the snapshot, SNAPSHOT is set and the good
    run restarts from zero.
-5. A growth window adds one to the growth run and returns the gear and the gear run to zero. Any other window clears
-   the growth run. When the growth run reaches ROLL_RUN, a rollback is ordered and the growth run restarts from zero.
+5. A growth window adds one to the growth run, and any other window clears it. When the growth run reaches ROLL_RUN,
+   a rollback is ordered and the growth run restarts from zero. A growth window leaves the gear and the gear run alone.
 6. A window that is not a growth window and has ``RES >= REF`` adds one to the gear run. Other windows leave the gear
    run as it is, so the run counts such windows whether they are consecutive or not. When the gear run reaches
    GEAR_RUN, it restarts from zero, and the gear grows by one if ``SKEW_SHIFT + gear < SKEW_SHIFT_MAX``.
@@ -641,8 +655,8 @@ Offset  Name              Access  Fields
 0x280   ACT_OFS[m]        RO      Offset of the active bank, signed 16 bits
 0x2C0   ACT_GAIN[m]       RO      Gain of the active bank, signed 16 bits
 0x300   SNAP_SKEW[m]      RO      Snapshot skew, signed 22 bits
-0x340   SNAP_OFS[m]       RO      Snapshot offset, signed 16 bits
-0x380   SNAP_GAIN[m]      RO      Snapshot gain, signed 16 bits
+0x340   SNAP_OFS[m]       RO      Snapshot offset as a bank takes it, signed 16 bits
+0x380   SNAP_GAIN[m]      RO      Snapshot gain as a bank takes it, signed 16 bits
 ======  ================  ======  ==========================================================================
 
 12.3 Field values
@@ -663,18 +677,18 @@ LOG2_L          13             10 to 16, and LOG2_L >= LOG2_PERIOD + LM
 LOG2_PERIOD     13 - LM        2 to LOG2_L - LM
 PHASE           0              0 to 2^LOG2_PERIOD - 1
 SKEW_SHIFT      1              1 to 15
-SKEW_SHIFT_MAX  9              SKEW_SHIFT to 15
+SKEW_SHIFT_MAX  12             SKEW_SHIFT to 15
 OFS_SHIFT       2              1 to 15
 GAIN_SHIFT      2              1 to 15
 PWR_MIN_EXP     2N - 14        0 to 63
 DEXP_MIN        8              0 to 63
 DEXP_MAX        63             DEXP_MIN to 63
 CLIP_MAX        64             0 to 2^17 - 1
-REF_SHIFT       3              0 to 15
+REF_SHIFT       2              0 to 15
 SNAP_RUN        4              1 to 15
 ROLL_RUN        3              1 to 15
 GROWTH_SHIFT    2              1 to 7
-GEAR_RUN        8              1 to 15
+GEAR_RUN        4              1 to 15
 AGREE_SHIFT     1              0 to 15
 IRQ_EN bits     0              0, 1
 ==============  =============  ===========================================================
