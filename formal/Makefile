@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : SymbiYosys proofs of capture and scheduler
+# Makefile : SymbiYosys proofs of capture, scheduler and store
 # ============================================================================
 
 BUILD   ?= $(CURDIR)/../build/formal
@@ -7,6 +7,9 @@ SBY     ?= sby
 TIMEOUT ?= 180
 
 PROOFS = capture_prove capture_cover sched_prove sched_cover
+STORE_PROOFS  = store_zero_sum store_whole store_sums store_freeze store_update store_cover
+STORE_TIMEOUT ?= 400
+PROOFS += $(STORE_PROOFS)
 
 # abc stalls when TMPDIR is a long path, so its scratch files go to /tmp
 export TMPDIR := /tmp
@@ -20,3 +23,7 @@ capture_prove capture_cover: capture_%: capture.sby skw_capture_formal.sv
 
 sched_prove sched_cover: sched_%: sched.sby skw_sched_formal.sv
 	timeout $(TIMEOUT) $(SBY) -f -d $(BUILD)/$@ sched.sby $*
+
+# the zero-sum induction and the solver update take one to two minutes each
+$(STORE_PROOFS): store_%: store.sby skw_store_formal.sv
+	timeout $(STORE_TIMEOUT) $(SBY) -f -d $(BUILD)/$@ store.sby $*
