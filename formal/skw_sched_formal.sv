@@ -23,6 +23,10 @@ module skw_sched_formal
   localparam int DECIDE_OFFSET = GAP_FRAMES - DECIDE_LEAD;
   localparam int SWAP_OFFSET   = GAP_FRAMES - SWAP_LEAD;
   localparam int FRAME_W       = 16;
+  localparam int DITHER_W      = 16;
+
+  localparam logic [DITHER_W-1:0] DITHER_FIRST = 16'hACE1;
+  localparam logic [DITHER_W-1:0] DITHER_TAPS  = 16'hB400;
   // verilog_format: on
 
   // ==========================================================================
@@ -154,33 +158,37 @@ module skw_sched_formal
   // Reference skip schedule and window settings
   // ==========================================================================
   // The rate counts windows from window 0 modulo three, and a lookahead frame
-  // is a skip frame when it lies PHASE frames past a multiple of the period
-  // of its window's rate. A LOG2_PERIOD below the rate is illegal and is taken
-  // as a period of one frame.
-  logic           [FRAME_W-1:0] lead_number_q;
-  skw_sched_cfg_t               next_settings_q;
-  skw_loop_cfg_t                next_loop_q;
-  skw_sched_cfg_t               settings_q;
-  skw_loop_cfg_t                loop_q;
-  logic           [ RATE_W-1:0] rate_q;
-  logic                         restart_q;
-  logic                         step_changed_q;
-  logic                         skip_q;
-  logic                         window_start;
-  logic                         first_start;
-  logic           [        4:0] period_log2;
-  logic           [FRAME_W-1:0] period_mask;
-  logic                         lead_skip;
-  logic                         step_differs;
-  logic                         settings_differ;
+  // is a skip frame when it lies PHASE plus the window's dither frames past a
+  // multiple of the period of its window's rate. The dither steps once per
+  // window from 0xACE1 at window 0. A LOG2_PERIOD below the rate is illegal
+  // and is taken as a period of one frame.
+  logic           [ FRAME_W-1:0] lead_number_q;
+  skw_sched_cfg_t                next_settings_q;
+  skw_loop_cfg_t                 next_loop_q;
+  skw_sched_cfg_t                settings_q;
+  skw_loop_cfg_t                 loop_q;
+  logic           [  RATE_W-1:0] rate_q;
+  logic           [DITHER_W-1:0] dither_q;
+  logic           [DITHER_W-1:0] window_dither_q;
+  logic                          restart_q;
+  logic                          step_changed_q;
+  logic                          skip_q;
+  logic                          window_start;
+  logic                          first_start;
+  logic           [         4:0] period_log2;
+  logic           [ FRAME_W-1:0] period_mask;
+  logic           [ FRAME_W-1:0] lead_distance;
+  logic                          lead_skip;
+  logic                          step_differs;
+  logic                          settings_differ;
 
   assign first_start = seen_lock_q && !in_window_q && frame_q == COUNT_W'(FIRST_WINDOW_FRAME - 1);
   assign window_start = first_start || window_last;
   assign period_log2 = (settings_q.log2_period >= 5'(rate_q)) ?
       settings_q.log2_period - 5'(rate_q) : '0;
   assign period_mask = (FRAME_W'(1) << period_log2) - FRAME_W'(1);
-  assign lead_skip = in_window_q && settings_q.intv_en &&
-      (((lead_number_q - FRAME_W'(settings_q.phase)) & period_mask) == '0);
+  assign lead_distance = lead_number_q - FRAME_W'(settings_q.phase) - FRAME_W'(window_dither_q);
+  assign lead_skip = in_window_q && settings_q.intv_en && ((lead_distance & period_mask) == '0);
   assign step_differs = next_loop_q.skew_shift != loop_q.skew_shift ||
       next_loop_q.skew_shift_max != loop_q.skew_shift_max ||
       next_loop_q.ofs_shift != loop_q.ofs_shift || next_loop_q.gain_shift != loop_q.gain_shift;
@@ -196,6 +204,8 @@ module skw_sched_formal
       settings_q      <= '0;
       loop_q          <= '0;
       rate_q          <= '0;
+      dither_q        <= DITHER_FIRST;
+      window_dither_q <= '0;
       restart_q       <= 1'b0;
       step_changed_q  <= 1'b0;
       skip_q          <= 1'b0;
@@ -211,11 +221,13 @@ module skw_sched_formal
         next_loop_q     <= reg_loop_cfg;
       end
       if (window_start) begin
-        settings_q     <= next_settings_q;
-        loop_q         <= next_loop_q;
-        rate_q         <= (first_start || rate_q == RATE_W'(RATE_NUM - 1)) ? '0 : rate_q + 1'b1;
-        restart_q      <= !first_start && (step_differs || settings_differ);
-        step_changed_q <= !first_start && step_differs;
+        settings_q      <= next_settings_q;
+        loop_q          <= next_loop_q;
+        rate_q          <= (first_start || rate_q == RATE_W'(RATE_NUM - 1)) ? '0 : rate_q + 1'b1;
+        window_dither_q <= dither_q;
+        dither_q        <= dither_q[0] ? ((dither_q >> 1) ^ DITHER_TAPS) : (dither_q >> 1);
+        restart_q       <= !first_start && (step_differs || settings_differ);
+        step_changed_q  <= !first_start && step_differs;
       end
     end
   end
@@ -273,8 +285,10 @@ module skw_sched_formal
       assert (!in_window_q || (u_sched.window_log2_period_q == settings_q.log2_period));
       assert (!in_window_q || (u_sched.window_phase_q == settings_q.phase));
       assert (!in_window_q || (u_sched.window_period_mask_q == period_mask));
-      assert (!in_window_q || (u_sched.window_skip_phase_q == (FRAME_W'(settings_q.phase) &
-                                                              period_mask)));
+      assert (u_sched.next_dither_q == dither_q);
+      assert (!in_window_q || (u_sched.window_skip_phase_q ==
+                               ((FRAME_W'(settings_q.phase) + FRAME_W'(window_dither_q)) &
+                                period_mask)));
       assert (in_window_q || (sched_loop_window_q.intv_en == 1'b0));
     end
   end
@@ -298,6 +312,7 @@ module skw_sched_formal
       assert (!in_window_q || (sched_loop_window_q.restart == restart_q));
       assert (!in_window_q || (sched_loop_window_q.step_changed == step_changed_q));
       cover (nominal.sample && seen_lock_q);
+      cover (sched_div_skip_q);
     end
   end
 

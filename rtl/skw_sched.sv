@@ -41,15 +41,18 @@ module skw_sched
   localparam int INFO_DEPTH   = SKIP_LEAD + CAPTURE_LAG;
   localparam int LOCK_SEEN    = 1;
   localparam int SAMPLE_FRAME = FIRST_WINDOW_FRAME - SWAP_LEAD;
+  localparam int DITHER_W     = 16;
 
-  localparam logic [FRAME_W-1:0]  LOCK_LEAD_FRAME = FRAME_W'(LOCK_SEEN + 1 + LOOKAHEAD);
-  localparam logic [FRAME_W-1:0]  OUTPUT_FRAME    = FRAME_W'(FIRST_OUTPUT_FRAME);
-  localparam logic [FRAME_W-1:0]  SETTINGS_FRAME  = FRAME_W'(SAMPLE_FRAME);
-  localparam logic [FRAME_W-1:0]  LAST_PRE_FRAME  = FRAME_W'(FIRST_WINDOW_FRAME - 1);
+  localparam logic [ FRAME_W-1:0] LOCK_LEAD_FRAME = FRAME_W'(LOCK_SEEN + 1 + LOOKAHEAD);
+  localparam logic [ FRAME_W-1:0] OUTPUT_FRAME    = FRAME_W'(FIRST_OUTPUT_FRAME);
+  localparam logic [ FRAME_W-1:0] SETTINGS_FRAME  = FRAME_W'(SAMPLE_FRAME);
+  localparam logic [ FRAME_W-1:0] LAST_PRE_FRAME  = FRAME_W'(FIRST_WINDOW_FRAME - 1);
   localparam logic [OFFSET_W-1:0] DECIDE_OFFSET   = OFFSET_W'(GAP_FRAMES - DECIDE_LEAD);
   localparam logic [OFFSET_W-1:0] SWAP_OFFSET     = OFFSET_W'(GAP_FRAMES - SWAP_LEAD);
   localparam logic [OFFSET_W-1:0] LAST_OFFSET     = OFFSET_W'(GAP_FRAMES - 1);
   localparam logic [  RATE_W-1:0] LAST_RATE       = RATE_W'(RATE_NUM - 1);
+  localparam logic [DITHER_W-1:0] DITHER_SEED     = 16'hACE1;
+  localparam logic [DITHER_W-1:0] DITHER_TAPS     = 16'hB400;
   // verilog_format: on
 
   typedef enum logic [1:0] {
@@ -85,6 +88,7 @@ module skw_sched
   logic           [        15:0] window_phase_q;
   logic           [ FRAME_W-1:0] window_period_mask_q;
   logic           [ FRAME_W-1:0] window_skip_phase_q;
+  logic           [DITHER_W-1:0] next_dither_q;
   skw_sched_cfg_t                next_cfg_q;
   skw_loop_cfg_t                 next_loop_q;
   logic           [OFFSET_W-1:0] window_len_q;
@@ -95,6 +99,8 @@ module skw_sched
   logic           [  RATE_W-1:0] next_rate;
   logic           [         4:0] next_period_log2;
   logic           [ FRAME_W-1:0] next_period_mask;
+  logic           [ FRAME_W-1:0] next_skip_phase;
+  logic           [DITHER_W-1:0] dither_stepped;
   logic                          next_step_changed;
   logic                          next_restart;
   logic                          running;
@@ -166,6 +172,13 @@ module skw_sched
       next_cfg_q.log2_period - 5'(next_rate) : '0;
   assign next_period_mask = ~({FRAME_W{1'b1}} << next_period_log2);
 
+  // skip dither
+  // The dither register holds the value of the window being loaded and steps
+  // with every load. The period divides 2^16, so the phase add may wrap at
+  // the frame width.
+  assign dither_stepped = (next_dither_q >> 1) ^ (next_dither_q[0] ? DITHER_TAPS : '0);
+  assign next_skip_phase = (next_cfg_q.phase + next_dither_q) & next_period_mask;
+
   // settings compared with those of the window in effect
   assign next_step_changed = (next_loop_q.skew_shift != sched_loop_window_q.loop.skew_shift) ||
       (next_loop_q.skew_shift_max != sched_loop_window_q.loop.skew_shift_max) ||
@@ -183,6 +196,7 @@ module skw_sched
       window_phase_q       <= '0;
       window_period_mask_q <= '0;
       window_skip_phase_q  <= '0;
+      next_dither_q        <= DITHER_SEED;
       window_len_q         <= '0;
       window_decide_q      <= '0;
       window_swap_q        <= '0;
@@ -192,7 +206,8 @@ module skw_sched
       window_log2_period_q             <= next_cfg_q.log2_period;
       window_phase_q                   <= next_cfg_q.phase;
       window_period_mask_q             <= next_period_mask;
-      window_skip_phase_q              <= FRAME_W'(next_cfg_q.phase) & next_period_mask;
+      window_skip_phase_q              <= next_skip_phase;
+      next_dither_q                    <= dither_stepped;
       window_len_q                     <= next_len;
       window_decide_q                  <= next_len + DECIDE_OFFSET;
       window_swap_q                    <= next_len + SWAP_OFFSET;

@@ -37,6 +37,10 @@ module skw_sched_checker
   localparam int COUNT_SAT   = (1 << COUNT_W) - 1;
   localparam int DECIDE_AT   = GAP_FRAMES - DECIDE_LEAD;
   localparam int HOLD_AFTER  = 2;
+  localparam int DITHER_W    = 16;
+
+  localparam logic [DITHER_W-1:0] DITHER_FIRST = 16'hACE1;
+  localparam logic [DITHER_W-1:0] DITHER_TAPS  = 16'hB400;
   // verilog_format: on
 
   int unsigned fail_count;
@@ -189,9 +193,10 @@ module skw_sched_checker
   // ==========================================================================
   // The settings sampled at frame 48 and at every swap frame belong to the
   // next window. The checker follows the window starts on the nominal frame
-  // number and derives each frame's rate, period and skip from the sampled
-  // registers alone. The window settings must be in effect from the clock
-  // before the window's first frame until two clocks after its decision.
+  // number and derives each frame's rate, period, dither and skip from the
+  // sampled registers and the window count alone. The window settings must
+  // be in effect from the clock before the window's first frame until two
+  // clocks after its decision.
   typedef struct packed {
     skw_sched_cfg_t sched;
     skw_loop_cfg_t  loop;
@@ -201,6 +206,7 @@ module skw_sched_checker
   logic           [           31:0]             next_start_q;
   logic           [           31:0]             window_start_q;
   logic           [           31:0]             window_count_q;
+  logic           [   DITHER_W-1:0]             window_dither_q;
   settings_t                                    pending_q;
   skw_sched_cfg_t                               current_q;
   skw_window_t                                  window_expect_q;
@@ -215,6 +221,7 @@ module skw_sched_checker
   logic                                         frame_intv_en;
   logic           [           31:0]             frame_window;
   logic           [     RATE_W-1:0]             frame_rate;
+  logic           [   DITHER_W-1:0]             frame_dither;
   logic                                         frame_windowed;
   logic                                         frame_skip;
   skw_window_t                                  window_expect;
@@ -222,12 +229,18 @@ module skw_sched_checker
 
   // A LOG2_PERIOD below the rate is illegal, and the period is then one frame.
   function automatic logic skip_of(input logic [31:0] frame, input logic [4:0] log2_period,
-                                   input logic [15:0] phase, input logic [RATE_W-1:0] rate);
+                                   input logic [15:0] phase, input logic [DITHER_W-1:0] dither,
+                                   input logic [RATE_W-1:0] rate);
     int          period_log2;
     logic [31:0] period;
     period_log2 = int'(log2_period) - int'(rate);
     period = (period_log2 > 0) ? (32'd1 << period_log2) : 32'd1;
-    return (frame % period) == (32'(phase) % period);
+    return (frame % period) == ((32'(phase) + 32'(dither)) % period);
+  endfunction
+
+  // Galois shift register step
+  function automatic logic [DITHER_W-1:0] dither_after(input logic [DITHER_W-1:0] dither);
+    return dither[0] ? ((dither >> 1) ^ DITHER_TAPS) : (dither >> 1);
   endfunction
 
   always_comb begin
@@ -237,9 +250,12 @@ module skw_sched_checker
     frame_intv_en = window_starting ? pending_q.sched.intv_en : current_q.intv_en;
     frame_window = window_starting ? window_count_q : window_count_q - 32'd1;
     frame_rate = RATE_W'(frame_window % RATE_NUM);
+    if (!window_starting) frame_dither = window_dither_q;
+    else if (window_count_q == 0) frame_dither = DITHER_FIRST;
+    else frame_dither = dither_after(window_dither_q);
     frame_windowed = counting_q && (window_starting || window_open_q);
     frame_skip = frame_windowed && frame_intv_en &&
-        skip_of(frame_number_q, frame_log2_period, frame_phase, frame_rate);
+        skip_of(frame_number_q, frame_log2_period, frame_phase, frame_dither, frame_rate);
 
     window_expect = window_expect_q;
     if (window_starting) begin
@@ -268,6 +284,7 @@ module skw_sched_checker
       next_start_q    <= 32'(FIRST_WINDOW_FRAME);
       window_start_q  <= '0;
       window_count_q  <= '0;
+      window_dither_q <= '0;
       pending_q       <= '0;
       current_q       <= '0;
       window_expect_q <= '0;
@@ -289,6 +306,7 @@ module skw_sched_checker
         window_expect_q <= window_expect;
         window_start_q  <= frame_number_q;
         window_count_q  <= window_count_q + 32'd1;
+        window_dither_q <= frame_dither;
         window_open_q   <= 1'b1;
         next_start_q    <= frame_number_q + (32'd1 << pending_q.sched.log2_l) + 32'(GAP_FRAMES);
       end
@@ -302,7 +320,7 @@ module skw_sched_checker
     windowed_line_q[CAPTURE_LAG-1] |-> (sched_cap_skip_q == skip_line_q[CAPTURE_LAG-1]))
   else begin
     fail_count++;
-    $error("skip frame disagrees with PERIOD, PHASE and the window's rate");
+    $error("skip frame disagrees with PERIOD, PHASE, the dither and the window's rate");
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -45,6 +45,8 @@ module skw_capture_scoreboard
   localparam int SWAP_OFFSET   = 240;
   localparam int WINDOW_GAP    = 256;
   localparam int PERIOD_MIN    = 2;
+  localparam int DITHER_FIRST  = 'hACE1;
+  localparam int DITHER_TAPS   = 'hB400;
   // verilog_format: on
 
   typedef struct {
@@ -52,6 +54,7 @@ module skw_capture_scoreboard
     int length;
     int log2_period;
     int phase;
+    int dither;
     bit intv_en;
     int rate;
   } window_t;
@@ -183,7 +186,7 @@ module skw_capture_scoreboard
   endfunction
 
   // Window w has rate w mod 3 and skips every 2^(LOG2_PERIOD - rate) frames,
-  // with PHASE taken modulo that period.
+  // with PHASE plus the window's dither taken modulo that period.
   function automatic bit frame_skip(int frame);
     int w;
     int period;
@@ -198,7 +201,8 @@ module skw_capture_scoreboard
       return 1'b0;
     end
     period = 1 << (windows[w].log2_period - windows[w].rate);
-    return windows[w].intv_en && ((frame % period) == (windows[w].phase % period));
+    return windows[w].intv_en &&
+        ((frame % period) == ((windows[w].phase + windows[w].dither) % period));
   endfunction
 
   // frames before window 0 carry rate 0
@@ -235,6 +239,11 @@ module skw_capture_scoreboard
     end
   endfunction
 
+  // 16-bit Galois shift register, stepped once per window from window 0
+  function automatic int dither_after(int dither);
+    return (dither >> 1) ^ (((dither & 1) != 0) ? DITHER_TAPS : 0);
+  endfunction
+
   function automatic void sample_settings(int frame);
     window_t entry;
     if (frame == FIRST_WINDOW_FRAME - SWAP_LEAD) begin
@@ -249,6 +258,7 @@ module skw_capture_scoreboard
     entry.phase       = int'(reg_sched_cfg.phase);
     entry.intv_en     = reg_sched_cfg.intv_en;
     entry.rate        = windows.size() % 3;
+    entry.dither      = (windows.size() == 0) ? DITHER_FIRST : dither_after(windows[$].dither);
     windows.push_back(entry);
   endfunction
 

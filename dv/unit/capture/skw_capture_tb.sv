@@ -44,37 +44,37 @@ module skw_capture_tb
   // ==========================================================================
   // Design and models
   // ==========================================================================
-  logic       [        M-1:0][N-1:0] adc_word;
-  logic       [        M-1:0]        adc_valid;
-  logic       [        M-1:0]        adc_early;
-  logic                              cap_sched_lock;
-  logic       [    ROT_W-1:0]        sched_cap_rot_q;
-  logic                              sched_cap_skip_q;
-  logic                              sched_cap_skip_next_q;
-  logic                              sched_cap_measured_q;
-  logic                              sched_cap_out_en_q;
-  logic                              sched_cap_bank_q;
-  logic       [   RATE_W-1:0]        sched_cap_rate_q;
-  skw_window_t                       sched_loop_window_q;
-  skw_frame_t                        cap_og_frame_q;
-  logic       [        M-1:0][N-1:0] cap_og_word_q;
-  skw_mark_t  [        M-1:0]        cap_og_mark_q;
-  logic       [MISSING_W-1:0]        cap_reg_missing;
-  logic                              cap_reg_et_err;
-  logic                              cap_reg_rot_err;
-  logic                              cap_reg_rot_fault;
-  logic                              cap_reg_lock_timeout;
-  logic                              cap_sup_stats_valid;
-  logic       [CLIP_COUNT_W-1:0]        cap_sup_clip_count;
-  logic       [        M-1:0]        cap_sup_stuck;
-  logic                              cap_sup_bad;
-  logic                              sched_div_skip_q;
-  logic                              sched_reg_sample;
-  logic                              sched_reg_locked;
-  logic       [    ROT_W-1:0]        sched_reg_rot;
-  logic                              sched_reg_bank;
-  logic                              sched_store_decide;
-  logic                              sched_store_swap;
+  logic        [           M-1:0][N-1:0] adc_word;
+  logic        [           M-1:0]        adc_valid;
+  logic        [           M-1:0]        adc_early;
+  logic                                  cap_sched_lock;
+  logic        [       ROT_W-1:0]        sched_cap_rot_q;
+  logic                                  sched_cap_skip_q;
+  logic                                  sched_cap_skip_next_q;
+  logic                                  sched_cap_measured_q;
+  logic                                  sched_cap_out_en_q;
+  logic                                  sched_cap_bank_q;
+  logic        [      RATE_W-1:0]        sched_cap_rate_q;
+  skw_window_t                           sched_loop_window_q;
+  skw_frame_t                            cap_og_frame_q;
+  logic        [           M-1:0][N-1:0] cap_og_word_q;
+  skw_mark_t   [           M-1:0]        cap_og_mark_q;
+  logic        [   MISSING_W-1:0]        cap_reg_missing;
+  logic                                  cap_reg_et_err;
+  logic                                  cap_reg_rot_err;
+  logic                                  cap_reg_rot_fault;
+  logic                                  cap_reg_lock_timeout;
+  logic                                  cap_sup_stats_valid;
+  logic        [CLIP_COUNT_W-1:0]        cap_sup_clip_count;
+  logic        [           M-1:0]        cap_sup_stuck;
+  logic                                  cap_sup_bad;
+  logic                                  sched_div_skip_q;
+  logic                                  sched_reg_sample;
+  logic                                  sched_reg_locked;
+  logic        [       ROT_W-1:0]        sched_reg_rot;
+  logic                                  sched_reg_bank;
+  logic                                  sched_store_decide;
+  logic                                  sched_store_swap;
 
   skw_lane_model #(
       .M(M),
@@ -228,18 +228,18 @@ module skw_capture_tb
     cfg.ofs_en         = 1'b1;
     cfg.gain_en        = 1'b1;
     cfg.skew_shift     = 4'd1;
-    cfg.skew_shift_max = 4'd9;
+    cfg.skew_shift_max = 4'd12;
     cfg.ofs_shift      = 4'd2;
     cfg.gain_shift     = 4'd2;
     cfg.pwr_min_exp    = 6'(2 * N - 14);
     cfg.dexp_min       = 6'd8;
     cfg.dexp_max       = 6'd63;
     cfg.clip_max       = 17'd64;
-    cfg.ref_shift      = 4'd3;
+    cfg.ref_shift      = 4'd2;
     cfg.snap_run       = 4'd4;
     cfg.roll_run       = 4'd3;
     cfg.growth_shift   = 3'd2;
-    cfg.gear_run       = 4'd8;
+    cfg.gear_run       = 4'd4;
     cfg.agree_shift    = 4'd1;
     return cfg;
   endfunction
@@ -408,8 +408,8 @@ module skw_capture_tb
     change_loop(1400, loop);
     change_cfg(2700, 10, 3, 7, 1'b1);
     repeat (4 + 64 + 4 * 1280 + 40) @(posedge clk);
-    for (int r = 0; r < 3; r++) require($sformatf("windows at rate %0d", r),
-                                       u_scoreboard.rate_windows[r], 1);
+    for (int r = 0; r < 3; r++)
+      require($sformatf("windows at rate %0d", r), u_scoreboard.rate_windows[r], 1);
     if (decisions_seen != 4 || restart_seen != 4'b1100 || step_seen != 4'b0100) begin
       u_scoreboard.fail($sformatf(
                         "decisions %0d restart %b step change %b, expected 4 1100 0100",
@@ -421,10 +421,13 @@ module skw_capture_tb
     end_case("rates", 0, 5000, 4, 1'b0, 0, 0, 0, e0, c0);
   endtask
 
+  // PHASE 0 and the dither of window 0 place the skip frames one frame past a
+  // multiple of four, so the word of frame 103 arrives late in frame 104,
+  // whose flags announce skip frame 105.
   task automatic case_lane_errors();
     int unsigned e0 = u_scoreboard.error_count;
     int unsigned c0 = checker_failures();
-    begin_case(20, 10, 2, 1, 1'b1, 32'b0);
+    begin_case(20, 10, 2, 0, 1'b1, 32'b0);
     u_model.add_fault(FAULT_SPURIOUS, 1, 5);
     u_model.add_fault(FAULT_SPURIOUS, LAST_LANE, 12);
     u_model.add_fault(FAULT_LOSE, GROUP_LANE, 70);
@@ -432,7 +435,7 @@ module skw_capture_tb
     u_model.add_fault(FAULT_LOSE, 0, 130);
     repeat (20 + 64 + 1024 + 30) @(posedge clk);
     require("bad windows", u_scoreboard.bad_windows, 1);
-    end_case("lane_errors", 0, 1100, 1, 1'b0, 3, -1, 0, e0, c0);
+    end_case("lane_errors", 0, 1100, 1, 1'b0, 3, 1, 0, e0, c0);
   endtask
 
   task automatic case_rotation_slip();
@@ -451,13 +454,15 @@ module skw_capture_tb
     end_case("spontaneous_skip", 2 + 150, 140, 0, 1'b0, 0, 0, 1, e0, c0);
   endtask
 
-  // Frames 81 and 89 are followed by skip frames, frame 84 is not. Rotation 6
-  // holds at frame 89, so the flipped lane there is the one left unflagged. At
-  // M = 2 the flag of frame 84 is a skip pattern and therefore a rotation error.
+  // PHASE 1 and the dither 0xACE1 of window 0 place its skip frames two
+  // frames past a multiple of four. Frames 81 and 89 are followed by skip
+  // frames, frame 84 is not. Rotation 6 holds at frame 89, so the flipped lane
+  // there is the one left unflagged. At M = 2 the flag of frame 84 is a skip
+  // pattern and therefore a rotation error.
   task automatic case_wrong_flag();
     int unsigned e0 = u_scoreboard.error_count;
     int unsigned c0 = checker_failures();
-    begin_case(2, 10, 2, 2, 1'b1, 32'b0);
+    begin_case(2, 10, 2, 1, 1'b1, 32'b0);
     u_model.add_fault(FAULT_FLIP, 1, 81);
     u_model.add_fault(FAULT_FLIP, 0, 84);
     u_model.add_fault(FAULT_FLIP, 6 % M, 89);
@@ -505,7 +510,7 @@ module skw_capture_tb
     #1 rst_n = 1'b0;
     store_pattern = 0;
     reg_sched_cfg = make_cfg(13, 13 - LM, 0, 1'b1);
-    reg_loop_cfg  = reset_loop_cfg();
+    reg_loop_cfg = reset_loop_cfg();
     u_scoreboard.latency = u_capture.CAPTURE_LATENCY;
 
     case_schedule();
