@@ -99,7 +99,7 @@
 #define SKW_STEP_OFS_SHIFT_MASK         0x000F0000u
 #define SKW_STEP_GAIN_SHIFT_SHIFT       24u
 #define SKW_STEP_GAIN_SHIFT_MASK        0x0F000000u
-#define SKW_STEP_RESET                  0x02020901u
+#define SKW_STEP_RESET                  0x02020C01u
 
 /* ============================================================================
  * Rejection thresholds
@@ -129,7 +129,7 @@
 #define SKW_SUPV_GROWTH_SHIFT_MASK      0x07000000u
 #define SKW_SUPV_GEAR_RUN_SHIFT         28u
 #define SKW_SUPV_GEAR_RUN_MASK          0xF0000000u
-#define SKW_SUPV_RESET                  0x82030403u
+#define SKW_SUPV_RESET                  0x42030402u
 
 /* ============================================================================
  * Agreement check

@@ -119,18 +119,18 @@ module skw_regfile
       gain_en: 1'b1,
       freeze: 1'b0,
       skew_shift: 4'd1,
-      skew_shift_max: 4'd9,
+      skew_shift_max: 4'd12,
       ofs_shift: 4'd2,
       gain_shift: 4'd2,
       pwr_min_exp: 6'(2 * N - 14),
       dexp_min: 6'd8,
       dexp_max: 6'd63,
       clip_max: 17'd64,
-      ref_shift: 4'd3,
+      ref_shift: 4'd2,
       snap_run: 4'd4,
       roll_run: 4'd3,
       growth_shift: 3'd2,
-      gear_run: 4'd8,
+      gear_run: 4'd4,
       agree_shift: 4'd1
   };
 

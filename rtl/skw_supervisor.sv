@@ -260,6 +260,44 @@ module skw_supervisor
   end
 
   // ==========================================================================
+  // Growth agreement
+  // ==========================================================================
+  // The skew loop agrees only with both other entries valid, so an applied
+  // window with intervention enabled always finds them valid here.
+  logic [BOUND_W-1:0] res_bound;
+  logic               res_bound_over_q;
+  logic [ NORM_W-1:0] res_bound_low_q;
+  logic [        1:0] res_bound_ok;
+  logic               res_steady_q;
+
+  assign res_bound = BOUND_W'(residue) << cfg.agree_shift;
+
+  // RES << AGREE_SHIFT, kept as overflow and low word
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_bound_over_q <= 1'b0;
+      res_bound_low_q  <= '0;
+    end else begin
+      res_bound_over_q <= |res_bound[BOUND_W-1:NORM_W];
+      res_bound_low_q  <= res_bound[NORM_W-1:0];
+    end
+  end
+
+  // skew norm of each other rate within RES << AGREE_SHIFT
+  for (genvar k = 0; k < 2; k++) begin : g_res_other
+    assign res_bound_ok[k] = res_bound_over_q ||
+        (history_norm_q[other_rate[k]][LOOP_SKEW] <= res_bound_low_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      res_steady_q <= 1'b0;
+    end else begin
+      res_steady_q <= !sched_loop_window_q.intv_en || (&res_bound_ok);
+    end
+  end
+
+  // ==========================================================================
   // Verdict
   // ==========================================================================
   logic [REJECT_CAUSES-1:0] reject_cause;
@@ -318,7 +356,7 @@ module skw_supervisor
   assign gear_base     = sched_loop_window_q.step_changed ? '0 : gear_q;
   assign gear_run_base = sched_loop_window_q.step_changed ? '0 : gear_run_q;
 
-  assign growth        = res_jump_q && solver_sup_dir_pos_q;
+  assign growth        = res_jump_q && solver_sup_dir_pos_q && res_steady_q;
   assign good_count    = res_good_q ? ({1'b0, good_run_q} + 1'b1) : '0;
   assign growth_count  = growth ? ({1'b0, growth_run_q} + 1'b1) : '0;
   assign gear_count    = {1'b0, gear_run_base} + 1'b1;
@@ -351,11 +389,8 @@ module skw_supervisor
         rollback        = growth && (growth_count >= {1'b0, cfg.roll_run});
         growth_run_next = rollback ? '0 : growth_count[RUN_W-1:0];
 
-        // gear run and gear
-        if (growth) begin
-          gear_next     = '0;
-          gear_run_next = '0;
-        end else if (res_not_below_q) begin
+        // gear run and gear, left alone by a growth window
+        if (!growth && res_not_below_q) begin
           if (gear_count >= {1'b0, cfg.gear_run}) begin
             gear_run_next = '0;
             if (shift_sum < {1'b0, cfg.skew_shift_max}) begin

@@ -209,6 +209,24 @@ module skw_supervisor_checker
     sched_loop_window_q.step_changed |-> sup_solver_gear == '0)
   else report_failure("supervisor: solver gear not zero in a window with a STEP change");
 
+  // A growth window keeps the gear, so only a rollback or a STEP change
+  // lowers it at a decision
+  a_gear_drops_at_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_window_done && (sup_reg_gear < $past(
+      sup_reg_gear
+  )) |-> sup_store_decision_q.rollback || $past(
+      sched_loop_window_q.step_changed
+  ))
+  else report_failure("supervisor: gear lowered at a decision without a rollback or STEP change");
+
+  a_gear_steps_by_one :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_window_done |-> int'(sup_reg_gear) <= int'($past(
+      sup_reg_gear
+  )) + 1)
+  else report_failure("supervisor: gear grew by more than one at a decision");
+
   a_gear_moves_at_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
       sup_reg_gear

@@ -594,10 +594,10 @@ module skw_regs_tb
     model_ctrl   = 32'h0000_000F;
     model_window = 32'd13;
     model_intv   = 32'(13 - LM);
-    model_step   = 32'h0202_0901;
+    model_step   = 32'h0202_0C01;
     model_reject = (32'd63 << 16) | (32'd8 << 8) | 32'(2 * N - 14);
     model_clip   = 32'd64;
-    model_supv   = 32'h8203_0403;
+    model_supv   = 32'h4203_0402;
     model_agree  = 32'd1;
     model_irq_en = '0;
     for (int m = 0; m < M; m++) begin
@@ -843,11 +843,11 @@ module skw_regs_tb
     // legal writes at both ends of every range
     model_write(REG_STEP, 32'h0F0F_0F01, 4'hF, "step shifts high");
     model_write(REG_STEP, 32'h0000_0000, 4'hF, "every shift zero");
-    model_write(REG_STEP, 32'h0202_0900, 4'hF, "skew shift zero");
+    model_write(REG_STEP, 32'h0202_0C00, 4'hF, "skew shift zero");
     model_write(REG_STEP, 32'h0101_0102, 4'hF, "skew shift max below skew shift");
     model_write(REG_STEP, 32'h0100_0101, 4'hF, "offset shift zero");
     model_write(REG_STEP, 32'h0001_0101, 4'hF, "gain shift zero");
-    model_write(REG_STEP, 32'h0202_0901, 4'hF, "step reset value");
+    model_write(REG_STEP, 32'h0202_0C01, 4'hF, "step reset value");
     model_write(REG_WINDOW, 32'd9, 4'hF, "LOG2_L below range");
     model_write(REG_WINDOW, 32'd17, 4'hF, "LOG2_L above range");
     model_write(REG_WINDOW, 32'd16, 4'hF, "LOG2_L 16");
@@ -1439,7 +1439,7 @@ module skw_regs_tb
     held_access(1'b1, REG_STEP, 32'h0000_0003, 4'h1, 1'b0, rdata, error);
     check(!error, "held write completes without PSLVERR");
     check_word("PRDATA of a held write", rdata, '0);
-    model_step = 32'h0202_0903;
+    model_step = 32'h0202_0C03;
     apb_read(REG_STEP, rdata, error);
     check_word("STEP written through reset", rdata, model_step);
     check_model_registers("after reset in a write");
@@ -1474,7 +1474,7 @@ module skw_regs_tb
 
     // an illegal write held through reset is judged on the reset state
     model_write(REG_STEP, 32'h0F0F_0F01, 4'hF, "SKEW_SHIFT_MAX 15 before the fourth reset");
-    held_access(1'b1, REG_STEP, 32'h0000_000A, 4'h1, 1'b0, rdata, error);
+    held_access(1'b1, REG_STEP, 32'h0000_000D, 4'h1, 1'b0, rdata, error);
     check(error, "held write above SKEW_SHIFT_MAX of the reset state answered with PSLVERR");
     check_word("PRDATA of a refused held write", rdata, '0);
     check_model_registers("after a refused held write");

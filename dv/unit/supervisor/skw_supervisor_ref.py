@@ -35,20 +35,23 @@ class Settings:
     intv_en: int = 1
     freeze: int = 0
     skew_shift: int = 1
-    skew_shift_max: int = 9
+    skew_shift_max: int = 12
     ofs_shift: int = 2
     gain_shift: int = 2
     pwr_min_exp: int = 10
     dexp_min: int = 8
     dexp_max: int = 63
     clip_max: int = 64
-    ref_shift: int = 3
+    ref_shift: int = 2
     snap_run: int = 4
     roll_run: int = 3
     growth_shift: int = 2
-    gear_run: int = 8
+    gear_run: int = 4
     agree_shift: int = 1
     log2_l: int = 13
+
+
+RESET = Settings()
 
 
 @dataclass
@@ -143,6 +146,32 @@ class Supervisor:
                               norms[loop] <= (self.history[rate][loop] << s.agree_shift) for rate in others))
         return agrees
 
+    # with intervention, the skew norm of each other rate within RES << AGREE_SHIFT
+    def steady(self, window):
+        s = window.settings
+        if not s.intv_en:
+            return True
+        bound = window.residue << s.agree_shift
+        return all(self.history[rate][0] <= bound for rate in range(RATES) if rate != window.rate)
+
+    def cover_steady(self, window, jump):
+        s = window.settings
+        if not (jump and window.dir_pos):
+            return
+        bound = window.residue << s.agree_shift
+        norms = [self.history[rate][0] for rate in range(RATES)
+                 if rate != window.rate and self.history[rate] is not None]
+        over = sum(norm > bound for norm in norms)
+        if not s.intv_en:
+            if over:
+                self.cover("growth_history_ignored")
+        elif over == 0:
+            self.cover("growth_history_within")
+            if bound in norms:
+                self.cover("growth_history_bound_met")
+        else:
+            self.cover("growth_history_over_one" if over == 1 else "growth_history_over_both")
+
     def watch(self, window):
         s = window.settings
         residue = window.residue
@@ -153,7 +182,8 @@ class Supervisor:
 
         reference = self.reference
         jump = residue > (reference << s.growth_shift)
-        growth = jump and bool(window.dir_pos)
+        growth = jump and bool(window.dir_pos) and self.steady(window)
+        self.cover_steady(window, jump)
         if jump and not growth:
             self.reference, self.good_run, self.growth_run = residue, 0, 0
             self.cover("jump_without_direction" if self.gear == 0 else "jump_without_direction_gear_kept")
@@ -165,11 +195,14 @@ class Supervisor:
             snapshot, self.good_run = True, 0
 
         if growth:
-            self.cover("growth" if self.gear == 0 else "growth_drops_gear")
+            self.cover("growth")
             self.growth_run += 1
-            self.gear, self.gear_run = 0, 0
             if self.growth_run >= s.roll_run:
                 rollback, self.growth_run = True, 0
+            if not rollback and self.gear:
+                self.cover("growth_keeps_gear")
+            if not rollback and self.gear_run:
+                self.cover("growth_keeps_gear_run")
         else:
             self.growth_run = 0
 
@@ -318,6 +351,9 @@ class Sequence:
         return window
 
     def emit(self, window):
+        for name in ("residue", "norm_ofs", "norm_gain"):
+            if not 0 <= getattr(window, name) <= WORD_MAX:
+                raise SystemExit(f"FAIL supervisor vectors: {name} {getattr(window, name)} outside 32 bits")
         self.supervisor.decide(window)
         self.records.append(window)
         self.previous = window.settings
@@ -464,8 +500,11 @@ class Sequence:
         self.expect("case_rollback", before)
         self.expect("growth", before)
 
-        # intervention on: a gradual rise passes the agreement check and grows past REF
+        # intervention on: a gradual rise passes the agreement check and grows past REF.
+        # The agreement check lets the residue rise by at most 2^AGREE_SHIFT in two
+        # windows, and REF follows such a rise too closely at REF_SHIFT 2 to see a jump.
         self.settings.intv_en = 1
+        self.settings.ref_shift = 3
         before = self.mark()
         self.run(6)
         residue = self.supervisor.reference
@@ -474,7 +513,64 @@ class Sequence:
             self.emit(self.window(residue=residue, dir_pos=1, norm_ofs=1, norm_gain=1))
         self.run(6)
         self.settings.intv_en = 0
+        self.settings.ref_shift = RESET.ref_shift
         self.expect("case_rollback", before)
+
+    # a jump with a positive direction after two windows whose skew is not
+    # applied, so their residues reach the history but not REF
+    def history_growth_window(self, norms, steady):
+        reference = self.supervisor.reference
+        residue = (reference << self.settings.growth_shift) + 1 + self.rng.randint(0, 15)
+        bound = residue << self.settings.agree_shift
+        for scale in norms:
+            norm = bound + 1 if scale < 0 else bound * scale // 4
+            self.emit(self.window(residue=min(WORD_MAX, norm), saturate=1))
+        growth = self.supervisor.coverage.get("growth", 0)
+        self.emit(self.window(residue=residue, dir_pos=1))
+        if self.records[-1].expected["exp_applied"] != 1:
+            raise SystemExit("FAIL supervisor vectors: history growth window not applied")
+        if (self.supervisor.coverage.get("growth", 0) > growth) != steady:
+            raise SystemExit("FAIL supervisor vectors: history growth window decided against the history")
+
+    def growth_history(self):
+        # from reset, so that REF starts small and the residues below stay in 32 bits
+        self.reset()
+        before = self.mark()
+        self.settings.intv_en = 1
+        self.settings.agree_shift = 1
+        self.run(6)
+
+        # a gear above zero and a gear run in progress
+        self.settings.gear_run = 1
+        for _ in range(3):
+            self.emit(self.window(residue=self.supervisor.reference + 1))
+        self.settings.gear_run = 3
+        self.emit(self.window(residue=self.supervisor.reference + 1))
+        if self.supervisor.gear == 0 or self.supervisor.gear_run == 0:
+            raise SystemExit("FAIL supervisor vectors: gear and gear run not raised before the growth windows")
+
+        # both within, one at the bound exactly, one over, both over
+        self.history_growth_window((4, 4), True)
+        self.history_growth_window((2, 3), True)
+        self.history_growth_window((-1, 2), False)
+        self.history_growth_window((3, -1), False)
+        self.history_growth_window((-1, -1), False)
+
+        # intervention off ignores the history, and the growth orders a rollback at once
+        self.settings.intv_en = 0
+        self.settings.roll_run = 1
+        self.run(4)
+        self.history_growth_window((-1, -1), True)
+        if self.records[-1].expected["exp_rollback"] != 1:
+            raise SystemExit("FAIL supervisor vectors: growth with intervention off did not roll back")
+        self.settings.roll_run = RESET.roll_run
+        self.settings.gear_run = RESET.gear_run
+        self.run(3)
+        for name in ("growth_history_within", "growth_history_bound_met", "growth_history_over_one",
+                     "growth_history_over_both", "growth_history_ignored", "growth_keeps_gear",
+                     "growth_keeps_gear_run"):
+            self.expect(name, before)
+        self.reset()
 
     def jumps(self):
         before = self.mark()
@@ -496,7 +592,7 @@ class Sequence:
         self.emit(self.window(residue=reference))
         reference = self.supervisor.reference
         self.emit(self.window(residue=max(0, reference - 1)))
-        self.settings.gear_run = 8
+        self.settings.gear_run = RESET.gear_run
         self.expect("jump_without_direction_gear_kept", before)
 
     def gears(self):
@@ -526,9 +622,9 @@ class Sequence:
             self.emit(self.window(residue=reference + 2))
         self.settings.gear_run = 4
         self.run(3)
-        self.settings.skew_shift = 1
-        self.settings.skew_shift_max = 9
-        self.settings.gear_run = 8
+        self.settings.skew_shift = RESET.skew_shift
+        self.settings.skew_shift_max = RESET.skew_shift_max
+        self.settings.gear_run = RESET.gear_run
         for name in ("gear_up", "gear_at_limit", "gear_reset_on_step"):
             self.expect(name, before)
 
@@ -578,8 +674,8 @@ class Sequence:
         self.emit(self.window(residue=WORD_MAX, dir_pos=1))
         self.emit(self.window(residue=0))
         self.emit(self.window(residue=1, dir_pos=1))
-        self.settings.growth_shift = 2
-        self.settings.ref_shift = 3
+        self.settings.growth_shift = RESET.growth_shift
+        self.settings.ref_shift = RESET.ref_shift
         self.run(3)
         self.settings.intv_en = 1
 
@@ -616,7 +712,8 @@ class Sequence:
         elif choice == 10:
             s.log2_l = rng.randint(10, 16)
         else:
-            s.ref_shift, s.snap_run, s.roll_run, s.gear_run, s.growth_shift = 3, 4, 3, 8, 2
+            s.ref_shift, s.snap_run, s.roll_run = RESET.ref_shift, RESET.snap_run, RESET.roll_run
+            s.gear_run, s.growth_shift = RESET.gear_run, RESET.growth_shift
 
     def random_residue(self, window):
         rng = self.rng
@@ -690,7 +787,9 @@ class Sequence:
 
 COVERAGE = ["cause_alone_%d" % bit for bit in range(6)] + [
     "case_load_carried", "case_load_refused", "case_frozen", "case_disabled", "case_rollback", "case_update",
-    "case_rejected", "case_accepted_nothing_applied", "snapshot", "growth", "growth_drops_gear",
+    "case_rejected", "case_accepted_nothing_applied", "snapshot", "growth", "growth_keeps_gear",
+    "growth_keeps_gear_run", "growth_history_within", "growth_history_bound_met", "growth_history_over_one",
+    "growth_history_over_both", "growth_history_ignored",
     "jump_without_direction", "jump_without_direction_gear_kept", "gear_up", "gear_at_limit",
     "gear_reset_on_step", "history_restart", "hold_skew", "hold_ofs", "hold_gain", "intervention_off",
     "saturation_held", "rollback_over_saturation", "load_resets_state", "reset", "reference_set"]
@@ -702,6 +801,7 @@ def build(m, n, seed, windows):
     sequence.decision_order()
     sequence.snapshots()
     sequence.rollbacks()
+    sequence.growth_history()
     sequence.jumps()
     sequence.gears()
     sequence.agreement()
