@@ -428,7 +428,7 @@ so v sums to zero for any E, saturated or not. The common denominator 12M is rep
 update of the skew store is ``tau_m + v_m``. The solver's arithmetic is only used when S > 0.
 
 The residue vector of the window is ``rho_m = sat(e_m >>> sh0, 32)`` (``e_m << -sh0`` when sh0 < 0), which does not
-depend on the step, and the residue is ``RES = sat(sum over m of |rho_m|, 32)``, an unsigned 32-bit value. The direction
+depend on the step, and the residue is ``RES = min(sum over m of |rho_m|, 2^32 - 1)``, an unsigned 32-bit value. The direction
 product of two windows a and b is ``D = sum over m of sat(rho_m(a), 16) * sat(rho_m(b), 16)``, carried at full width.
 
 9.4 Saturation
@@ -476,15 +476,15 @@ nothing changes.
 
 With intervention enabled for a window, each loop applies its update only when its estimate agrees with those of the
 last accepted windows at the two other rates of Section 5.2. The estimate of a loop is measured by a norm, listed in
-the table below. Every norm is an unsigned 32-bit value.
+the table below. Every norm is an unsigned 32-bit value, limited to 2^32 - 1.
 
-=========  ==========================================
+=========  =====================================================
 Loop       Norm
-=========  ==========================================
+=========  =====================================================
 Skew       ``RES`` (Section 9.3)
-Offset     ``NO = sat((sum over m of |dO_m|) >>> 16, 32)``
-Gain       ``NG = sat((sum over m of |dG_m|) >>> 16, 32)``
-=========  ==========================================
+Offset     ``NO = min((sum over m of |dO_m|) >>> 16, 2^32 - 1)``
+Gain       ``NG = min((sum over m of |dG_m|) >>> 16, 2^32 - 1)``
+=========  =====================================================
 
 The agreement history holds one entry per rate, each with a valid flag and the three norms. A loop agrees in window w
 when the entries of both other rates are valid and, for each of them, the loop's norm in window w is at most its norm

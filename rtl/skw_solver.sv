@@ -65,7 +65,7 @@ module skw_solver
   localparam int DSUM_W      = DUPPER_W + DIR_LO_W;
   localparam int PREP_STAGES = 2;
 
-  localparam logic [RES_W-1:0] RES_MAX = RES_W'((longint'(1) << (RES_W - 1)) - 1);
+  localparam logic [RES_W-1:0] RES_MAX = '1;
   // verilog_format: on
 
   // ==========================================================================
@@ -603,12 +603,12 @@ module skw_solver
   logic signed [DPROD_HI_W-1:0] dprod_hi_q;
   logic signed [DPROD_LO_W-1:0] dprod_lo_q;
   logic        [     RHO_W-1:0] residue_base;
-  logic        [     RHO_W-1:0] residue_sum;
+  logic        [       RHO_W:0] residue_sum;
   logic signed [  DIR_HI_W-1:0] applied_hi;
   logic signed [    DIR_LO_W:0] applied_lo;
 
   assign residue_base = mag_first_q ? '0 : solver_sup_residue_q;
-  assign residue_sum  = residue_base + mag_q;
+  assign residue_sum  = {1'b0, residue_base} + {1'b0, mag_q};
   assign applied_hi   = $signed(mag_applied_q[DIR_W-1:DIR_LO_W]);
   assign applied_lo   = $signed({1'b0, mag_applied_q[DIR_LO_W-1:0]});
 
@@ -616,7 +616,7 @@ module skw_solver
     if (!rst_ni) begin
       solver_sup_residue_q <= '0;
     end else if (mag_valid_q && !start) begin
-      solver_sup_residue_q <= (residue_sum > RES_MAX) ? RES_MAX : residue_sum;
+      solver_sup_residue_q <= residue_sum[RHO_W] ? RES_MAX : residue_sum[RHO_W-1:0];
     end
   end
 

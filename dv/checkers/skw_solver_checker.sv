@@ -39,7 +39,6 @@ module skw_solver_checker
   localparam int WAIT_W        = $clog2(DECIDE_GAP + 1);
   localparam longint UPDATE_MAX = (longint'(1) << (TAU_UPD_W - 1)) - 1;
   localparam longint UPDATE_MIN = -(longint'(1) << (TAU_UPD_W - 1));
-  localparam longint RES_MAX    = (longint'(1) << (RES_W - 1)) - 1;
   // verilog_format: on
 
   logic [WAIT_W-1:0] wait_q;
@@ -145,10 +144,6 @@ module skw_solver_checker
     solver_sup_done_q |-> int'(solver_sup_deriv_exp_q) < DERIV_W)
   else report_failure("solver: exponent beyond the derivative sum width");
 
-  a_residue_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    solver_sup_done_q |-> longint'(solver_sup_residue_q) <= RES_MAX)
-  else report_failure("solver: residue above its saturation value");
 
 endmodule
 

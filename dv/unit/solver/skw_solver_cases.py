@@ -11,13 +11,14 @@ import numpy as np
 
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
-from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, clog2, direction, gain_update, in_range,
-                             offset_update, project_skews, pseudo_inverse_matrix, saturate, signed_shift, solve_skew,
-                             tau_first, tau_second)
+from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, STORE_WIDTH, bank_value, clog2, direction,
+                             gain_update, in_range, offset_update, project_skews, pseudo_inverse_matrix, saturate,
+                             signed_shift, solve_skew, store_value, tau_first, tau_second)
 
 UPDATE_WIDTH        = 24
-OFFSET_UPDATE_WIDTH = OFFSET_WIDTH + 2
-GAIN_UPDATE_WIDTH   = GAIN_WIDTH + 2
+OFFSET_UPDATE_WIDTH = STORE_WIDTH + 2
+GAIN_UPDATE_WIDTH   = STORE_WIDTH + 2
+STORE_EXTRA         = 16
 RESIDUE_WIDTH       = 32
 DIRECTION_WIDTH     = 16
 STEP_LIMIT          = 15
@@ -29,8 +30,7 @@ GEAR_LIMIT          = 15
 # ============================================================================
 # Expected values come from the transaction model's solver and direction
 # product. The same arithmetic is also written out here from the specification
-# and must agree, except for RES, which the specification saturates to the
-# signed 32-bit range and the model to 2^32 - 1.
+# and must agree. RES is limited to 2^32 - 1.
 
 def solve(correlations, derivative, m, skew_shift, skew_shift_max, gear, applied):
     differences = [correlations[i] - correlations[i - 1] for i in range(m)]
@@ -42,14 +42,14 @@ def solve(correlations, derivative, m, skew_shift, skew_shift_max, gear, applied
     matrix = pseudo_inverse_matrix(m)
     update = [int(sum(matrix[i][j] * scaled[j] for j in range(m))) for i in range(m)]
     residues = [saturate(signed_shift(e, base_shift), RESIDUE_WIDTH) for e in differences]
-    residue = saturate(sum(abs(r) for r in residues), RESIDUE_WIDTH)
+    residue = min(sum(abs(r) for r in residues), (1 << RESIDUE_WIDTH) - 1)
     short = [saturate(r, DIRECTION_WIDTH) for r in residues]
 
     if positive:
         model = solve_skew(correlations, derivative, m, skew_shift, gear, skew_shift_max)
         assert model["k"] == exponent and model["E"] == scaled and model["v"] == update
         assert model["rho"] == residues
-        assert model["res"] == residue or residue == (1 << (RESIDUE_WIDTH - 1)) - 1
+        assert model["res"] == residue
         forward = direction(model["rho"], applied)
         assert forward == sum(a * b for a, b in zip(short, applied))
     else:
@@ -124,6 +124,19 @@ def random_update_vector(rng, m, width, scale):
     return [saturate(m * s - total, width) for s in sums]
 
 
+def edge_update_vector(rng, m, values):
+    # moves entry 0 next to one end of the store's range and the others the
+    # opposite way, so the bank rounding and saturation see the ends
+    limit = 1 << (STORE_WIDTH - 1)
+    if rng.integers(0, 2):
+        target = limit - 1 - int(rng.integers(0, 1 << STORE_EXTRA))
+    else:
+        target = -limit + int(rng.integers(0, 1 << STORE_EXTRA))
+    first = target - values[0]
+    share, rest = divmod(-first, m - 1)
+    return [first] + [share + (1 if i < rest else 0) for i in range(m - 1)]
+
+
 def random_staged(rng, m):
     limit = 1 << (SKEW_WIDTH - 1)
     kind = rng.integers(0, 4)
@@ -173,11 +186,12 @@ def window_cases(m, n, windows, seed):
         correlations = random_correlations(rng, m, correlation_width, exponent + clog2(m) - 20, step)
         solution = solve(correlations, derivative, m, skew_shift, skew_shift_max, gear, applied)
 
-        offset_scale = float(rng.choice([0.0, 4.0, 300.0, 3000.0]))
-        gain_scale = float(rng.choice([0.0, 4.0, 300.0, 3000.0]))
+        offset_scale = float(rng.choice([0.0, 4.0, 3e4, 3e6, 1e8]))
+        gain_scale = float(rng.choice([0.0, 4.0, 3e4, 3e6, 1e8]))
         offset_updates = random_update_vector(rng, m, OFFSET_UPDATE_WIDTH, offset_scale)
         gain_updates = random_update_vector(rng, m, GAIN_UPDATE_WIDTH, gain_scale)
-        if rng.integers(0, 4) == 0:
+        kind = rng.integers(0, 8)
+        if kind < 2:
             log2_length = int(rng.integers(10, 17))
             first_sums = [int(rng.integers(-(1 << 28), 1 << 28)) for _ in range(m)]
             offset_updates = [saturate(d, OFFSET_UPDATE_WIDTH) for d in
@@ -185,11 +199,14 @@ def window_cases(m, n, windows, seed):
             second_sums = [int(rng.integers(1 << 30, 1 << 34)) for _ in range(m)]
             gain_updates = [saturate(d, GAIN_UPDATE_WIDTH) for d in
                             gain_update(second_sums, m, log2_length, int(rng.integers(1, 16)))]
+        elif kind == 2:
+            offset_updates = edge_update_vector(rng, m, store["offset"])
+            gain_updates = edge_update_vector(rng, m, store["gain"])
 
         flags = {
             "skew": out_of_range(store["skew"], solution["update"], SKEW_WIDTH),
-            "offset": out_of_range(store["offset"], offset_updates, OFFSET_WIDTH),
-            "gain": out_of_range(store["gain"], gain_updates, GAIN_WIDTH),
+            "offset": out_of_range(store["offset"], offset_updates, STORE_WIDTH),
+            "gain": out_of_range(store["gain"], gain_updates, STORE_WIDTH),
         }
 
         load_pending = rng.integers(0, 8) == 0
@@ -201,7 +218,8 @@ def window_cases(m, n, windows, seed):
         if load_pending:
             projected, legal = project_skews(staged[0], m)
             if legal:
-                store = {"skew": projected, "offset": list(staged[1]), "gain": list(staged[2])}
+                store = {"skew": projected, "offset": [store_value(o) for o in staged[1]],
+                         "gain": [store_value(g) for g in staged[2]]}
                 snapshot = {key: list(value) for key, value in store.items()}
                 outcome["load_done"] = outcome["written"] = True
             else:
@@ -284,12 +302,20 @@ def write_cases(path, cases, n):
             words += [field(t, SKEW_WIDTH) for t in store["skew"]]
             words += [field(int(tau_first(t)), 17) for t in store["skew"]]
             words += [field(int(tau_second(t)), 16) for t in store["skew"]]
-            words += [field(o, OFFSET_WIDTH) for o in store["offset"]]
-            words += [field(g, GAIN_WIDTH) for g in store["gain"]]
+            words += [field(o, STORE_WIDTH) for o in store["offset"]]
+            words += [field(g, STORE_WIDTH) for g in store["gain"]]
+            words += [field(bank_value(o, OFFSET_WIDTH), OFFSET_WIDTH) for o in store["offset"]]
+            words += [field(bank_value(g, GAIN_WIDTH), GAIN_WIDTH) for g in store["gain"]]
             words += [field(t, SKEW_WIDTH) for t in snapshot["skew"]]
-            words += [field(o, OFFSET_WIDTH) for o in snapshot["offset"]]
-            words += [field(g, GAIN_WIDTH) for g in snapshot["gain"]]
+            words += [field(o, STORE_WIDTH) for o in snapshot["offset"]]
+            words += [field(g, STORE_WIDTH) for g in snapshot["gain"]]
+            words += [field(bank_value(o, OFFSET_WIDTH), OFFSET_WIDTH) for o in snapshot["offset"]]
+            words += [field(bank_value(g, GAIN_WIDTH), GAIN_WIDTH) for g in snapshot["gain"]]
             out.write(" ".join(format(w, "x") if isinstance(w, int) else w for w in words) + "\n")
+
+
+def round_half_up(value):
+    return (int(value) + (1 << (STORE_EXTRA - 1))) >> STORE_EXTRA
 
 
 def main():
@@ -303,7 +329,12 @@ def main():
     cases = window_cases(args.m, args.n, args.windows, args.seed)
     write_cases(args.out, cases, args.n)
     saturated = sum(1 for case in cases if any(abs(v) >= (1 << 23) - 1 for v in case["solution"]["update"]))
-    print(f"solver cases: {len(cases)} windows, {saturated} with a saturated update entry")
+    held = {key: sum(1 for case in cases if case["flags"][key]) for key in ("offset", "gain")}
+    bank_limit = sum(1 for case in cases for key in ("offset", "gain") for v in case["store"][key]
+                     if abs(round_half_up(v)) >= 1 << 15)
+    print(f"solver cases: {len(cases)} windows, {saturated} with a saturated update entry, "
+          f"{held['offset']} and {held['gain']} with an offset or gain candidate out of range, "
+          f"{bank_limit} store entries at a bank limit")
 
 
 if __name__ == "__main__":

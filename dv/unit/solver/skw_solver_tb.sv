@@ -189,39 +189,43 @@ module skw_solver_tb
   endfunction
 
   typedef struct {
-    bit                           reset;
-    bit                           load_pending;
-    logic [GEAR_W-1:0]            gear;
-    logic [3:0]                   skew_shift;
-    logic [3:0]                   skew_shift_max;
-    logic [DERIV_W-1:0]           derivative;
-    logic [M-1:0][CORR_W-1:0]     correlations;
-    logic [M-1:0][OFS_UPD_W-1:0]  ofs_updates;
-    logic [M-1:0][GAIN_UPD_W-1:0] gain_updates;
-    logic [M-1:0][TAU_W-1:0]      stage_skew;
-    logic [M-1:0][OFS_W-1:0]      stage_ofs;
-    logic [M-1:0][GAIN_W-1:0]     stage_gain;
-    skw_decision_t                decision;
-    bit                           applied;
-    bit                           positive;
-    logic [EXP_W-1:0]             exponent;
-    logic [RES_W-1:0]             residue;
-    bit                           direction;
-    logic [M-1:0][TAU_UPD_W-1:0]  update;
-    logic [2:0]                   flags;
-    bit                           saturate_event;
-    bit                           rollback_event;
-    bit                           load_done;
-    bit                           load_refused;
-    bit                           written;
-    logic [M-1:0][TAU_W-1:0]      tau;
-    logic [M-1:0][TAU1_W-1:0]     tau1;
-    logic [M-1:0][TAU2_W-1:0]     tau2;
-    logic [M-1:0][OFS_W-1:0]      ofs;
-    logic [M-1:0][GAIN_W-1:0]     gain;
-    logic [M-1:0][TAU_W-1:0]      snap_tau;
-    logic [M-1:0][OFS_W-1:0]      snap_ofs;
-    logic [M-1:0][GAIN_W-1:0]     snap_gain;
+    bit                             reset;
+    bit                             load_pending;
+    logic [GEAR_W-1:0]              gear;
+    logic [3:0]                     skew_shift;
+    logic [3:0]                     skew_shift_max;
+    logic [DERIV_W-1:0]             derivative;
+    logic [M-1:0][CORR_W-1:0]       correlations;
+    logic [M-1:0][OFS_UPD_W-1:0]    ofs_updates;
+    logic [M-1:0][GAIN_UPD_W-1:0]   gain_updates;
+    logic [M-1:0][TAU_W-1:0]        stage_skew;
+    logic [M-1:0][OFS_W-1:0]        stage_ofs;
+    logic [M-1:0][GAIN_W-1:0]       stage_gain;
+    skw_decision_t                  decision;
+    bit                             applied;
+    bit                             positive;
+    logic [EXP_W-1:0]               exponent;
+    logic [RES_W-1:0]               residue;
+    bit                             direction;
+    logic [M-1:0][TAU_UPD_W-1:0]    update;
+    logic [2:0]                     flags;
+    bit                             saturate_event;
+    bit                             rollback_event;
+    bit                             load_done;
+    bit                             load_refused;
+    bit                             written;
+    logic [M-1:0][TAU_W-1:0]        tau;
+    logic [M-1:0][TAU1_W-1:0]       tau1;
+    logic [M-1:0][TAU2_W-1:0]       tau2;
+    logic [M-1:0][OFS_STORE_W-1:0]  ofs;
+    logic [M-1:0][GAIN_STORE_W-1:0] gain;
+    logic [M-1:0][OFS_W-1:0]        bank_ofs;
+    logic [M-1:0][GAIN_W-1:0]       bank_gain;
+    logic [M-1:0][TAU_W-1:0]        snap_tau;
+    logic [M-1:0][OFS_STORE_W-1:0]  snap_ofs;
+    logic [M-1:0][GAIN_STORE_W-1:0] snap_gain;
+    logic [M-1:0][OFS_W-1:0]        snap_bank_ofs;
+    logic [M-1:0][GAIN_W-1:0]       snap_bank_gain;
   } window_case_t;
 
   function automatic window_case_t read_case();
@@ -254,11 +258,15 @@ module skw_solver_tb
     for (int m = 0; m < M; m++) c.tau[m] = TAU_W'(next_word());
     for (int m = 0; m < M; m++) c.tau1[m] = TAU1_W'(next_word());
     for (int m = 0; m < M; m++) c.tau2[m] = TAU2_W'(next_word());
-    for (int m = 0; m < M; m++) c.ofs[m] = OFS_W'(next_word());
-    for (int m = 0; m < M; m++) c.gain[m] = GAIN_W'(next_word());
+    for (int m = 0; m < M; m++) c.ofs[m] = OFS_STORE_W'(next_word());
+    for (int m = 0; m < M; m++) c.gain[m] = GAIN_STORE_W'(next_word());
+    for (int m = 0; m < M; m++) c.bank_ofs[m] = OFS_W'(next_word());
+    for (int m = 0; m < M; m++) c.bank_gain[m] = GAIN_W'(next_word());
     for (int m = 0; m < M; m++) c.snap_tau[m] = TAU_W'(next_word());
-    for (int m = 0; m < M; m++) c.snap_ofs[m] = OFS_W'(next_word());
-    for (int m = 0; m < M; m++) c.snap_gain[m] = GAIN_W'(next_word());
+    for (int m = 0; m < M; m++) c.snap_ofs[m] = OFS_STORE_W'(next_word());
+    for (int m = 0; m < M; m++) c.snap_gain[m] = GAIN_STORE_W'(next_word());
+    for (int m = 0; m < M; m++) c.snap_bank_ofs[m] = OFS_W'(next_word());
+    for (int m = 0; m < M; m++) c.snap_bank_gain[m] = GAIN_W'(next_word());
     return c;
   endfunction
 
@@ -432,8 +440,8 @@ module skw_solver_tb
     end
     for (int m = 0; m < M; m++) begin
       if (c.written && (bank_seen[m].tau != c.tau[m] || bank_seen[m].tau1 != c.tau1[m] ||
-                        bank_seen[m].tau2 != c.tau2[m] || bank_seen[m].ofs != c.ofs[m] ||
-                        bank_seen[m].gain != c.gain[m])) begin
+                        bank_seen[m].tau2 != c.tau2[m] || bank_seen[m].ofs != c.bank_ofs[m] ||
+                        bank_seen[m].gain != c.bank_gain[m])) begin
         fail(index, $sformatf("bank entry %0d differs from the expected store", m));
       end
       if (u_store.store_tau_q[m] != c.tau[m] || u_store.store_ofs_q[m] != c.ofs[m] ||
@@ -443,9 +451,12 @@ module skw_solver_tb
         fail(index, $sformatf("store entry %0d differs, skew %0d, expected %0d", m, seen, expected
              ));
       end
-      if (store_reg_snap[m].tau != c.snap_tau[m] || store_reg_snap[m].ofs != c.snap_ofs[m] ||
-          store_reg_snap[m].gain != c.snap_gain[m]) begin
-        fail(index, $sformatf("snapshot entry %0d differs", m));
+      if (store_reg_snap[m].tau != c.snap_tau[m] || store_reg_snap[m].ofs != c.snap_bank_ofs[m] ||
+          store_reg_snap[m].gain != c.snap_bank_gain[m]) begin
+        fail(index, $sformatf("snapshot entry %0d differs as a bank takes it", m));
+      end
+      if (u_store.snap_ofs_q[m] != c.snap_ofs[m] || u_store.snap_gain_q[m] != c.snap_gain[m]) begin
+        fail(index, $sformatf("snapshot entry %0d differs in the store format", m));
       end
     end
   endtask
