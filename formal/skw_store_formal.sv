@@ -41,17 +41,17 @@ module skw_store_formal
   localparam int LM        = $clog2(M);
   localparam int SINCE_W   = 4;
   localparam int LOAD_GAP  = LM + 4;
-  localparam int ENTRY_W   = TAU_UPD_W + 2;
+  localparam int ENTRY_W   = OFS_UPD_W + 2;
   localparam int NODE_W    = TAU_W + LM;
-  localparam int OSUM_W    = OFS_W + LM;
-  localparam int GSUM_W    = GAIN_W + LM;
+  localparam int OSUM_W    = OFS_STORE_W + LM;
+  localparam int GSUM_W    = GAIN_STORE_W + LM;
   localparam int USUM_W    = TAU_UPD_W + LM;
   localparam int OUSUM_W   = OFS_UPD_W + LM;
   localparam int GUSUM_W   = GAIN_UPD_W + LM;
 
   localparam logic signed [ENTRY_W-1:0] TAU_LIMIT  = ENTRY_W'(1) <<< (TAU_W - 1);
-  localparam logic signed [ENTRY_W-1:0] OFS_LIMIT  = ENTRY_W'(1) <<< (OFS_W - 1);
-  localparam logic signed [ENTRY_W-1:0] GAIN_LIMIT = ENTRY_W'(1) <<< (GAIN_W - 1);
+  localparam logic signed [ENTRY_W-1:0] OFS_LIMIT  = ENTRY_W'(1) <<< (OFS_STORE_W - 1);
+  localparam logic signed [ENTRY_W-1:0] GAIN_LIMIT = ENTRY_W'(1) <<< (GAIN_STORE_W - 1);
 
   // property groups, one proof task each
   localparam int ZERO_SUM  = 0;
@@ -146,7 +146,7 @@ module skw_store_formal
     return total;
   endfunction
 
-  function automatic logic [OSUM_W-1:0] ofs_sum(input logic [M-1:0][OFS_W-1:0] ofs);
+  function automatic logic [OSUM_W-1:0] ofs_sum(input logic [M-1:0][OFS_STORE_W-1:0] ofs);
     logic [OSUM_W-1:0] total;
     total = '0;
     for (int m = 0; m < M; m++) begin
@@ -155,7 +155,7 @@ module skw_store_formal
     return total;
   endfunction
 
-  function automatic logic [GSUM_W-1:0] gain_sum(input logic [M-1:0][GAIN_W-1:0] gain);
+  function automatic logic [GSUM_W-1:0] gain_sum(input logic [M-1:0][GAIN_STORE_W-1:0] gain);
     logic [GSUM_W-1:0] total;
     total = '0;
     for (int m = 0; m < M; m++) begin
@@ -217,9 +217,9 @@ module skw_store_formal
     return exact;
   endfunction
 
-  function automatic bit ofs_added(input logic [M-1:0][OFS_W-1:0] old_ofs,
+  function automatic bit ofs_added(input logic [M-1:0][OFS_STORE_W-1:0] old_ofs,
                                    input logic [M-1:0][OFS_UPD_W-1:0] update,
-                                   input logic [M-1:0][OFS_W-1:0] new_ofs);
+                                   input logic [M-1:0][OFS_STORE_W-1:0] new_ofs);
     bit exact;
     exact = 1'b1;
     for (int m = 0; m < M; m++) begin
@@ -229,9 +229,9 @@ module skw_store_formal
     return exact;
   endfunction
 
-  function automatic bit gain_added(input logic [M-1:0][GAIN_W-1:0] old_gain,
+  function automatic bit gain_added(input logic [M-1:0][GAIN_STORE_W-1:0] old_gain,
                                     input logic [M-1:0][GAIN_UPD_W-1:0] update,
-                                    input logic [M-1:0][GAIN_W-1:0] new_gain);
+                                    input logic [M-1:0][GAIN_STORE_W-1:0] new_gain);
     bit exact;
     exact = 1'b1;
     for (int m = 0; m < M; m++) begin
@@ -254,7 +254,7 @@ module skw_store_formal
     return outside;
   endfunction
 
-  function automatic bit ofs_outside(input logic [M-1:0][OFS_W-1:0] ofs,
+  function automatic bit ofs_outside(input logic [M-1:0][OFS_STORE_W-1:0] ofs,
                                      input logic [M-1:0][OFS_UPD_W-1:0] update);
     logic signed [ENTRY_W-1:0] value;
     bit                        outside;
@@ -266,7 +266,7 @@ module skw_store_formal
     return outside;
   endfunction
 
-  function automatic bit gain_outside(input logic [M-1:0][GAIN_W-1:0] gain,
+  function automatic bit gain_outside(input logic [M-1:0][GAIN_STORE_W-1:0] gain,
                                       input logic [M-1:0][GAIN_UPD_W-1:0] update);
     logic signed [ENTRY_W-1:0] value;
     bit                        outside;
@@ -353,28 +353,28 @@ module skw_store_formal
   // ==========================================================================
   // Previous clock
   // ==========================================================================
-  logic                         past_valid_q;
-  logic [M-1:0][     TAU_W-1:0] past_tau_q;
-  logic [M-1:0][     OFS_W-1:0] past_ofs_q;
-  logic [M-1:0][    GAIN_W-1:0] past_gain_q;
-  logic [M-1:0][     TAU_W-1:0] past_snap_tau_q;
-  logic [M-1:0][     OFS_W-1:0] past_snap_ofs_q;
-  logic [M-1:0][    GAIN_W-1:0] past_snap_gain_q;
-  logic [M-1:0][ TAU_UPD_W-1:0] past_tau_update_q;
-  logic [M-1:0][ OFS_UPD_W-1:0] past_ofs_update_q;
-  logic [M-1:0][GAIN_UPD_W-1:0] past_gain_update_q;
-  logic                         past_loops_q;
-  logic                         past_rollback_q;
-  logic                         past_empty_q;
-  logic                         past_snapshot_q;
-  logic                         past_load_commit_q;
-  logic                         past_pass_active_q;
-  logic [  2:0]                 past_apply_q;
-  logic                         verdict;
-  logic                         verdict_loops;
-  logic                         verdict_empty;
-  logic [  2:0]                 order;
-  logic [  2:0]                 outside;
+  logic                           past_valid_q;
+  logic [M-1:0][       TAU_W-1:0] past_tau_q;
+  logic [M-1:0][ OFS_STORE_W-1:0] past_ofs_q;
+  logic [M-1:0][GAIN_STORE_W-1:0] past_gain_q;
+  logic [M-1:0][       TAU_W-1:0] past_snap_tau_q;
+  logic [M-1:0][ OFS_STORE_W-1:0] past_snap_ofs_q;
+  logic [M-1:0][GAIN_STORE_W-1:0] past_snap_gain_q;
+  logic [M-1:0][   TAU_UPD_W-1:0] past_tau_update_q;
+  logic [M-1:0][   OFS_UPD_W-1:0] past_ofs_update_q;
+  logic [M-1:0][  GAIN_UPD_W-1:0] past_gain_update_q;
+  logic                           past_loops_q;
+  logic                           past_rollback_q;
+  logic                           past_empty_q;
+  logic                           past_snapshot_q;
+  logic                           past_load_commit_q;
+  logic                           past_pass_active_q;
+  logic [  2:0]                   past_apply_q;
+  logic                           verdict;
+  logic                           verdict_loops;
+  logic                           verdict_empty;
+  logic [  2:0]                   order;
+  logic [  2:0]                   outside;
 
   assign verdict = sup_store_decision_q.valid && !u_store.load_busy;
   assign verdict_loops = verdict && !sup_store_decision_q.rollback;

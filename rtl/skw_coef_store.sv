@@ -54,6 +54,10 @@ module skw_coef_store
   localparam int TAU1_SH    = TAU_FRAC - TAU1_FRAC;
   localparam int TAU2_SH    = 2 * TAU_FRAC + 1 - TAU2_FRAC;
   localparam int TAU2_SH_HI = TAU2_SH - SPLIT;
+  localparam int OFS_HI_W   = OFS_UPD_W - EXTRA_FRAC + 1;
+  localparam int GAIN_HI_W  = GAIN_UPD_W - EXTRA_FRAC + 1;
+  localparam int OFS_RND_W  = OFS_STORE_W - EXTRA_FRAC + 1;
+  localparam int GAIN_RND_W = GAIN_STORE_W - EXTRA_FRAC + 1;
 
   localparam logic signed [SQ_LO_W-1:0] ROUND_LO = SQ_LO_W'(2 ** (TAU2_SH - 1));
   // verilog_format: on
@@ -177,47 +181,70 @@ module skw_coef_store
   // ==========================================================================
   // Loop candidates and range flags
   // ==========================================================================
-  logic [M-1:0][ TAU_W-1:0] cand_tau;
-  logic [M-1:0][ OFS_W-1:0] cand_ofs;
-  logic [M-1:0][GAIN_W-1:0] cand_gain;
-  logic [M-1:0]             tau_outside;
-  logic [M-1:0]             ofs_outside;
-  logic [M-1:0]             gain_outside;
-  logic [M-1:0][ TAU_W-1:0] store_tau_q;
-  logic [M-1:0][ OFS_W-1:0] store_ofs_q;
-  logic [M-1:0][GAIN_W-1:0] store_gain_q;
+  // An offset or gain candidate is wider than one 32-bit add, so its upper
+  // part is formed for both carries out of the low EXTRA_FRAC bits and the
+  // low part's carry picks one, which keeps the candidate and its range flag
+  // in step with the store and the updates.
+  logic [M-1:0][       TAU_W-1:0] cand_tau;
+  logic [M-1:0][ OFS_STORE_W-1:0] cand_ofs;
+  logic [M-1:0][GAIN_STORE_W-1:0] cand_gain;
+  logic [M-1:0]                   tau_outside;
+  logic [M-1:0]                   ofs_outside;
+  logic [M-1:0]                   gain_outside;
+  logic [M-1:0][       TAU_W-1:0] store_tau_q;
+  logic [M-1:0][ OFS_STORE_W-1:0] store_ofs_q;
+  logic [M-1:0][GAIN_STORE_W-1:0] store_gain_q;
 
   for (genvar m = 0; m < M; m++) begin : g_candidate
-    logic signed [     TAU_W-1:0] tau_old;
-    logic signed [     OFS_W-1:0] ofs_old;
-    logic signed [    GAIN_W-1:0] gain_old;
-    logic signed [ TAU_UPD_W-1:0] tau_update;
-    logic signed [ OFS_UPD_W-1:0] ofs_update;
-    logic signed [GAIN_UPD_W-1:0] gain_update;
-    logic signed [   TAU_UPD_W:0] tau_sum;
-    logic signed [   OFS_UPD_W:0] ofs_sum;
-    logic signed [  GAIN_UPD_W:0] gain_sum;
+    logic signed [    TAU_W-1:0]                tau_old;
+    logic signed [TAU_UPD_W-1:0]                tau_update;
+    logic signed [  TAU_UPD_W:0]                tau_sum;
+    logic        [ EXTRA_FRAC:0]                ofs_low;
+    logic        [ EXTRA_FRAC:0]                gain_low;
+    logic        [ OFS_HI_W-1:0]                ofs_store_high;
+    logic        [ OFS_HI_W-1:0]                ofs_update_high;
+    logic        [GAIN_HI_W-1:0]                gain_store_high;
+    logic        [GAIN_HI_W-1:0]                gain_update_high;
+    logic        [          1:0][ OFS_HI_W-1:0] ofs_high;
+    logic        [          1:0][GAIN_HI_W-1:0] gain_high;
+    logic        [          1:0]                ofs_beyond;
+    logic        [          1:0]                gain_beyond;
 
-    assign tau_old         = store_tau_q[m];
-    assign ofs_old         = store_ofs_q[m];
-    assign gain_old        = store_gain_q[m];
-    assign tau_update      = solver_store_update_q[m];
-    assign ofs_update      = og_store_ofs_update_q[m];
-    assign gain_update     = og_store_gain_update_q[m];
+    assign tau_old = store_tau_q[m];
+    assign tau_update = solver_store_update_q[m];
+    assign tau_sum = (TAU_UPD_W + 1)'(tau_old) + (TAU_UPD_W + 1)'(tau_update);
 
-    // candidate sums
-    assign tau_sum         = (TAU_UPD_W + 1)'(tau_old) + (TAU_UPD_W + 1)'(tau_update);
-    assign ofs_sum         = (OFS_UPD_W + 1)'(ofs_old) + (OFS_UPD_W + 1)'(ofs_update);
-    assign gain_sum        = (GAIN_UPD_W + 1)'(gain_old) + (GAIN_UPD_W + 1)'(gain_update);
+    // low parts
+    assign ofs_low = {1'b0, store_ofs_q[m][EXTRA_FRAC-1:0]} +
+        {1'b0, og_store_ofs_update_q[m][EXTRA_FRAC-1:0]};
+    assign gain_low = {1'b0, store_gain_q[m][EXTRA_FRAC-1:0]} +
+        {1'b0, og_store_gain_update_q[m][EXTRA_FRAC-1:0]};
 
-    assign cand_tau[m]     = tau_sum[TAU_W-1:0];
-    assign cand_ofs[m]     = ofs_sum[OFS_W-1:0];
-    assign cand_gain[m]    = gain_sum[GAIN_W-1:0];
+    // upper parts for a carry in of 0 and 1
+    assign ofs_store_high = OFS_HI_W'($signed(store_ofs_q[m][OFS_STORE_W-1:EXTRA_FRAC]));
+    assign ofs_update_high = OFS_HI_W'($signed(og_store_ofs_update_q[m][OFS_UPD_W-1:EXTRA_FRAC]));
+    assign gain_store_high = GAIN_HI_W'($signed(store_gain_q[m][GAIN_STORE_W-1:EXTRA_FRAC]));
+    assign gain_update_high = GAIN_HI_W'($signed(
+        og_store_gain_update_q[m][GAIN_UPD_W-1:EXTRA_FRAC]
+    ));
 
     // out of range when the bits above the store's sign bit differ from it
-    assign tau_outside[m]  = !(&tau_sum[TAU_UPD_W:TAU_W-1]) && (|tau_sum[TAU_UPD_W:TAU_W-1]);
-    assign ofs_outside[m]  = !(&ofs_sum[OFS_UPD_W:OFS_W-1]) && (|ofs_sum[OFS_UPD_W:OFS_W-1]);
-    assign gain_outside[m] = !(&gain_sum[GAIN_UPD_W:GAIN_W-1]) && (|gain_sum[GAIN_UPD_W:GAIN_W-1]);
+    for (genvar carry = 0; carry < 2; carry++) begin : g_carry
+      assign ofs_high[carry] = ofs_store_high + ofs_update_high + OFS_HI_W'(carry);
+      assign gain_high[carry] = gain_store_high + gain_update_high + GAIN_HI_W'(carry);
+      assign ofs_beyond[carry] = !(&ofs_high[carry][OFS_HI_W-1:OFS_W-1]) &&
+          (|ofs_high[carry][OFS_HI_W-1:OFS_W-1]);
+      assign gain_beyond[carry] = !(&gain_high[carry][GAIN_HI_W-1:GAIN_W-1]) &&
+          (|gain_high[carry][GAIN_HI_W-1:GAIN_W-1]);
+    end
+
+    assign cand_tau[m] = tau_sum[TAU_W-1:0];
+    assign cand_ofs[m] = {ofs_high[ofs_low[EXTRA_FRAC]][OFS_W-1:0], ofs_low[EXTRA_FRAC-1:0]};
+    assign cand_gain[m] = {gain_high[gain_low[EXTRA_FRAC]][GAIN_W-1:0], gain_low[EXTRA_FRAC-1:0]};
+
+    assign tau_outside[m] = !(&tau_sum[TAU_UPD_W:TAU_W-1]) && (|tau_sum[TAU_UPD_W:TAU_W-1]);
+    assign ofs_outside[m] = ofs_beyond[ofs_low[EXTRA_FRAC]];
+    assign gain_outside[m] = gain_beyond[gain_low[EXTRA_FRAC]];
   end
 
   // {gain, ofs, skew}, zero until both loops have their results
@@ -278,25 +305,30 @@ module skw_coef_store
   // ==========================================================================
   // Store and snapshot
   // ==========================================================================
-  logic                     store_write_en;
-  logic                     tau_write_en;
-  logic                     ofs_write_en;
-  logic                     gain_write_en;
-  logic [M-1:0][ TAU_W-1:0] store_tau_next;
-  logic [M-1:0][ OFS_W-1:0] store_ofs_next;
-  logic [M-1:0][GAIN_W-1:0] store_gain_next;
-  logic                     snap_write_en;
-  logic [M-1:0][ TAU_W-1:0] snap_tau_next;
-  logic [M-1:0][ OFS_W-1:0] snap_ofs_next;
-  logic [M-1:0][GAIN_W-1:0] snap_gain_next;
-  logic [M-1:0][ TAU_W-1:0] load_tau;
+  logic                           store_write_en;
+  logic                           tau_write_en;
+  logic                           ofs_write_en;
+  logic                           gain_write_en;
+  logic [M-1:0][       TAU_W-1:0] store_tau_next;
+  logic [M-1:0][ OFS_STORE_W-1:0] store_ofs_next;
+  logic [M-1:0][GAIN_STORE_W-1:0] store_gain_next;
+  logic                           snap_write_en;
+  logic [M-1:0][       TAU_W-1:0] snap_tau_next;
+  logic [M-1:0][ OFS_STORE_W-1:0] snap_ofs_next;
+  logic [M-1:0][GAIN_STORE_W-1:0] snap_gain_next;
+  logic [M-1:0][       TAU_W-1:0] load_tau;
+  logic [M-1:0][ OFS_STORE_W-1:0] load_ofs;
+  logic [M-1:0][GAIN_STORE_W-1:0] load_gain;
 
-  logic [M-1:0][ TAU_W-1:0] snap_tau_q;
-  logic [M-1:0][ OFS_W-1:0] snap_ofs_q;
-  logic [M-1:0][GAIN_W-1:0] snap_gain_q;
+  logic [M-1:0][       TAU_W-1:0] snap_tau_q;
+  logic [M-1:0][ OFS_STORE_W-1:0] snap_ofs_q;
+  logic [M-1:0][GAIN_STORE_W-1:0] snap_gain_q;
 
-  for (genvar m = 0; m < M; m++) begin : g_load_tau
-    assign load_tau[m] = proj_skew_q[m][TAU_W-1:0];
+  // a staged offset or gain enters its store below the extra fraction bits
+  for (genvar m = 0; m < M; m++) begin : g_load_value
+    assign load_tau[m]  = proj_skew_q[m][TAU_W-1:0];
+    assign load_ofs[m]  = {load_ofs_q[m], EXTRA_FRAC'(0)};
+    assign load_gain[m] = {load_gain_q[m], EXTRA_FRAC'(0)};
   end
 
   // write sources
@@ -309,8 +341,8 @@ module skw_coef_store
   always_comb begin
     if (load_commit) begin
       store_tau_next  = load_tau;
-      store_ofs_next  = load_ofs_q;
-      store_gain_next = load_gain_q;
+      store_ofs_next  = load_ofs;
+      store_gain_next = load_gain;
     end else if (rollback_take) begin
       store_tau_next  = snap_tau_q;
       store_ofs_next  = snap_ofs_q;
@@ -326,8 +358,8 @@ module skw_coef_store
   always_comb begin
     if (load_commit) begin
       snap_tau_next  = load_tau;
-      snap_ofs_next  = load_ofs_q;
-      snap_gain_next = load_gain_q;
+      snap_ofs_next  = load_ofs;
+      snap_gain_next = load_gain;
     end else begin
       snap_tau_next  = store_tau_q;
       snap_ofs_next  = store_ofs_q;
@@ -371,13 +403,37 @@ module skw_coef_store
     end
   end
 
+  // ==========================================================================
+  // Bank format
+  // ==========================================================================
+  // round(value, EXTRA_FRAC) then saturation to the bank width. Only the top
+  // of the range can leave it, because the rounding adds.
+  function automatic logic [OFS_RND_W-1:0] ofs_round(input logic [OFS_STORE_W-1:0] value);
+    return OFS_RND_W'($signed(value[OFS_STORE_W-1:EXTRA_FRAC])) + OFS_RND_W'(value[EXTRA_FRAC-1]);
+  endfunction
+
+  function automatic logic [GAIN_RND_W-1:0] gain_round(input logic [GAIN_STORE_W-1:0] value);
+    return GAIN_RND_W'($signed(value[GAIN_STORE_W-1:EXTRA_FRAC])) +
+        GAIN_RND_W'(value[EXTRA_FRAC-1]);
+  endfunction
+
+  function automatic logic [OFS_W-1:0] ofs_limit(input logic [OFS_RND_W-1:0] value);
+    return (value[OFS_RND_W-1] != value[OFS_W-1]) ? {1'b0, {(OFS_W - 1) {1'b1}}} : value[OFS_W-1:0];
+  endfunction
+
+  function automatic logic [GAIN_W-1:0] gain_limit(input logic [GAIN_RND_W-1:0] value);
+    return (value[GAIN_RND_W-1] != value[GAIN_W-1]) ? {1'b0, {(GAIN_W - 1) {1'b1}}} :
+        value[GAIN_W-1:0];
+  endfunction
+
+  // snapshot as a bank takes it
   for (genvar m = 0; m < M; m++) begin : g_snap
     assign store_reg_snap[m] = '{
             tau: snap_tau_q[m],
             tau1: '0,
             tau2: '0,
-            ofs: snap_ofs_q[m],
-            gain: snap_gain_q[m]
+            ofs: ofs_limit(ofs_round(snap_ofs_q[m])),
+            gain: gain_limit(gain_round(snap_gain_q[m]))
         };
   end
 
@@ -406,14 +462,14 @@ module skw_coef_store
   end
 
   // entry read
-  logic                      read_valid_q;
-  logic        [INDEX_W-1:0] read_index_q;
-  logic signed [  TAU_W-1:0] read_tau_q;
-  logic        [  OFS_W-1:0] read_ofs_q;
-  logic        [ GAIN_W-1:0] read_gain_q;
-  logic        [  TAU_W-1:0] read_tau;
-  logic        [  OFS_W-1:0] read_ofs;
-  logic        [ GAIN_W-1:0] read_gain;
+  logic                           read_valid_q;
+  logic        [     INDEX_W-1:0] read_index_q;
+  logic signed [       TAU_W-1:0] read_tau_q;
+  logic        [ OFS_STORE_W-1:0] read_ofs_q;
+  logic        [GAIN_STORE_W-1:0] read_gain_q;
+  logic        [       TAU_W-1:0] read_tau;
+  logic        [ OFS_STORE_W-1:0] read_ofs;
+  logic        [GAIN_STORE_W-1:0] read_gain;
 
   always_comb begin
     read_tau  = '0;
@@ -421,8 +477,8 @@ module skw_coef_store
     read_gain = '0;
     for (int m = 0; m < M; m++) begin
       read_tau |= store_tau_q[m] & {TAU_W{pass_select_q[m]}};
-      read_ofs |= store_ofs_q[m] & {OFS_W{pass_select_q[m]}};
-      read_gain |= store_gain_q[m] & {GAIN_W{pass_select_q[m]}};
+      read_ofs |= store_ofs_q[m] & {OFS_STORE_W{pass_select_q[m]}};
+      read_gain |= store_gain_q[m] & {GAIN_STORE_W{pass_select_q[m]}};
     end
   end
 
@@ -443,16 +499,16 @@ module skw_coef_store
     end
   end
 
-  // partial squares and tau1
-  logic                      square_valid_q;
-  logic        [INDEX_W-1:0] square_index_q;
-  logic        [  TAU_W-1:0] square_tau_q;
-  logic        [ TAU1_W-1:0] square_tau1_q;
-  logic        [  OFS_W-1:0] square_ofs_q;
-  logic        [ GAIN_W-1:0] square_gain_q;
-  logic signed [SQ_HI_W-1:0] square_hi_q;
-  logic signed [SQ_LO_W-1:0] square_lo_q;
-  logic signed [    TAU_W:0] tau1_sum;
+  // partial squares, tau1 and the rounded offset and gain
+  logic                         square_valid_q;
+  logic        [   INDEX_W-1:0] square_index_q;
+  logic        [     TAU_W-1:0] square_tau_q;
+  logic        [    TAU1_W-1:0] square_tau1_q;
+  logic        [ OFS_RND_W-1:0] square_ofs_q;
+  logic        [GAIN_RND_W-1:0] square_gain_q;
+  logic signed [   SQ_HI_W-1:0] square_hi_q;
+  logic signed [   SQ_LO_W-1:0] square_lo_q;
+  logic signed [       TAU_W:0] tau1_sum;
 
   assign tau1_sum = (TAU_W + 1)'(read_tau_q) + (TAU_W + 1)'(2 ** (TAU1_SH - 1));
 
@@ -469,8 +525,8 @@ module skw_coef_store
       square_index_q <= read_index_q;
       square_tau_q   <= read_tau_q;
       square_tau1_q  <= TAU1_W'(tau1_sum >>> TAU1_SH);
-      square_ofs_q   <= read_ofs_q;
-      square_gain_q  <= read_gain_q;
+      square_ofs_q   <= ofs_round(read_ofs_q);
+      square_gain_q  <= gain_round(read_gain_q);
       square_hi_q    <= read_tau_q * $signed(read_tau_q[TAU_W-1:SPLIT]);
       square_lo_q    <= read_tau_q * $signed({1'b0, read_tau_q[SPLIT-1:0]}) + ROUND_LO;
     end
@@ -499,8 +555,8 @@ module skw_coef_store
       bank_entry_q.tau  <= square_tau_q;
       bank_entry_q.tau1 <= square_tau1_q;
       bank_entry_q.tau2 <= TAU2_W'(square_sum >>> TAU2_SH_HI);
-      bank_entry_q.ofs  <= square_ofs_q;
-      bank_entry_q.gain <= square_gain_q;
+      bank_entry_q.ofs  <= ofs_limit(square_ofs_q);
+      bank_entry_q.gain <= gain_limit(square_gain_q);
     end
   end
 

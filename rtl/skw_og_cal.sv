@@ -209,6 +209,7 @@ module skw_og_cal
 
   skw_og_loop #(
       .M     (M),
+      .MAG_W (MAG_W),
       .SUM1_W(SUM1_W),
       .SUM2_W(SUM2_W)
   ) u_loop (

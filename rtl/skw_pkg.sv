@@ -31,6 +31,15 @@ package skw_pkg;
   localparam int TAU2_FRAC   = 22;
   // verilog_format: on
 
+  // Offset and gain stores carry EXTRA_FRAC fraction bits more than a bank
+  // verilog_format: off
+  localparam int EXTRA_FRAC      = 16;
+  localparam int OFS_STORE_W     = OFS_W + EXTRA_FRAC;
+  localparam int OFS_STORE_FRAC  = OFS_FRAC + EXTRA_FRAC;
+  localparam int GAIN_STORE_W    = GAIN_W + EXTRA_FRAC;
+  localparam int GAIN_STORE_FRAC = GAIN_FRAC + EXTRA_FRAC;
+  // verilog_format: on
+
   // ==========================================================================
   // Frame and window timing
   // ==========================================================================
@@ -70,8 +79,8 @@ package skw_pkg;
   localparam int GEAR_W       = 4;
   localparam int CAUSE_W      = 9;
   localparam int TAU_UPD_W    = TAU_W + 2;
-  localparam int OFS_UPD_W    = OFS_W + 2;
-  localparam int GAIN_UPD_W   = GAIN_W + 2;
+  localparam int OFS_UPD_W    = OFS_STORE_W + 2;
+  localparam int GAIN_UPD_W   = GAIN_STORE_W + 2;
   // verilog_format: on
 
   // reject and hold cause bits of DIAG_CAUSE
@@ -92,15 +101,15 @@ package skw_pkg;
   // Frame descriptor
   // ==========================================================================
   typedef struct packed {
-    logic             valid;
-    logic             out_en;
-    logic             measured;
-    logic             skip;
-    logic             skip_next;
-    logic             bank;
-    logic             bad;
+    logic              valid;
+    logic              out_en;
+    logic              measured;
+    logic              skip;
+    logic              skip_next;
+    logic              bank;
+    logic              bad;
     logic [RATE_W-1:0] rate;
-    logic [ROT_W-1:0] rot;
+    logic [ROT_W-1:0]  rot;
   } skw_frame_t;
 
   // verilog_format: off

@@ -133,6 +133,27 @@ module skw_og_checker
   ))
   else report_failure("og: results changed while done");
 
+  // The offset loop holds A at its width only for sums over at most 2^LL
+  // measured frames, as every window of the specification has
+  localparam int COUNT_W = LOG2_L_MAX + 2;
+
+  logic [COUNT_W-1:0] measured_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      measured_count_q <= '0;
+    end else if (og_coarse_frame_q.measured && !measured_q) begin
+      measured_count_q <= COUNT_W'(1);
+    end else if (og_coarse_frame_q.measured && measured_count_q != '1) begin
+      measured_count_q <= measured_count_q + COUNT_W'(1);
+    end
+  end
+
+  a_window_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stats_loop_valid_q |-> measured_count_q <= (COUNT_W'(1) << sched_loop_window_q.log2_l))
+  else report_failure("og: more measured frames in a window than its length");
+
   a_settings_legal :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     stats_loop_valid_q |-> sched_loop_window_q.log2_l >= 5'(LOG2_L_MIN) &&
@@ -203,20 +224,21 @@ module skw_og_checker
   ) == 0)
   else report_failure("og: gain updates do not sum to zero");
 
+  // norms drop the store's extra fraction bits
   a_ofs_norm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) og_sup_done_q && !ofs_clamped(
       og_store_ofs_update_q
-  ) |-> longint'(og_sup_norm_ofs_q) == ofs_total(
+  ) |-> longint'(og_sup_norm_ofs_q) == (ofs_total(
       og_store_ofs_update_q, 1'b1
-  ))
+  ) >>> EXTRA_FRAC))
   else report_failure("og: offset norm differs from the sum of update magnitudes");
 
   a_gain_norm :
   assert property (@(posedge clk_i) disable iff (!rst_ni) og_sup_done_q && !gain_clamped(
       og_store_gain_update_q
-  ) |-> longint'(og_sup_norm_gain_q) == gain_total(
+  ) |-> longint'(og_sup_norm_gain_q) == (gain_total(
       og_store_gain_update_q, 1'b1
-  ))
+  ) >>> EXTRA_FRAC))
   else report_failure("og: gain norm differs from the sum of update magnitudes");
 
 endmodule

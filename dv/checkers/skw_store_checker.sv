@@ -6,39 +6,44 @@ module skw_store_checker
 #(
     parameter int M = 16
 ) (
-    input logic                                      clk_i,
-    input logic                                      rst_ni,
-    input logic                                      sched_store_decide,
-    input logic                                      sched_store_swap,
-    input logic                                      sched_reg_bank,
-    input logic                                      store_sched_swap,
-    input logic                                      reg_store_load_pending,
-    input logic                                      store_reg_load_taken,
-    input logic                                      store_reg_load_done,
-    input logic                                      store_reg_load_refused,
-    input logic                                      store_bank_we,
-    input logic                                      store_bank_sel,
-    input logic          [ROT_W-1:0]                 store_bank_index,
-    input logic                                      store_write_en,
-    input logic                                      snap_write_en,
-    input logic                                      pass_active_q,
-    input logic          [    M-1:0][     TAU_W-1:0] store_tau_q,
-    input logic          [    M-1:0][     OFS_W-1:0] store_ofs_q,
-    input logic          [    M-1:0][    GAIN_W-1:0] store_gain_q,
-    input logic          [    M-1:0][     TAU_W-1:0] snap_tau_q,
-    input logic          [    M-1:0][     OFS_W-1:0] snap_ofs_q,
-    input logic          [    M-1:0][    GAIN_W-1:0] snap_gain_q,
-    input logic          [    M-1:0][ TAU_UPD_W-1:0] solver_store_update_q,
-    input logic                                      solver_sup_done_q,
-    input logic          [    M-1:0][ OFS_UPD_W-1:0] og_store_ofs_update_q,
-    input logic          [    M-1:0][GAIN_UPD_W-1:0] og_store_gain_update_q,
-    input logic                                      og_sup_done_q,
-    input logic          [      2:0]                 store_sup_saturate,
-    input skw_decision_t                             sup_store_decision_q,
-    input logic                                      store_reg_saturate,
-    input logic                                      store_reg_rollback,
-    input logic                                      load_busy,
-    input logic                                      load_commit
+    input logic                                        clk_i,
+    input logic                                        rst_ni,
+    input logic                                        sched_store_decide,
+    input logic                                        sched_store_swap,
+    input logic                                        sched_reg_bank,
+    input logic                                        store_sched_swap,
+    input logic                                        reg_store_load_pending,
+    input logic                                        store_reg_load_taken,
+    input logic                                        store_reg_load_done,
+    input logic                                        store_reg_load_refused,
+    input logic                                        store_bank_we,
+    input logic                                        store_bank_sel,
+    input logic          [ROT_W-1:0]                   store_bank_index,
+    // Only the offset and gain of a bank entry are checked here
+    // verilator lint_off UNUSEDSIGNAL
+    input skw_coef_t                                   store_bank_entry,
+    // verilator lint_on UNUSEDSIGNAL
+    input skw_coef_t     [    M-1:0]                   store_reg_snap,
+    input logic                                        store_write_en,
+    input logic                                        snap_write_en,
+    input logic                                        pass_active_q,
+    input logic          [    M-1:0][       TAU_W-1:0] store_tau_q,
+    input logic          [    M-1:0][ OFS_STORE_W-1:0] store_ofs_q,
+    input logic          [    M-1:0][GAIN_STORE_W-1:0] store_gain_q,
+    input logic          [    M-1:0][       TAU_W-1:0] snap_tau_q,
+    input logic          [    M-1:0][ OFS_STORE_W-1:0] snap_ofs_q,
+    input logic          [    M-1:0][GAIN_STORE_W-1:0] snap_gain_q,
+    input logic          [    M-1:0][   TAU_UPD_W-1:0] solver_store_update_q,
+    input logic                                        solver_sup_done_q,
+    input logic          [    M-1:0][   OFS_UPD_W-1:0] og_store_ofs_update_q,
+    input logic          [    M-1:0][  GAIN_UPD_W-1:0] og_store_gain_update_q,
+    input logic                                        og_sup_done_q,
+    input logic          [      2:0]                   store_sup_saturate,
+    input skw_decision_t                               sup_store_decision_q,
+    input logic                                        store_reg_saturate,
+    input logic                                        store_reg_rollback,
+    input logic                                        load_busy,
+    input logic                                        load_commit
 );
   import skw_tb_report_pkg::report_failure;
 
@@ -52,8 +57,8 @@ module skw_store_checker
   localparam int RUN_W        = 4;
 
   localparam longint TAU_LIMIT  = longint'(1) << (TAU_W - 1);
-  localparam longint OFS_LIMIT  = longint'(1) << (OFS_W - 1);
-  localparam longint GAIN_LIMIT = longint'(1) << (GAIN_W - 1);
+  localparam longint OFS_LIMIT  = longint'(1) << (OFS_STORE_W - 1);
+  localparam longint GAIN_LIMIT = longint'(1) << (GAIN_STORE_W - 1);
   // verilog_format: on
 
   function automatic longint skew_sum(input logic [M-1:0][TAU_W-1:0] tau);
@@ -65,7 +70,7 @@ module skw_store_checker
     return total;
   endfunction
 
-  function automatic longint ofs_sum(input logic [M-1:0][OFS_W-1:0] ofs);
+  function automatic longint ofs_sum(input logic [M-1:0][OFS_STORE_W-1:0] ofs);
     longint total;
     total = 0;
     for (int m = 0; m < M; m++) begin
@@ -74,7 +79,7 @@ module skw_store_checker
     return total;
   endfunction
 
-  function automatic longint gain_sum(input logic [M-1:0][GAIN_W-1:0] gain);
+  function automatic longint gain_sum(input logic [M-1:0][GAIN_STORE_W-1:0] gain);
     longint total;
     total = 0;
     for (int m = 0; m < M; m++) begin
@@ -85,8 +90,8 @@ module skw_store_checker
 
   // {gain, ofs, skew}: some entry of the loop's candidate leaves its format
   function automatic logic [2:0] outside_ref(
-      input logic [M-1:0][TAU_W-1:0] tau, input logic [M-1:0][OFS_W-1:0] ofs,
-      input logic [M-1:0][GAIN_W-1:0] gain, input logic [M-1:0][TAU_UPD_W-1:0] tau_update,
+      input logic [M-1:0][TAU_W-1:0] tau, input logic [M-1:0][OFS_STORE_W-1:0] ofs,
+      input logic [M-1:0][GAIN_STORE_W-1:0] gain, input logic [M-1:0][TAU_UPD_W-1:0] tau_update,
       input logic [M-1:0][OFS_UPD_W-1:0] ofs_update,
       input logic [M-1:0][GAIN_UPD_W-1:0] gain_update);
     logic   [2:0] outside;
@@ -116,9 +121,9 @@ module skw_store_checker
     return exact;
   endfunction
 
-  function automatic bit ofs_added(input logic [M-1:0][OFS_W-1:0] old_ofs,
+  function automatic bit ofs_added(input logic [M-1:0][OFS_STORE_W-1:0] old_ofs,
                                    input logic [M-1:0][OFS_UPD_W-1:0] update,
-                                   input logic [M-1:0][OFS_W-1:0] new_ofs);
+                                   input logic [M-1:0][OFS_STORE_W-1:0] new_ofs);
     bit exact;
     exact = 1'b1;
     for (int m = 0; m < M; m++) begin
@@ -128,9 +133,9 @@ module skw_store_checker
     return exact;
   endfunction
 
-  function automatic bit gain_added(input logic [M-1:0][GAIN_W-1:0] old_gain,
+  function automatic bit gain_added(input logic [M-1:0][GAIN_STORE_W-1:0] old_gain,
                                     input logic [M-1:0][GAIN_UPD_W-1:0] update,
-                                    input logic [M-1:0][GAIN_W-1:0] new_gain);
+                                    input logic [M-1:0][GAIN_STORE_W-1:0] new_gain);
     bit exact;
     exact = 1'b1;
     for (int m = 0; m < M; m++) begin
@@ -140,21 +145,30 @@ module skw_store_checker
     return exact;
   endfunction
 
+  // an offset or gain store value as a bank takes it, sat(round(value, 16), 16)
+  function automatic longint bank_value(input longint value, input int width);
+    longint rounded;
+    rounded = (value + (longint'(1) << (EXTRA_FRAC - 1))) >>> EXTRA_FRAC;
+    if (rounded >= (longint'(1) << (width - 1))) return (longint'(1) << (width - 1)) - 1;
+    if (rounded < -(longint'(1) << (width - 1))) return -(longint'(1) << (width - 1));
+    return rounded;
+  endfunction
+
   // ==========================================================================
   // Verdict as the store must read it
   // ==========================================================================
-  logic   [  2:0]                         outside;
-  logic                                   verdict;
-  logic                                   verdict_empty;
-  logic                                   verdict_rollback;
-  logic                                   verdict_loops;
-  logic   [  2:0]                         verdict_order;
-  logic   [  2:0]                         verdict_apply;
-  logic                                   verdict_held;
-  longint                                 ofs_total;
-  longint                                 gain_total;
-  logic   [M-1:0][TAU_W+OFS_W+GAIN_W-1:0] store_image;
-  logic   [M-1:0][TAU_W+OFS_W+GAIN_W-1:0] snap_image;
+  logic   [  2:0]                                     outside;
+  logic                                               verdict;
+  logic                                               verdict_empty;
+  logic                                               verdict_rollback;
+  logic                                               verdict_loops;
+  logic   [  2:0]                                     verdict_order;
+  logic   [  2:0]                                     verdict_apply;
+  logic                                               verdict_held;
+  longint                                             ofs_total;
+  longint                                             gain_total;
+  logic   [M-1:0][TAU_W+OFS_STORE_W+GAIN_STORE_W-1:0] store_image;
+  logic   [M-1:0][TAU_W+OFS_STORE_W+GAIN_STORE_W-1:0] snap_image;
 
   assign outside = outside_ref(
       store_tau_q,
@@ -216,6 +230,34 @@ module skw_store_checker
       snap_write_en
   ))
   else report_failure("store: snapshot changed without a load or snapshot");
+
+  // The bank write pass reads a store that only a decision changes, and the
+  // snapshot reads back as a bank takes it
+  a_bank_entry_format :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_bank_we |-> longint'($signed(
+      store_bank_entry.ofs
+  )) == bank_value(
+      longint'($signed(store_ofs_q[store_bank_index[LM-1:0]])), OFS_W
+  ) && longint'($signed(
+      store_bank_entry.gain
+  )) == bank_value(
+      longint'($signed(store_gain_q[store_bank_index[LM-1:0]])), GAIN_W
+  ))
+  else report_failure("store: bank offset or gain is not the rounded store value");
+
+  for (genvar m = 0; m < M; m++) begin : g_snap_format
+    a_snapshot_format :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) longint'($signed(
+        store_reg_snap[m].ofs
+    )) == bank_value(
+        longint'($signed(snap_ofs_q[m])), OFS_W
+    ) && longint'($signed(
+        store_reg_snap[m].gain
+    )) == bank_value(
+        longint'($signed(snap_gain_q[m])), GAIN_W
+    ) && store_reg_snap[m].tau == snap_tau_q[m])
+    else report_failure("store: snapshot readback is not the rounded snapshot");
+  end
 
   // ==========================================================================
   // Loop updates
@@ -458,6 +500,8 @@ bind skw_coef_store skw_store_checker #(
     .store_bank_we         (store_bank_we),
     .store_bank_sel        (store_bank_sel),
     .store_bank_index      (store_bank_index),
+    .store_bank_entry      (store_bank_entry),
+    .store_reg_snap        (store_reg_snap),
     .store_write_en        (store_write_en),
     .snap_write_en         (snap_write_en),
     .pass_active_q         (pass_active_q),

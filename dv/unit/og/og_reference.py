@@ -19,8 +19,9 @@ DECIDE_OFFSET = 205
 SETTINGS_CHANGE = 12
 RESET_CLOCKS = 3
 LONG_LENGTH = 1 << 16
-OFFSET_UPDATE_WIDTH = 18
-GAIN_UPDATE_WIDTH = 18
+OFFSET_UPDATE_WIDTH = 34
+GAIN_UPDATE_WIDTH = 34
+STORE_EXTRA = 16
 NORM_LIMIT = 2**32 - 1
 
 
@@ -51,6 +52,25 @@ class Writer:
 
 
 # ============================================================================
+# Loop updates written out from the specification
+# ============================================================================
+# The transaction model's updates must agree with these, Section 9.5.
+
+def offset_reference(first_sums, m, log2_length, offset_shift):
+    shift = log2_length + clog2(m) + offset_shift - 22
+    scaled = [int(s) >> shift if shift >= 0 else int(s) << -shift for s in first_sums]
+    return [m * a - sum(scaled) for a in scaled]
+
+
+def gain_reference(second_sums, m, log2_length, gain_shift):
+    total = sum(int(s) for s in second_sums)
+    exponent = clog2(total) - log2_length - clog2(m)
+    shift = log2_length + clog2(m) + gain_shift + exponent + 1 - 32
+    scaled = [int(s) >> shift if shift >= 0 else int(s) << -shift for s in second_sums]
+    return [sum(scaled) - m * b for b in scaled]
+
+
+# ============================================================================
 # Expected results of one window
 # ============================================================================
 
@@ -67,10 +87,14 @@ def window_result(words, rotations, coefficients, bank, m, log2_length, offset_s
 
     offset = offset_update(first_sums, m, log2_length, offset_shift)
     gain = gain_update(second_sums, m, log2_length, gain_shift)
+    if offset != offset_reference(first_sums, m, log2_length, offset_shift):
+        raise AssertionError("model offset update differs from Section 9.5")
+    if gain != gain_reference(second_sums, m, log2_length, gain_shift):
+        raise AssertionError("model gain update differs from Section 9.5")
     return {
         "power": power_exponent(second_sums, m, log2_length),
-        "norm_offset": min(sum(abs(d) for d in offset), NORM_LIMIT),
-        "norm_gain": min(sum(abs(d) for d in gain), NORM_LIMIT),
+        "norm_offset": min(sum(abs(d) for d in offset) >> STORE_EXTRA, NORM_LIMIT),
+        "norm_gain": min(sum(abs(d) for d in gain) >> STORE_EXTRA, NORM_LIMIT),
         "offset": [saturate(d, OFFSET_UPDATE_WIDTH) for d in offset],
         "gain": [saturate(d, GAIN_UPDATE_WIDTH) for d in gain],
         "clamped": any(abs(d) >= 1 << (OFFSET_UPDATE_WIDTH - 1) for d in offset)
