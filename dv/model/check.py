@@ -617,11 +617,13 @@ class Expectations:
         first, last = self.span(entry)
         sums = [sum(values) for _, values in self.sets(entry["register"], first, last)]
         wanted = entry.get("value")
+        tolerance = entry.get("tolerance", 0)
         if not sums or (wanted is None and len(sums) < 2):
             return False, f"{len(sums)} complete sets of {entry['register']} reads in clocks {first} to {last}"
         reference = sums[0] if wanted is None else wanted
-        wrong = [total for total in sums if total != reference]
-        return not wrong, f"{len(sums)} sets of {entry['register']}, sums {sorted(set(sums))}, expected {reference}"
+        wrong = [total for total in sums if abs(total - reference) > tolerance]
+        return not wrong, (f"{len(sums)} sets of {entry['register']}, sums {sorted(set(sums))}, expected {reference}"
+                           + (f" within {tolerance}" if tolerance else ""))
 
     def judge_match(self, entry):
         references = self.sets(entry["reference"], *self.span(entry, "reference_from", "reference_to"))

@@ -22,8 +22,8 @@ RATES              = 3
 RESIDUE_LIMIT      = 2**32 - 1
 NORM_LIMIT         = 2**32 - 1
 SKEW_STORE_WIDTH   = 22
-OFFSET_STORE_WIDTH = 16
-GAIN_STORE_WIDTH   = 16
+OFFSET_BANK_WIDTH  = 16
+GAIN_BANK_WIDTH    = 16
 LOOPS              = ("skew", "offset", "gain")
 
 # skip phase dither, a 16-bit Galois LFSR of x^16 + x^14 + x^13 + x^11 + 1
@@ -148,7 +148,7 @@ def genie_coefficients(array):
 
 
 def store_coefficients(skew=None, offset=None, gain=None):
-    """Store integers (skew 2^-24 Ts, offset 2^-6 LSB, gain 2^-16) as floats."""
+    """Bank integers (skew 2^-24 Ts, offset 2^-6 LSB, gain 2^-16) as floats."""
     convert = [(skew, 2.0**-24), (offset, 2.0**-6), (gain, 2.0**-16)]
     return [None if values is None else np.asarray(values, float) * scale for values, scale in convert]
 
@@ -315,7 +315,7 @@ class LoopSettings:
     skew_shift_max:      int  = 12
     offset_shift:        int  = 2
     gain_shift:          int  = 2
-    gear_run:            int  = 1
+    gear_run:            int  = 4
     agree_shift:         int  = 1
     ref_shift:           int  = 2
     snap_run:            int  = 4
@@ -326,8 +326,8 @@ class LoopSettings:
     dexp_max:            int  = 63
     pwr_min_exp:         int  = None
     store_extra_bits:    int  = 16
-    shared_gear:         bool = True
-    doubling_gear:       bool = True
+    shared_gear:         bool = False
+    doubling_gear:       bool = False
     consistent_growth:   bool = True
     rollback_drops_gear: bool = True
     phase_dither:        bool = True
@@ -425,8 +425,8 @@ class CalibrationLoop:
         self.pad = -(-reach // m) + 2
         self.u_table = u_integer(m).astype(np.int64)
         extra = self.settings.store_extra_bits
-        self.widths = {"skew": SKEW_STORE_WIDTH, "offset": OFFSET_STORE_WIDTH + extra,
-                       "gain": GAIN_STORE_WIDTH + extra}
+        self.widths = {"skew": SKEW_STORE_WIDTH, "offset": OFFSET_BANK_WIDTH + extra,
+                       "gain": GAIN_BANK_WIDTH + extra}
         self.window = 0
         self.store = {name: np.zeros(m, np.int64) for name in LOOPS}
         self.snapshot = {name: values.copy() for name, values in self.store.items()}
@@ -597,7 +597,8 @@ class CalibrationLoop:
                    "saturated": [], "applied": [], "snapshot": False, "rollback": False, "growth": False}
 
         if not causes:
-            norms = {name: min(int(np.sum(np.abs(solution[name]))), NORM_LIMIT) for name in ("offset", "gain")}
+            norms = {name: min(int(np.sum(np.abs(solution[name]))) >> s.store_extra_bits, NORM_LIMIT)
+                     for name in ("offset", "gain")}
             norms["skew"] = solution["residue"]
             agree = self.agreement(norms, rate)
             self.history[rate] = norms
@@ -651,9 +652,11 @@ class CalibrationLoop:
     # ------------------------------------------------------------------------
 
     def applied(self):
-        """Coefficients in effect as floats, offset and gain rounded from their wider stores."""
+        """Coefficients in effect as floats, offset and gain rounded and saturated from their wider stores."""
         extra = self.settings.store_extra_bits
-        offset, gain = (shift_right(self.store[name] + (1 << extra >> 1), extra) for name in ("offset", "gain"))
+        offset, gain = (np.clip(shift_right(self.store[name] + (1 << extra >> 1), extra), -(1 << (width - 1)),
+                                (1 << (width - 1)) - 1)
+                        for name, width in (("offset", OFFSET_BANK_WIDTH), ("gain", GAIN_BANK_WIDTH)))
         return store_coefficients(self.store["skew"], offset, gain)
 
     def metrics(self, source, output, frames):

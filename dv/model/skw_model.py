@@ -10,8 +10,8 @@ from pathlib import Path
 
 import numpy as np
 
-from skw_model_arith import (clipped, fill, offset_gain, round_shift, saturate, tau_first, tau_second, to_signed,
-                             unresolved_bits)
+from skw_model_arith import (DITHER_SEED, clipped, dither_step, fill, offset_gain, round_shift, saturate, tau_first,
+                             tau_second, to_signed, unresolved_bits)
 from skw_model_filters import load_filters
 from skw_model_loop import Coefficients, Loop, diag_words, measure
 from skw_model_regs import (COUNTERS, EVENT_DELAY, ID_MAGIC, STATUS_BITS, STATUS_MASK, EventSet, Operation, Timeline,
@@ -151,6 +151,7 @@ class Window:
     start:    int
     length:   int
     settings: object
+    dither:   int
 
     @property
     def rate(self):
@@ -377,12 +378,12 @@ class Epoch:
     # ------------------------------------------------------------------------
 
     def plan_windows(self):
-        sample, start = SETTINGS_FRAME, FIRST_WINDOW
+        sample, start, dither = SETTINGS_FRAME, FIRST_WINDOW, DITHER_SEED
         while start < self.frames + 2 * SKIP_LEAD:
             settings = self.registers.settings(self.clock(sample))
-            window = Window(len(self.windows), sample, start, 1 << settings.log2_length, settings)
+            window = Window(len(self.windows), sample, start, 1 << settings.log2_length, settings, dither)
             self.windows.append(window)
-            sample, start = window.swap, window.end
+            sample, start, dither = window.swap, window.end, dither_step(dither)
 
     def schedule(self, count):
         skip = np.zeros(count + 1, dtype=bool)
@@ -392,7 +393,7 @@ class Epoch:
                 continue
             frames = np.arange(first, stop)
             period = window.period
-            skip[first:stop] = (frames % period) == window.settings.phase % period
+            skip[first:stop] = (frames % period) == (window.settings.phase + window.dither) % period
         rot = np.cumsum(skip) % self.model.m
         self.skip_frames = np.flatnonzero(skip[:count])
         for frame in self.skip_frames:
@@ -468,7 +469,7 @@ class Epoch:
         if pending:
             clears.append((clock, clock + EVENT_DELAY - 1, 0))
         if decision.changed and window.swap < self.frames:
-            table = self.path.add_table(decision.store)
+            table = self.path.add_table(decision.bank)
             self.path.frame_table[window.swap:] = table
             self.bank[window.swap:] ^= 1
             self.timelines["BANK"].add(swap_clock - EVENT_DELAY, swap_clock + EVENT_DELAY - 1,
@@ -737,7 +738,7 @@ def main():
                 break
             print(f"  window {window.index}: frames {window.start}+{window.length}, decision {window.decision}, "
                   f"swap {window.swap}, intervention {window.settings.intervention} rate {window.rate} period "
-                  f"{window.period} phase {window.settings.phase}")
+                  f"{window.period} phase {window.settings.phase} dither {window.dither:04x}")
         for decision in epoch.decisions:
             causes = decision.causes | decision.holds
             print(f"  decision frame {decision.frame}: {decision.action}, causes {causes:03x}, gear {decision.gear}, "

@@ -8,10 +8,14 @@ MITCHELL_Q      = 16
 SKEW_WIDTH      = 22
 OFFSET_WIDTH    = 16
 GAIN_WIDTH      = 16
+STORE_WIDTH     = 32
+STORE_EXTRA     = 16
 E_WIDTH         = 24
 RHO_WIDTH       = 32
 DIRECTION_WIDTH = 16
 NORM_LIMIT      = 2**32 - 1
+DITHER_SEED     = 0xACE1
+DITHER_TAPS     = 0xB400
 
 
 # ============================================================================
@@ -81,6 +85,15 @@ def tau_first(tau):
 def tau_second(tau):
     tau = np.asarray(tau, dtype=np.int64)
     return round_shift(tau * tau, 27)
+
+
+def bank_value(store, width):
+    # offset and gain stores carry STORE_EXTRA fraction bits more than a bank
+    return saturate(round_shift(int(store), STORE_EXTRA), width)
+
+
+def store_value(staged):
+    return int(staged) << STORE_EXTRA
 
 
 def offset_gain(x, offset, gain):
@@ -180,12 +193,16 @@ def norm(values):
     return min(sum(abs(int(v)) for v in values), NORM_LIMIT)
 
 
+def store_norm(values):
+    return min(sum(abs(int(v)) for v in values) >> STORE_EXTRA, NORM_LIMIT)
+
+
 # ============================================================================
 # Offset and gain loops
 # ============================================================================
 
 def offset_update(first_sums, m, log2_length, offset_shift):
-    shift = log2_length + clog2(m) + offset_shift - 6
+    shift = log2_length + clog2(m) + offset_shift - 22
     scaled = [signed_shift(int(s), shift) for s in first_sums]
     total = sum(scaled)
     return [m * a - total for a in scaled]
@@ -197,10 +214,27 @@ def power_exponent(second_sums, m, log2_length):
 
 def gain_update(second_sums, m, log2_length, gain_shift):
     exponent = power_exponent(second_sums, m, log2_length)
-    shift = log2_length + clog2(m) + gain_shift + exponent + 1 - 16
+    shift = log2_length + clog2(m) + gain_shift + exponent + 1 - 32
     scaled = [signed_shift(int(s), shift) for s in second_sums]
     total = sum(scaled)
     return [total - m * b for b in scaled]
+
+
+# ============================================================================
+# Skip dither
+# ============================================================================
+
+def dither_step(state):
+    return (state >> 1) ^ (DITHER_TAPS if state & 1 else 0)
+
+
+def dither_states(count):
+    # Galois shift register state D_w of windows 0 to count - 1
+    states, state = [], DITHER_SEED
+    for _ in range(count):
+        states.append(state)
+        state = dither_step(state)
+    return states
 
 
 # ============================================================================

@@ -6,8 +6,9 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, direction, gain_update, in_range, leading_one,
-                             mitchell, norm, offset_update, power_exponent, project_skews, round_shift, solve_skew)
+from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, STORE_WIDTH, bank_value, direction, gain_update,
+                             in_range, leading_one, mitchell, offset_update, power_exponent, project_skews, round_shift,
+                             solve_skew, store_norm, store_value)
 
 CAUSE_BAD_FRAME  = 1 << 0
 CAUSE_ROTATION   = 1 << 1
@@ -20,7 +21,7 @@ WORD_MASK        = 0xFFFFFFFF
 
 RATES     = 3
 LOOPS     = ("skew", "offset", "gain")
-WIDTHS    = {"skew": SKEW_WIDTH, "offset": OFFSET_WIDTH, "gain": GAIN_WIDTH}
+WIDTHS    = {"skew": SKEW_WIDTH, "offset": STORE_WIDTH, "gain": STORE_WIDTH}
 HOLD_BITS = {"skew": 1 << 6, "offset": 1 << 7, "gain": 1 << 8}
 
 
@@ -94,6 +95,11 @@ class Coefficients:
     def copy(self):
         return Coefficients(list(self.skew), list(self.offset), list(self.gain))
 
+    def bank(self):
+        # the values a bank takes from a store whose offsets and gains carry extra fraction bits
+        return Coefficients(list(self.skew), [bank_value(o, OFFSET_WIDTH) for o in self.offset],
+                            [bank_value(g, GAIN_WIDTH) for g in self.gain])
+
 
 @dataclass
 class Supervisor:
@@ -124,6 +130,7 @@ class Decision:
     written:      bool = False
     snapshot:     bool = False
     store:        Coefficients = None
+    bank:         Coefficients = None
     snapshot_values: Coefficients = None
     gear:         int = 0
     load:         dict = None
@@ -179,7 +186,7 @@ class Loop:
     # Residue watch of an applied window
     # ------------------------------------------------------------------------
 
-    def watch(self, settings, residue, vector):
+    def watch(self, settings, residue, vector, others):
         state = self.supervisor
         previous, state.vector = state.vector, list(vector)
         if not state.valid:
@@ -187,8 +194,11 @@ class Loop:
             return False, False
         reference = state.reference
 
+        # growth also needs the other rates' skew norms to stay within the agreement factor of RES
         jump = residue > reference << settings.growth_shift
-        growth = jump and direction(vector, previous) > 0
+        consistent = not settings.intervention or all(
+            entry is not None and entry[0] <= residue << settings.agree_shift for entry in others)
+        growth = jump and direction(vector, previous) > 0 and consistent
         if jump and not growth:
             state.reference = residue
             state.good_run = state.growth_run = 0
@@ -199,11 +209,7 @@ class Loop:
         if state.good_run >= settings.snap_run:
             snapshot, state.good_run = True, 0
 
-        if growth:
-            state.growth_run += 1
-            state.gear = state.gear_run = 0
-        else:
-            state.growth_run = 0
+        state.growth_run = state.growth_run + 1 if growth else 0
         if state.growth_run >= settings.roll_run:
             rollback, state.growth_run = True, 0
 
@@ -259,8 +265,9 @@ class Loop:
 
         # agreement, read before this window writes its own entry
         agree = [True] * len(LOOPS)
+        others = [self.history[r] for r in range(RATES) if r != window % RATES]
         if accepted:
-            norms = (solution["res"], norm(offsets), norm(gains))
+            norms = (solution["res"], store_norm(offsets), store_norm(gains))
             agree = self.agreement(settings, window % RATES, norms)
             decision.norms = norms
             decision.holds = sum(HOLD_BITS[loop] for loop, agrees in zip(LOOPS, agree) if not agrees)
@@ -273,13 +280,14 @@ class Loop:
         decision.applied = (accepted and not load_pending and not settings.freeze and bool(settings.skew_enable)
                             and agree[0] and in_range(candidates["skew"], SKEW_WIDTH))
         if decision.applied:
-            snapshot, rollback = self.watch(settings, solution["res"], solution["rho"])
+            snapshot, rollback = self.watch(settings, solution["res"], solution["rho"], others)
 
         if load_pending:
             projected, legal = project_skews(staged[0], m)
             decision.load = {"staged": staged, "projected": projected, "legal": legal}
             if legal:
-                self.store = Coefficients(projected, list(staged[1]), list(staged[2]))
+                self.store = Coefficients(projected, [store_value(s) for s in staged[1]],
+                                          [store_value(s) for s in staged[2]])
                 self.snapshot = self.store.copy()
                 decision.snapshot = True
                 self.restart_supervisor()
@@ -317,7 +325,8 @@ class Loop:
         # the shadow bank is written, and the bank bit toggles, whenever the store is written
         decision.changed = decision.written or decision.action in ("load", "rollback")
         decision.store = self.store.copy()
-        decision.snapshot_values = self.snapshot.copy()
+        decision.bank = self.store.bank()
+        decision.snapshot_values = self.snapshot.bank()
         decision.gear = state.gear
         return decision
 

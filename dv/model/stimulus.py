@@ -26,6 +26,8 @@ STORE_FRACTION     = 24
 STORE_WIDTH        = 22
 OFFSET_FRACTION    = 6
 GAIN_FRACTION      = 16
+DITHER_SEED        = 0xACE1
+DITHER_TAPS        = 0xB400
 
 
 def clog2(value):
@@ -146,9 +148,9 @@ def reset_values(m, n):
     fields = {
         "SKEW_EN": 1, "OFS_EN": 1, "GAIN_EN": 1, "INTV_EN": 1, "FREEZE": 0,
         "LOG2_L": 13, "LOG2_PERIOD": 13 - lm, "PHASE": 0,
-        "SKEW_SHIFT": 1, "SKEW_SHIFT_MAX": 9, "OFS_SHIFT": 2, "GAIN_SHIFT": 2,
+        "SKEW_SHIFT": 1, "SKEW_SHIFT_MAX": 12, "OFS_SHIFT": 2, "GAIN_SHIFT": 2,
         "PWR_MIN_EXP": 2 * n - 14, "DEXP_MIN": 8, "DEXP_MAX": 63, "CLIP_MAX": 64,
-        "REF_SHIFT": 3, "SNAP_RUN": 4, "ROLL_RUN": 3, "GROWTH_SHIFT": 2, "GEAR_RUN": 8, "AGREE_SHIFT": 1,
+        "REF_SHIFT": 2, "SNAP_RUN": 4, "ROLL_RUN": 3, "GROWTH_SHIFT": 2, "GEAR_RUN": 4, "AGREE_SHIFT": 1,
     }
     words = {name: 0 for name in MASKS}
     for name, value in fields.items():
@@ -940,7 +942,7 @@ class Scenario:
             return []
         _, end = self.epoch_bounds(epoch)
         last_frame = end - lock + REQUEST_LEAD
-        result, start, index = [], FIRST_SKIP_FRAME, 0
+        result, start, index, dither = [], FIRST_SKIP_FRAME, 0, DITHER_SEED
         while start < last_frame:
             sample_clock = lock + start - SETTINGS_LEAD
             words = self.registers_at(sample_clock)["words"]
@@ -956,10 +958,12 @@ class Scenario:
                 "rate": rate,
                 "period": 1 << (log2_period - rate),
                 "phase": field_value(words["INTV"], "PHASE"),
+                "dither": dither,
                 "ctrl": words["CTRL"],
             })
             start += length + WINDOW_GAP
             index += 1
+            dither = (dither >> 1) ^ (DITHER_TAPS if dither & 1 else 0)
         return result
 
     def window(self, index, epoch=0):
@@ -975,7 +979,7 @@ class Scenario:
             if not window["intervention"]:
                 continue
             period = window["period"]
-            first = window["start"] + (window["phase"] % period - window["start"]) % period
+            first = window["start"] + ((window["phase"] + window["dither"]) % period - window["start"]) % period
             frames.extend(range(first, window["end"], period))
         return [f for f in frames if lock + f - REQUEST_LEAD < min(end, self.clocks)]
 

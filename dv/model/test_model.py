@@ -9,9 +9,10 @@ import traceback
 import numpy as np
 
 from skw_model import MainPath, Model, Readback, parse_scenario_text, reset_epochs
-from skw_model_arith import (clipped, clog2, direction, fill, gain_update, leading_one, mitchell, norm, offset_gain,
-                             offset_update, power_exponent, project_skews, pseudo_inverse_entry, round_shift,
-                             saturate, solve_skew, tau_first, tau_second, unresolved_bits)
+from skw_model_arith import (bank_value, clipped, clog2, direction, dither_states, fill, gain_update, leading_one,
+                             mitchell, norm, offset_gain, offset_update, power_exponent, project_skews,
+                             pseudo_inverse_entry, round_shift, saturate, solve_skew, store_norm, store_value,
+                             tau_first, tau_second, unresolved_bits)
 from skw_model_filters import DEFAULT_PACKAGE, FilterSet, load_filters
 from skw_model_loop import Coefficients, Loop, Measurement, diag_words, measure
 from skw_model_regs import EventSet, Operation, Settings, Timeline, apply_writes, reset_values, schedule_operations
@@ -171,11 +172,22 @@ def test_solver():
 
 
 def test_offset_gain_loops():
-    check("offset update", offset_update([2560, -256, 0, 300], 4, 10, 2), [30, -14, -10, -6])
+    # ko = 10 + 2 + 2 - 22 = -8 shifts left, ko = 16 + 1 + 15 - 22 = 10 shifts right
+    check("offset update ko < 0", offset_update([10, -1, 0, 3], 4, 10, 2),
+          [4 * 2560 - 3072, -4 * 256 - 3072, -3072, 4 * 768 - 3072])
+    check("offset update ko > 0", offset_update([5 << 10, -(3 << 10) - 1], 2, 16, 15), [2 * 5 - 1, 2 * -4 - 1])
     second = [1 << 30, 1 << 30, 1 << 30, 3 << 30]
     check("EP", power_exponent(second, 4, 10), 21)
-    check("gain update", gain_update(second, 4, 10, 2), [2048, 2048, 2048, -6144])
+    check("gain update kg = 4", gain_update(second, 4, 10, 2), [2 << 26, 2 << 26, 2 << 26, -6 << 26])
+    check("gain update kg < 0", gain_update([1 << 20, 3 << 20], 2, 10, 1), [1 << 29, -1 << 29])
     check("EP of silence", power_exponent([0] * 16, 16, 13), -17)
+
+    # stores carry 16 fraction bits more than the banks
+    check("bank rounds half up", [bank_value(v, 16) for v in (98304, 98303, -98304, -98305)], [2, 1, -1, -2])
+    check("bank saturates", [bank_value(v, 16) for v in (2**31 - 1, 2**31 - 2**15, -2**31)], [32767, 32767, -32768])
+    check("load enters the store", [store_value(v) for v in (5, -32768, 32767)], [5 << 16, -2**31, 32767 << 16])
+    check("store norm", store_norm([3 << 16, -(1 << 16) + 1, 0]), 3)
+    check("store norm limit", store_norm([2**47, 2**47]), 2**32 - 1)
 
 
 def test_projection():
@@ -252,12 +264,12 @@ def test_supervisor():
                                      loop.supervisor.growth_run, loop.supervisor.gear_run), (2000, 0, 0, 1))
     check("jump window applied", decision.applied, True)
 
-    # a jump in the same direction is a growth window
+    # a jump in the same direction is a growth window, which leaves the gear and the gear run alone
     loop.supervisor.gear = 2
     grown = measurement([-10000, -30000, -20000, -40000])
     loop.decide(3, 3, skew_only, grown, False, NO_LOAD)
     check("growth window", (loop.supervisor.growth_run, loop.supervisor.gear, loop.supervisor.gear_run,
-                            loop.supervisor.good_run, loop.supervisor.reference), (1, 0, 0, 0, 2000 + (18000 >> 3)))
+                            loop.supervisor.good_run, loop.supervisor.reference), (1, 2, 1, 0, 2000 + (18000 >> 2)))
 
     # gear run counts windows at or above REF whether consecutive or not
     counting = Loop(4)
@@ -282,6 +294,9 @@ def test_supervisor():
     decision = loop.decide(4, 4, skew_only, grown, True, [[8, 0, 0, 0], [1, 2, 3, 4], [0] * 4])
     check("host load wins over the window", (decision.action, decision.applied), ("load", False))
     check("load projection", loop.store.skew, [6, -2, -2, -2])
+    check("load offsets enter the store shifted", (loop.store.offset, decision.bank.offset),
+          ([1 << 16, 2 << 16, 3 << 16, 4 << 16], [1, 2, 3, 4]))
+    check("snapshot reads as a bank takes it", decision.snapshot_values.offset, [1, 2, 3, 4])
     check("load writes the snapshot", loop.snapshot, loop.store)
     check("load invalidates REF, zeroes the gear and the runs",
           (loop.supervisor.valid, loop.supervisor.gear, loop.supervisor.good_run, loop.supervisor.growth_run,
@@ -313,14 +328,21 @@ def test_supervisor():
     check("DIAG_CAUSE with reserved bits", diag_words(quiet)["DIAG_CAUSE"], (quiet.causes, 0xFFFFFFFF))
     check("rejected window changes nothing", (loop.store, loop.supervisor.valid), (held, False))
 
+    # the offset store spans 32 bits, so an update that would pass 2^31 is held whole
     saturating = Loop(4)
-    saturating.store = Coefficients([2**21 - 10, 0, 0, 10 - 2**21], [32767, 0, 0, -32767], [0] * 4)
+    saturating.store = Coefficients([2**21 - 10, 0, 0, 10 - 2**21], [2**31 - 10, 0, 0, 10 - 2**31], [0] * 4)
     offsets = measurement([0, 0, 0, -40000], first_sums=[1 << 20, 0, 0, 0])
     decision = saturating.decide(0, 0, settings(gain_enable=0, intervention=0), offsets, False, NO_LOAD)
     check("saturation holds each store whole, one event a decision",
           (decision.events.count("SATURATE"), saturating.store.skew, saturating.store.offset, decision.changed),
-          (1, [2**21 - 10, 0, 0, 10 - 2**21], [32767, 0, 0, -32767], False))
+          (1, [2**21 - 10, 0, 0, 10 - 2**21], [2**31 - 10, 0, 0, 10 - 2**31], False))
     check("saturated skew update is not applied", (decision.applied, saturating.supervisor.valid), (False, False))
+    fitting = Loop(4)
+    fitting.store = Coefficients([0] * 4, [2**31 - 1 - (3 << 28), 0, 0, 0], [0] * 4)
+    decision = fitting.decide(0, 0, settings(skew_enable=0, gain_enable=0, intervention=0), offsets, False,
+                              NO_LOAD)
+    check("offset update up to the store limit", (fitting.store.offset[0], decision.bank.offset[0], decision.changed),
+          (2**31 - 1, 32767, True))
 
 
 def test_agreement():
@@ -364,9 +386,27 @@ def test_agreement():
     check("refused load keeps the history", loop.history.count(None), 0)
 
 
+def test_growth_consistency():
+    # with intervention, growth also needs the other rates' skew norms at most RES << AGREE_SHIFT
+    runs = {}
+    for label, scale in (("inconsistent", 45), ("consistent", 15)):
+        loop = Loop(4)
+        active = settings(offset_enable=0, gain_enable=0)
+        for window in range(3):
+            loop.decide(window, 0, active, measurement([100, 300, 200, 400]), False, NO_LOAD)
+        frozen = settings(offset_enable=0, gain_enable=0, freeze=1)
+        for window in (3, 4):
+            loop.decide(window, 0, frozen, measurement([100 * scale, 300 * scale, 200 * scale, 400 * scale]), False,
+                        NO_LOAD)
+        jump = loop.decide(5, 0, active, measurement([2000, 6000, 4000, 8000]), False, NO_LOAD)
+        runs[label] = (jump.applied, loop.supervisor.growth_run, loop.supervisor.reference)
+    check("other rate above RES << AGREE_SHIFT, a jump only", runs["inconsistent"], (True, 0, 4000))
+    check("other rates within the factor, growth", runs["consistent"], (True, 1, 200 + (3800 >> 2)))
+
+
 def test_rollback():
     loop = Loop(4)
-    active = settings(offset_enable=0, gain_enable=0, intervention=0, roll_run=2, snap_run=1)
+    active = settings(offset_enable=0, gain_enable=0, intervention=0, roll_run=2, snap_run=1, ref_shift=3)
     steady = measurement([100, 300, 200, 400])
     loop.decide(0, 0, active, steady, False, NO_LOAD)
     decision = loop.decide(1, 1, active, steady, False, NO_LOAD)
@@ -561,12 +601,17 @@ def test_main_path():
 # Whole-model scenario at M = 4
 # ============================================================================
 
-def three_rate_skips(frames, log2_period=2, length=1024):
-    # windows of L + 256 frames from frame 64, the period halving twice and starting over
+def three_rate_skips(frames, log2_period=2, length=1024, phase=0):
+    # windows of L + 256 frames from frame 64, the period halving twice and starting over, the skip phase moved by
+    # the dither register of the window
     frame = np.arange(frames)
-    window = (frame - 64) // (length + 256)
+    window = np.maximum(frame - 64, 0) // (length + 256)
+    dither, state = [], 0xACE1
+    for _ in range(int(window.max()) + 1):
+        dither.append(state)
+        state = (state >> 1) ^ (0xB400 if state & 1 else 0)
     period = 1 << (log2_period - window % 3)
-    return (frame >= 64) & (frame % period == 0)
+    return (frame >= 64) & (frame % period == (phase + np.asarray(dither)[window]) % period)
 
 
 def scenario_text(m=4, n=12, clocks=1700, lock=7, faults=None, ready_low=(), writes=()):
@@ -616,7 +661,8 @@ def test_scenario():
                (swap_clock + 3, "r 204"), (swap_clock + 5, "r 040"), (swap_clock + 8, "r 048"),
                (swap_clock + 9, "r 050"), (swap_clock + 11, "r 054"), (swap_clock + 13, "r 04c"),
                (swap_clock + 15, "r 05c"), (swap_clock + 17, "r 240"), (swap_clock + 19, "r 300"),
-               (swap_clock + 21, "w 040 fff f"), (swap_clock + 23, "r 040")]
+               (swap_clock + 21, "w 040 fff f"), (swap_clock + 23, "r 040"), (swap_clock + 25, "r 340"),
+               (swap_clock + 27, "r 280")]
     missing_clock, flag_clock = lock + 200, lock + 301
     faults = {(missing_clock, 2): "missing", (flag_clock, 3): "flag"}
     ready_low = (lock + 1500 + latency - 1,)
@@ -625,7 +671,9 @@ def test_scenario():
     model.set_latency(latency)
     epoch = model.epochs[0]
     check("lock clock", epoch.lock, lock)
-    check("skip requests", model.skip_requests()[:3], [lock + 60, lock + 64, lock + 68])
+    check("dither states", [f"{state:04x}" for state in dither_states(7)],
+          ["ace1", "e270", "7138", "389c", "1c4e", "0e27", "b313"])
+    check("skip requests", model.skip_requests()[:3], [lock + 61, lock + 65, lock + 69])
     clocks = len(model.scenario.reset)
     check("skip requests at three rates", model.skip_requests(),
           [lock + int(f) - 4 for f in np.flatnonzero(skip) if lock + f - 4 < clocks])
@@ -681,6 +729,8 @@ def test_scenario():
     check("OVERFLOW_CNT before discard", results[0x05C][0].value, 0)
     check("ACT_SKEW2", results[0x240][0].value, 0)
     check("SNAP_SKEW", results[0x300][0].value, 3)
+    check("SNAP_OFS as a bank takes it", results[0x340][0].value, 0x140)
+    check("ACT_OFS", results[0x280][0].value, 0x140)
 
 
 def test_settings_change():
@@ -715,7 +765,8 @@ def test_package():
 
 def main():
     tests = [test_notation, test_capture_fill, test_formats, test_products, test_solver, test_offset_gain_loops,
-             test_projection, test_measure, test_supervisor, test_agreement, test_rollback, test_register_legality,
+             test_projection, test_measure, test_supervisor, test_agreement, test_growth_consistency, test_rollback,
+             test_register_legality,
              test_apb_timing, test_visibility,
              test_main_path, test_scenario, test_settings_change, test_package]
     for test in tests:

@@ -211,12 +211,16 @@ def test_schedule():
             ok &= (len(skips) == length // period and np.all(np.diff(skips) == period)
                    and np.all(skips % period == phase % period) and np.all(np.bincount(skipped, minlength=m)
                                                                            == len(skips) // m))
+        if dither:
+            states = (schedule.window_phase(np.arange(4)) - settings.phase).tolist()
+            ok &= states == [0xACE1, 0xE270, 0x7138, 0x389C]
         early = fm.SkipSchedule(m, settings).skip(np.arange(fm.FIRST_WINDOW_FRAME))
         off = fm.SkipSchedule(m, fm.LoopSettings(log2_l=log2_l, intervention=False)).skip(np.arange(4096))
         ok &= not early.any() and not off.any()
         detail.append(f"dither {'on' if dither else 'off'}")
     check("skip_schedule M=8", ok, "L/P skips per window at P, P/2, P/4 in turn, at PHASE modulo P, every sub-ADC "
-          "skipped equally, none before frame 64 or with intervention off, " + " and ".join(detail))
+          "skipped equally, none before frame 64 or with intervention off, dither states from 0xACE1, "
+          + " and ".join(detail))
 
 
 def test_loop_arithmetic():

@@ -47,7 +47,7 @@ def build(m, n, seed):
 
     # Illegal field values
     scenario.write("STEP", SKEW_SHIFT=0)
-    scenario.write("STEP", SKEW_SHIFT=10)
+    scenario.write("STEP", SKEW_SHIFT=13)
     scenario.read("STEP")
     scenario.write("WINDOW", LOG2_L=9)
     scenario.write("WINDOW", LOG2_L=17)

@@ -11,9 +11,10 @@ def build(m, n, seed):
     scenario.configure(log2_l=10, log2_period=2, phase=1, intervention=True)
 
     scenario.write("INTV", clock=scenario.frame_clock(200), LOG2_PERIOD=2, PHASE=0)
+    # the first skip of window 2 lands 8 frames after its start, so PHASE takes back that window's dither
     log2_period = 10 - scenario.lm
     second = scenario.window(1)
-    phase = (second["end"] + 8) % (1 << log2_period)
+    phase = (second["end"] + 8 - scenario.window(2)["dither"]) % (1 << log2_period)
     scenario.write("INTV", clock=scenario.frame_clock(second["start"] + 60), LOG2_PERIOD=log2_period, PHASE=phase)
 
     scenario.read("STATUS", clock=scenario.frame_clock(second["start"] + 200))

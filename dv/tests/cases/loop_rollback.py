@@ -35,6 +35,7 @@ def build(m, n, seed):
     scenario.expect_property("rollback", "rollback restores the snapshot bit-exact", swaps=swaps, min_rollbacks=1,
                              pairs=[["ACT_SKEW", "SNAP_SKEW"], ["ACT_OFS", "SNAP_OFS"], ["ACT_GAIN", "SNAP_GAIN"]])
     scenario.expect_property("field", "rollback reported", register="STATUS", mask=1 << 10, value=1 << 10)
-    for name in ("ACT_SKEW", "ACT_OFS", "ACT_GAIN"):
-        scenario.expect_property("sum", f"{name} sums to zero", register=name, value=0)
+    # offset and gain banks are rounded from stores whose sums are kept exactly
+    for name, tolerance in (("ACT_SKEW", 0), ("ACT_OFS", m // 2), ("ACT_GAIN", m // 2)):
+        scenario.expect_property("sum", f"{name} sums to zero", register=name, value=0, tolerance=tolerance)
     return scenario

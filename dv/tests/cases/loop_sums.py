@@ -30,9 +30,13 @@ def build(m, n, seed):
         scenario.read_window(window)
     scenario.read("SAT_CNT")
 
+    # the stores keep their loaded sums exactly, and each bank value is rounded from its store, so a bank sum may
+    # differ from the loaded one by up to M/2
     loaded = scenario.frame_clock(plan[0]["swap"])
-    scenario.expect_property("sum", "offset sum kept", register="ACT_OFS", value=sum(offset), **{"from": loaded})
-    scenario.expect_property("sum", "gain sum kept", register="ACT_GAIN", value=sum(gain), **{"from": loaded})
+    scenario.expect_property("sum", "offset sum kept", register="ACT_OFS", value=sum(offset), tolerance=m // 2,
+                             **{"from": loaded})
+    scenario.expect_property("sum", "gain sum kept", register="ACT_GAIN", value=sum(gain), tolerance=m // 2,
+                             **{"from": loaded})
     scenario.expect_property("sum", "skew sum zero", register="ACT_SKEW", value=0)
 
     # the offsets move toward the array's, less their mean, so the sums are not kept by standing still
