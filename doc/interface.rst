@@ -446,15 +446,17 @@ For each measured frame and tag, the sample after offset and gain correction is 
 ``yi = round(y, 4)``. Per tag m over the measured frames, ``S1_m`` is the sum of yi and ``S2_m`` the sum of yi squared.
 With ``LM = clog2(M)`` and ``LL = LOG2_L``::
 
-    ko   = LL + LM + OFS_SHIFT - 22
+    ko   = LL + LM + OFS_SHIFT + gear - 22
     A_m  = S1_m >>> ko                 (S1_m << -ko when ko < 0)
     dO_m = M * A_m - (sum over j of A_j)
     EP   = clog2(sum over j of S2_j) - LL - LM
-    kg   = LL + LM + GAIN_SHIFT + EP + 1 - 32
+    kg   = LL + LM + GAIN_SHIFT + gear + EP + 1 - 32
     B_m  = S2_m >>> kg                 (S2_m << -kg when kg < 0)
     dG_m = (sum over j of B_j) - M * B_m
 
-The updates act on the stores of Section 6.1, which carry 16 fraction bits more than the banks. The new offset store is
+Here gear is the gear that the solver of the same window uses (Section 9.3), so the offset and gain steps shrink with
+the skew step once the residue stops falling. The updates act on the stores of Section 6.1, which carry 16 fraction
+bits more than the banks. The new offset store is
 ``o_store_m + dO_m`` and the new gain store ``g_store_m + dG_m``. Both updates sum to exactly zero, so the sums of the
 stored offsets and gains stay at their loaded values and the signal's own DC and overall gain are left alone. The extra
 fraction bits keep the loops from stalling in a dead zone, because one unit of A_m is then far below one LSB of a
