@@ -20,6 +20,7 @@ module skw_og_cal
     // The loops read only L and their own step shifts
     input  skw_window_t                                   sched_loop_window_q,
     // verilator lint_on UNUSEDSIGNAL
+    input  logic        [     GEAR_W-1:0]                 sup_og_gear,
     output skw_frame_t                                    og_coarse_frame_q,
     output logic        [          M-1:0][       Y_W-1:0] og_coarse_y_q,
     output logic                                          og_sup_done_q,
@@ -218,6 +219,7 @@ module skw_og_cal
       .sched_loop_log2_l     (sched_loop_window_q.log2_l),
       .sched_loop_ofs_shift  (sched_loop_window_q.loop.ofs_shift),
       .sched_loop_gain_shift (sched_loop_window_q.loop.gain_shift),
+      .sup_loop_gear         (sup_og_gear),
       .stats_loop_valid_q    (stats_loop_valid_q),
       .stats_loop_sum1_q     (stats_loop_sum1_q),
       .stats_loop_sum2_q     (stats_loop_sum2_q),

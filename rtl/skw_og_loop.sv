@@ -14,6 +14,7 @@ module skw_og_loop
     input  logic        [            4:0]                 sched_loop_log2_l,
     input  logic        [            3:0]                 sched_loop_ofs_shift,
     input  logic        [            3:0]                 sched_loop_gain_shift,
+    input  logic        [     GEAR_W-1:0]                 sup_loop_gear,
     input  logic                                          stats_loop_valid_q,
     input  logic        [          M-1:0][    SUM1_W-1:0] stats_loop_sum1_q,
     input  logic        [          M-1:0][    SUM2_W-1:0] stats_loop_sum2_q,
@@ -29,14 +30,18 @@ module skw_og_loop
   // Formats
   // ==========================================================================
   // A sample sum over 2^LL frames stays below 2^(LL + MAG_W), so A is below
-  // 2^(MAG_W + 21 - LM) at every legal L and OFS_SHIFT. B never exceeds 2^30,
-  // because no square sum of a tag exceeds the power-of-two ceiling of their
-  // total, and neither does the total of B. Adds wider than LOW_W + 1 bits are
-  // split at LOW_W with a registered carry.
+  // 2^(MAG_W + 21 - LM) at every legal L and OFS_SHIFT with gear 0. B never
+  // exceeds 2^30, because no square sum of a tag exceeds the power-of-two
+  // ceiling of their total, and neither does the total of B. A larger gear
+  // only shrinks A and B. Adds wider than LOW_W + 1 bits are split at LOW_W
+  // with a registered carry.
   // verilog_format: off
   localparam int LM          = $clog2(M);
   localparam int LOW_W       = 31;
   localparam int SHIFT1_W    = 6;
+  localparam int FIELD_MAX   = 15;
+  localparam int GEAR_MAX    = 2 ** GEAR_W - 1;
+  localparam int GAIN_STEP_W = $clog2(FIELD_MAX + GEAR_MAX + 1);
   localparam int PRESHIFT1   = OFS_STORE_FRAC - LOG2_L_MIN - 1 - LM;
   localparam int A_W         = MAG_W + 22 - LM;
   localparam int A_SUM_W     = A_W + LM;
@@ -49,7 +54,7 @@ module skw_og_loop
   localparam int HIGH_W      = POWER_W - LOW_W;
   localparam int LOG_W       = $clog2(POWER_W + 1);
   localparam int BASE_W      = 6;
-  localparam int SCALE_SH_W  = $clog2(POWER_W + 16);
+  localparam int SCALE_SH_W  = $clog2(POWER_W + FIELD_MAX + GEAR_MAX + 1);
   localparam int PRESHIFT2   = GAIN_STORE_FRAC - 1;
   localparam int B_W         = GAIN_STORE_FRAC - 1;
   localparam int DG_HIGH_W   = B_W + 1;
@@ -75,6 +80,10 @@ module skw_og_loop
   if (DO_HIGH_W > 32 || NO_HIGH_W > 32 || NG_HIGH_W > 32 || HIGH_W > 32 || HIGH_W < 1 ||
       NG_HIGH_W < 1 || DG_HIGH_W > 32) begin : g_add_error
     $fatal(1, "loop add wider than 32 bits");
+  end
+
+  if (LOG2_L_MAX + FIELD_MAX + GEAR_MAX - LOG2_L_MIN - 1 >= 2 ** SHIFT1_W) begin : g_shift_error
+    $fatal(1, "offset shift exceeds %0d bits", SHIFT1_W);
   end
 
   if (LOG_W + 1 > POWER_EXP_W) begin : g_power_error
@@ -151,21 +160,24 @@ module skw_og_loop
   // ==========================================================================
   // Window settings
   // ==========================================================================
-  // Taken when the sums arrive, so a settings change later in the gap cannot
-  // reach the passes. The offset shift ko = LL + LM + OFS_SHIFT - 22 is
-  // applied to the sum moved up by PRESHIFT1, which keeps it non-negative.
+  // Taken with the gear when the sums arrive, so a settings or gear change
+  // later in the gap cannot reach the passes. The offset shift
+  // ko = LL + LM + OFS_SHIFT + gear - 22 is applied to the sum moved up by
+  // PRESHIFT1, which keeps it non-negative.
   logic [SHIFT1_W-1:0] ofs_shift_d;
   logic [SHIFT1_W-1:0] ofs_shift_q;
-  logic [         3:0] gain_step_q;
-  logic [  BASE_W-1:0] power_base_q;
+  logic [GAIN_STEP_W-1:0] gain_step_d;
+  logic [GAIN_STEP_W-1:0] gain_step_q;
+  logic [BASE_W-1:0] power_base_q;
 
   assign ofs_shift_d = SHIFT1_W'(sched_loop_log2_l) + SHIFT1_W'(sched_loop_ofs_shift)
-      - SHIFT1_W'(LOG2_L_MIN + 1);
+      + SHIFT1_W'(sup_loop_gear) - SHIFT1_W'(LOG2_L_MIN + 1);
+  assign gain_step_d = GAIN_STEP_W'(sched_loop_gain_shift) + GAIN_STEP_W'(sup_loop_gear);
 
   always_ff @(posedge clk_i) begin
     if (stats_loop_valid_q) begin
       ofs_shift_q  <= ofs_shift_d;
-      gain_step_q  <= sched_loop_gain_shift;
+      gain_step_q  <= gain_step_d;
       power_base_q <= BASE_W'(sched_loop_log2_l) + BASE_W'(LM);
     end
   end
@@ -173,8 +185,9 @@ module skw_og_loop
   // ==========================================================================
   // Read stage
   // ==========================================================================
-  // B = S2 >>> kg with kg = clog2(sum S2) + GAIN_SHIFT - 31, taken as
-  // (S2 << 31) >> (clog2(sum S2) + GAIN_SHIFT) so the shift is never negative.
+  // B = S2 >>> kg with kg = clog2(sum S2) + GAIN_SHIFT + gear - 31, taken as
+  // (S2 << 31) >> (clog2(sum S2) + GAIN_SHIFT + gear) so the shift is never
+  // negative.
   logic [        LM-1:0] index;
   logic [    SUM1_W-1:0] read_sum1;
   logic [    SUM2_W-1:0] read_sum2;

@@ -225,6 +225,7 @@ module skw_top
       .og_coarse_frame_q     (og_coarse_frame_q),
       .og_coarse_y_q         (og_coarse_y_q),
       .sched_loop_window_q   (sched_loop_window_q),
+      .sup_og_gear           (sup_solver_gear),
       .og_sup_done_q         (og_sup_done_q),
       .og_sup_power_exp_q    (og_sup_power_exp_q),
       .og_sup_norm_ofs_q     (og_sup_norm_ofs_q),

@@ -10,6 +10,7 @@ bind skw_og_cal skw_og_checker #(
     .rst_ni                (rst_ni),
     .og_coarse_frame_q     (og_coarse_frame_q),
     .sched_loop_window_q   (sched_loop_window_q),
+    .sup_og_gear           (sup_og_gear),
     .stats_loop_valid_q    (stats_loop_valid_q),
     .stats_loop_sum1_q     (stats_loop_sum1_q),
     .stats_loop_sum2_q     (stats_loop_sum2_q),

@@ -15,6 +15,7 @@ module skw_og_checker
     input skw_frame_t                                    og_coarse_frame_q,
     input skw_window_t                                   sched_loop_window_q,
     // verilator lint_on UNUSEDSIGNAL
+    input logic        [     GEAR_W-1:0]                 sup_og_gear,
     input logic                                          stats_loop_valid_q,
     input logic        [          M-1:0][    SUM1_W-1:0] stats_loop_sum1_q,
     input logic        [          M-1:0][    SUM2_W-1:0] stats_loop_sum2_q,
@@ -78,6 +79,18 @@ module skw_og_checker
   a_ready_before_decision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q |-> wait_q <= WAIT_W'(READY_BUDGET))
   else report_failure("og: window results not ready within the budget before the decision");
+
+  // ==========================================================================
+  // Gear of the window
+  // ==========================================================================
+  // The gear is latched with the sums and changes only between decisions and
+  // the next window, so it holds through the measured frames.
+  a_gear_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    og_coarse_frame_q.measured || stats_loop_valid_q |-> $stable(
+      sup_og_gear
+  ))
+  else report_failure("og: gear changed during the measurement of a window");
 
   // ==========================================================================
   // Accumulation only in measured frames

@@ -74,16 +74,17 @@ module skw_datapath_tb
       .M(M),
       .N(N)
   ) u_og (
-      .clk_i            (clk),
-      .rst_ni           (rst_ni),
-      .cap_og_frame_q   (cap_og_frame_q),
-      .cap_og_word_q    (cap_og_word_q),
-      .cap_og_mark_q    (cap_og_mark_q),
+      .clk_i                 (clk),
+      .rst_ni                (rst_ni),
+      .cap_og_frame_q        (cap_og_frame_q),
+      .cap_og_word_q         (cap_og_word_q),
+      .cap_og_mark_q         (cap_og_mark_q),
       .bank_dp_coef          (bank_dp_coef),
       .og_coarse_frame_q     (og_coarse_frame_q),
       .og_coarse_y_q         (og_coarse_y_q),
       // the loop outputs are not part of this testbench
       .sched_loop_window_q   ('0),
+      .sup_og_gear           ('0),
       .og_sup_done_q         (),
       .og_sup_power_exp_q    (),
       .og_sup_norm_ofs_q     (),

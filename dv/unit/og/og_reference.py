@@ -23,6 +23,7 @@ OFFSET_UPDATE_WIDTH = 34
 GAIN_UPDATE_WIDTH = 34
 STORE_EXTRA = 16
 NORM_LIMIT = 2**32 - 1
+GEAR_LIMIT = 14
 
 
 class Writer:
@@ -31,8 +32,9 @@ class Writer:
         self.m = m
         self.n = n
 
-    def window(self, log2_length, offset_shift, gain_shift, bank, coefficients):
-        self.file.write(f"W {log2_length} {offset_shift} {gain_shift} {bank}\n")
+    def window(self, settings, bank, coefficients):
+        log2_length, offset_shift, gain_shift, gear = settings
+        self.file.write(f"W {log2_length} {offset_shift} {gain_shift} {gear} {bank}\n")
         values = [int(v) for b in range(2) for v in (*coefficients[b][0], *coefficients[b][1])]
         self.file.write("C " + " ".join(map(str, values)) + "\n")
 
@@ -56,16 +58,16 @@ class Writer:
 # ============================================================================
 # The transaction model's updates must agree with these, Section 9.5.
 
-def offset_reference(first_sums, m, log2_length, offset_shift):
-    shift = log2_length + clog2(m) + offset_shift - 22
+def offset_reference(first_sums, m, log2_length, offset_shift, gear):
+    shift = log2_length + clog2(m) + offset_shift + gear - 22
     scaled = [int(s) >> shift if shift >= 0 else int(s) << -shift for s in first_sums]
     return [m * a - sum(scaled) for a in scaled]
 
 
-def gain_reference(second_sums, m, log2_length, gain_shift):
+def gain_reference(second_sums, m, log2_length, gain_shift, gear):
     total = sum(int(s) for s in second_sums)
     exponent = clog2(total) - log2_length - clog2(m)
-    shift = log2_length + clog2(m) + gain_shift + exponent + 1 - 32
+    shift = log2_length + clog2(m) + gain_shift + gear + exponent + 1 - 32
     scaled = [int(s) >> shift if shift >= 0 else int(s) << -shift for s in second_sums]
     return [sum(scaled) - m * b for b in scaled]
 
@@ -74,7 +76,8 @@ def gain_reference(second_sums, m, log2_length, gain_shift):
 # Expected results of one window
 # ============================================================================
 
-def window_result(words, rotations, coefficients, bank, m, log2_length, offset_shift, gain_shift):
+def window_result(words, rotations, coefficients, bank, m, settings):
+    log2_length, offset_shift, gain_shift, gear = settings
     offsets, gains = (np.asarray(c, dtype=np.int64) for c in coefficients[bank])
     positions = np.arange(m)
     tags = (positions[None, :] + rotations[:, None]) % m
@@ -85,11 +88,11 @@ def window_result(words, rotations, coefficients, bank, m, log2_length, offset_s
     np.add.at(first_sums, tags, rounded)
     np.add.at(second_sums, tags, rounded * rounded)
 
-    offset = offset_update(first_sums, m, log2_length, offset_shift)
-    gain = gain_update(second_sums, m, log2_length, gain_shift)
-    if offset != offset_reference(first_sums, m, log2_length, offset_shift):
+    offset = offset_update(first_sums, m, log2_length, offset_shift, gear)
+    gain = gain_update(second_sums, m, log2_length, gain_shift, gear)
+    if offset != offset_reference(first_sums, m, log2_length, offset_shift, gear):
         raise AssertionError("model offset update differs from Section 9.5")
-    if gain != gain_reference(second_sums, m, log2_length, gain_shift):
+    if gain != gain_reference(second_sums, m, log2_length, gain_shift, gear):
         raise AssertionError("model gain update differs from Section 9.5")
     return {
         "power": power_exponent(second_sums, m, log2_length),
@@ -156,6 +159,15 @@ def extreme_stimulus(m, n, rotation, polarity):
     return words, [(offsets, gains), (offsets, gains)]
 
 
+def window_gear(rng, index):
+    # gear 0 and the largest legal gear each in every third window
+    if index % 3 == 0:
+        return 0
+    if index % 3 == 1:
+        return GEAR_LIMIT
+    return int(rng.integers(0, GEAR_LIMIT, endpoint=True))
+
+
 # ============================================================================
 # Run
 # ============================================================================
@@ -177,44 +189,49 @@ def main():
     resets = {7: "measured", 13: "gap"}
     checked = clamped = 0
     low_power = high_power = 0
+    geared = 0
 
     for index, kind in enumerate(plan):
         length = 1 if index == 2 else int(rng.integers(2, 300))
         log2_length = int(rng.integers(10, 16, endpoint=True))
         offset_shift = 1 if index % 4 == 0 else int(rng.integers(1, 15, endpoint=True))
         gain_shift = 1 if index % 4 == 1 else int(rng.integers(1, 15, endpoint=True))
+        settings = (log2_length, offset_shift, gain_shift, window_gear(rng, index))
         bank = int(rng.integers(0, 2))
         words, rotations, coefficients = stimulus(rng, kind, m, n, length)
-        write_window(writer, rng, m, n, words, rotations, coefficients, bank, log2_length, offset_shift,
-                     gain_shift, resets.get(index))
+        write_window(writer, rng, m, n, words, rotations, coefficients, bank, settings, resets.get(index))
         if index not in resets:
-            result = window_result(words, rotations, coefficients, bank, m, log2_length, offset_shift, gain_shift)
+            result = window_result(words, rotations, coefficients, bank, m, settings)
             checked += 1
             clamped += result["clamped"]
             low_power += result["log_power"] == 0
             high_power += result["log_power"] > 31
+            geared += settings[3] > 0
 
-    # the longest window, then a short one, at the extremes of y
-    for length, log2_length, polarity in ((LONG_LENGTH, 16, 1), (1 << 10, 10, -1)):
+    # the longest window, then short ones, at the extremes of y, the last two
+    # at the largest gear and the largest and smallest total shifts
+    extremes = ((LONG_LENGTH, 1, (16, 1, 1, 0)), (1 << 10, -1, (10, 1, 1, 0)),
+                (1 << 10, 1, (16, 15, 15, GEAR_LIMIT)), (1 << 10, -1, (10, 1, 1, GEAR_LIMIT)))
+    for length, polarity, settings in extremes:
         rotation = int(rng.integers(0, m))
         words, coefficients = extreme_stimulus(m, n, rotation, polarity)
         words = np.tile(words, (length, 1))
         rotations = np.full(length, rotation)
-        write_window(writer, rng, m, n, words, rotations, coefficients, 0, log2_length, 1, 1, None, chunk=length)
-        result = window_result(words, rotations, coefficients, 0, m, log2_length, 1, 1)
+        write_window(writer, rng, m, n, words, rotations, coefficients, 0, settings, None, chunk=length)
+        result = window_result(words, rotations, coefficients, 0, m, settings)
         checked += 1
         clamped += result["clamped"]
         high_power += result["log_power"] > 31
+        geared += settings[3] > 0
     writer.close()
-    print(f"reference: {checked} windows checked, {clamped} with a clamped update, "
+    print(f"reference: {checked} windows checked, {geared} with a gear above 0, {clamped} with a clamped update, "
           f"{low_power} with zero power, {high_power} with a power sum past 32 bits, {len(resets)} resets")
 
 
-def write_window(writer, rng, m, n, words, rotations, coefficients, bank, log2_length, offset_shift, gain_shift,
-                 reset, chunk=1):
+def write_window(writer, rng, m, n, words, rotations, coefficients, bank, settings, reset, chunk=1):
     low, high = -(1 << (n - 1)), (1 << (n - 1)) - 1
     length = len(words)
-    writer.window(log2_length, offset_shift, gain_shift, bank, coefficients)
+    writer.window(settings, bank, coefficients)
 
     def idle(count):
         for _ in range(count):
@@ -230,12 +247,14 @@ def write_window(writer, rng, m, n, words, rotations, coefficients, bank, log2_l
         idle(int(rng.integers(0, 40)))
         writer.reset()
         return
-    # other settings while the passes run, which the loops must not see
+    # other settings and another gear while the passes run, which the loops
+    # must not see
     idle(SETTINGS_CHANGE)
-    writer.window(int(rng.integers(10, 16, endpoint=True)), int(rng.integers(1, 15, endpoint=True)),
-                  int(rng.integers(1, 15, endpoint=True)), bank, coefficients)
+    other_gear = (settings[3] + int(rng.integers(1, GEAR_LIMIT, endpoint=True))) % (GEAR_LIMIT + 1)
+    writer.window((int(rng.integers(10, 16, endpoint=True)), int(rng.integers(1, 15, endpoint=True)),
+                   int(rng.integers(1, 15, endpoint=True)), other_gear), bank, coefficients)
     idle(DECIDE_OFFSET - SETTINGS_CHANGE)
-    result = window_result(words, rotations, coefficients, bank, m, log2_length, offset_shift, gain_shift)
+    result = window_result(words, rotations, coefficients, bank, m, settings)
     writer.expected(result)
     writer.frames(1, False, int(rng.integers(0, m)), rng.integers(low, high, m, endpoint=True), event=1)
     idle(GAP_FRAMES - DECIDE_OFFSET - 1)

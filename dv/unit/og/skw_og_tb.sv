@@ -35,6 +35,7 @@ module skw_og_tb
   skw_frame_t                                    og_coarse_frame_q;
   logic        [          M-1:0][       Y_W-1:0] og_coarse_y_q;
   skw_window_t                                   sched_loop_window_q;
+  logic        [     GEAR_W-1:0]                 sup_og_gear;
   logic                                          og_sup_done_q;
   logic signed [POWER_EXP_W-1:0]                 og_sup_power_exp_q;
   logic        [     NORM_W-1:0]                 og_sup_norm_ofs_q;
@@ -55,6 +56,7 @@ module skw_og_tb
       .og_coarse_frame_q     (og_coarse_frame_q),
       .og_coarse_y_q         (og_coarse_y_q),
       .sched_loop_window_q   (sched_loop_window_q),
+      .sup_og_gear           (sup_og_gear),
       .og_sup_done_q         (og_sup_done_q),
       .og_sup_power_exp_q    (og_sup_power_exp_q),
       .og_sup_norm_ofs_q     (og_sup_norm_ofs_q),
@@ -97,10 +99,11 @@ module skw_og_tb
   // ==========================================================================
   // Drivers
   // ==========================================================================
-  logic [4:0] window_log2_l;
-  logic [3:0] window_ofs_shift;
-  logic [3:0] window_gain_shift;
-  logic       window_bank;
+  logic [       4:0] window_log2_l;
+  logic [       3:0] window_ofs_shift;
+  logic [       3:0] window_gain_shift;
+  logic [GEAR_W-1:0] window_gear;
+  logic              window_bank;
 
   function automatic skw_frame_t frame(input bit measured, input int rotation);
     skw_frame_t value;
@@ -120,6 +123,7 @@ module skw_og_tb
     value.loop.ofs_shift  = window_ofs_shift;
     value.loop.gain_shift = window_gain_shift;
     sched_loop_window_q   = value;
+    sup_og_gear           = window_gear;
   endtask
 
   task automatic idle_inputs();
@@ -140,6 +144,9 @@ module skw_og_tb
   longint expected_gain[M];
 
   task automatic compare();
+    longint seen_ofs;
+    longint seen_gain;
+
     windows++;
     check(og_sup_done_q == 1'b1, $sformatf("window %0d: results not done at the decision", windows
           ));
@@ -152,33 +159,21 @@ module skw_og_tb
     check(longint'(og_sup_norm_gain_q) == expected_norm_gain, $sformatf(
           "window %0d: NG %0d, expected %0d", windows, og_sup_norm_gain_q, expected_norm_gain));
     for (int m = 0; m < M; m++) begin
-      check(longint'($signed(og_store_ofs_update_q[m])) == expected_ofs[m], $sformatf(
-            "window %0d: dO[%0d] %0d, expected %0d",
-            windows,
-            m,
-            $signed(
-                og_store_ofs_update_q[m]
-            ),
-            expected_ofs[m]
-            ));
-      check(longint'($signed(og_store_gain_update_q[m])) == expected_gain[m], $sformatf(
-            "window %0d: dG[%0d] %0d, expected %0d",
-            windows,
-            m,
-            $signed(
-                og_store_gain_update_q[m]
-            ),
-            expected_gain[m]
-            ));
+      seen_ofs  = longint'($signed(og_store_ofs_update_q[m]));
+      seen_gain = longint'($signed(og_store_gain_update_q[m]));
+      check(seen_ofs == expected_ofs[m], $sformatf(
+            "window %0d: dO[%0d] %0d, expected %0d", windows, m, seen_ofs, expected_ofs[m]));
+      check(seen_gain == expected_gain[m], $sformatf(
+            "window %0d: dG[%0d] %0d, expected %0d", windows, m, seen_gain, expected_gain[m]));
     end
   endtask
 
   // ==========================================================================
   // Stimulus file
   // ==========================================================================
-  // Each line starts with a letter: W window settings and bank, C both banks'
-  // offsets and gains, X expected results, F frames (repeat count, measured,
-  // rotation, decision mark, words), R a reset, Q the end.
+  // Each line starts with a letter: W window settings, gear and bank, C both
+  // banks' offsets and gains, X expected results, F frames (repeat count,
+  // measured, rotation, decision mark, words), R a reset, Q the end.
   initial begin : stimulus
     string  path;
     int     file;
@@ -204,6 +199,7 @@ module skw_og_tb
     window_log2_l     = 5'(LOG2_L_RESET);
     window_ofs_shift  = 4'd1;
     window_gain_shift = 4'd1;
+    window_gear       = '0;
     window_bank       = 1'b0;
     set_window();
     idle_inputs();
@@ -230,8 +226,10 @@ module skw_og_tb
           count += $fscanf(file, "%d", value);
           window_gain_shift = 4'(value);
           count += $fscanf(file, "%d", value);
+          window_gear = GEAR_W'(value);
+          count += $fscanf(file, "%d", value);
           window_bank = 1'(value);
-          check(count == 4, "malformed W line");
+          check(count == 5, "malformed W line");
           set_window();
         end
         "C": begin
