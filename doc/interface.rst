@@ -560,7 +560,8 @@ them goes through the steps below in order, and every comparison uses REF as it 
    a rollback is ordered and the growth run restarts from zero. A growth window leaves the gear and the gear run alone.
 6. A window that is not a growth window and has ``RES >= REF`` adds one to the gear run. Other windows leave the gear
    run as it is, so the run counts such windows whether they are consecutive or not. When the gear run reaches
-   GEAR_RUN, it restarts from zero, and the gear grows by one if ``SKEW_SHIFT + gear < SKEW_SHIFT_MAX``.
+   ``GEAR_RUN << gear``, it restarts from zero, and the gear grows by one if ``SKEW_SHIFT + gear < SKEW_SHIFT_MAX``.
+   Each gear therefore needs twice as many counted windows as the one below it.
 7. REF is updated as ``REF = REF + ((RES - REF) >>> REF_SHIFT)``.
 
 Every applied window keeps its residue vector as the last applied one, including a window that stops at step 1 or 3.
@@ -690,7 +691,7 @@ REF_SHIFT       2              0 to 15
 SNAP_RUN        4              1 to 15
 ROLL_RUN        3              1 to 15
 GROWTH_SHIFT    2              1 to 7
-GEAR_RUN        4              1 to 15
+GEAR_RUN        1              1 to 15
 AGREE_SHIFT     1              0 to 15
 IRQ_EN bits     0              0, 1
 ==============  =============  ===========================================================
