@@ -129,7 +129,7 @@
 #define SKW_SUPV_GROWTH_SHIFT_MASK      0x07000000u
 #define SKW_SUPV_GEAR_RUN_SHIFT         28u
 #define SKW_SUPV_GEAR_RUN_MASK          0xF0000000u
-#define SKW_SUPV_RESET                  0x42030402u
+#define SKW_SUPV_RESET                  0x12030402u
 
 /* ============================================================================
  * Agreement check

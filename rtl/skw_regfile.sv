@@ -130,7 +130,7 @@ module skw_regfile
       snap_run: 4'd4,
       roll_run: 4'd3,
       growth_shift: 3'd2,
-      gear_run: 4'd4,
+      gear_run: 4'd1,
       agree_shift: 4'd1
   };
 

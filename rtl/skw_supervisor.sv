@@ -63,6 +63,8 @@ module skw_supervisor
   localparam int LOOP_OFS      = 1;
   localparam int LOOP_GAIN     = 2;
   localparam int RUN_W         = 4;
+  localparam int GEAR_MAX      = (1 << GEAR_W) - 1;
+  localparam int GEAR_RUN_W    = RUN_W + GEAR_MAX;
   localparam int AGREE_MAX     = 15;
   localparam int GROWTH_MAX    = 7;
   localparam int BOUND_W       = NORM_W + AGREE_MAX;
@@ -298,6 +300,46 @@ module skw_supervisor
   end
 
   // ==========================================================================
+  // Gear run limit
+  // ==========================================================================
+  // GEAR_RUN << gear is kept at full width for any 4-bit gear. Gear and run
+  // change only at a decision or a carried-out load, so the comparison is
+  // registered from them well before the next decision.
+  logic [    GEAR_W-1:0] gear_q;
+  logic [    GEAR_W-1:0] gear_base;
+  logic [GEAR_RUN_W-1:0] gear_run_q;
+  logic [GEAR_RUN_W-1:0] gear_run_base;
+  logic [GEAR_RUN_W-1:0] gear_limit;
+  logic [GEAR_RUN_W-1:0] gear_limit_q;
+  logic [  GEAR_RUN_W:0] gear_count_q;
+  logic                  gear_reach_q;
+
+  // a STEP change returns the gear and its run to zero before the window's solve
+  assign gear_base     = sched_loop_window_q.step_changed ? '0 : gear_q;
+  assign gear_run_base = sched_loop_window_q.step_changed ? '0 : gear_run_q;
+  assign gear_limit    = GEAR_RUN_W'(cfg.gear_run) << gear_base;
+
+  // GEAR_RUN << gear and the run after one more counted window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gear_limit_q <= '0;
+      gear_count_q <= '0;
+    end else begin
+      gear_limit_q <= gear_limit;
+      gear_count_q <= {1'b0, gear_run_base} + 1'b1;
+    end
+  end
+
+  // run at its limit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gear_reach_q <= 1'b0;
+    end else begin
+      gear_reach_q <= gear_count_q >= {1'b0, gear_limit_q};
+    end
+  end
+
+  // ==========================================================================
   // Verdict
   // ==========================================================================
   logic [REJECT_CAUSES-1:0] reject_cause;
@@ -331,36 +373,26 @@ module skw_supervisor
   // ==========================================================================
   // Residue watch
   // ==========================================================================
-  logic [ RES_W-1:0] ref_next;
-  logic              ref_valid_q;
-  logic              ref_valid_next;
-  logic [ RUN_W-1:0] good_run_q;
-  logic [ RUN_W-1:0] good_run_next;
-  logic [ RUN_W-1:0] growth_run_q;
-  logic [ RUN_W-1:0] growth_run_next;
-  logic [ RUN_W-1:0] gear_run_q;
-  logic [ RUN_W-1:0] gear_run_base;
-  logic [ RUN_W-1:0] gear_run_next;
-  logic [GEAR_W-1:0] gear_q;
-  logic [GEAR_W-1:0] gear_base;
-  logic [GEAR_W-1:0] gear_next;
-  logic [   RUN_W:0] good_count;
-  logic [   RUN_W:0] growth_count;
-  logic [   RUN_W:0] gear_count;
-  logic [  GEAR_W:0] shift_sum;
-  logic              growth;
-  logic              snapshot;
-  logic              rollback;
+  logic [     RES_W-1:0] ref_next;
+  logic                  ref_valid_q;
+  logic                  ref_valid_next;
+  logic [     RUN_W-1:0] good_run_q;
+  logic [     RUN_W-1:0] good_run_next;
+  logic [     RUN_W-1:0] growth_run_q;
+  logic [     RUN_W-1:0] growth_run_next;
+  logic [GEAR_RUN_W-1:0] gear_run_next;
+  logic [    GEAR_W-1:0] gear_next;
+  logic [       RUN_W:0] good_count;
+  logic [       RUN_W:0] growth_count;
+  logic [      GEAR_W:0] shift_sum;
+  logic                  growth;
+  logic                  snapshot;
+  logic                  rollback;
 
-  // a STEP change returns the gear and its run to zero before the window's solve
-  assign gear_base     = sched_loop_window_q.step_changed ? '0 : gear_q;
-  assign gear_run_base = sched_loop_window_q.step_changed ? '0 : gear_run_q;
-
-  assign growth        = res_jump_q && solver_sup_dir_pos_q && res_steady_q;
-  assign good_count    = res_good_q ? ({1'b0, good_run_q} + 1'b1) : '0;
-  assign growth_count  = growth ? ({1'b0, growth_run_q} + 1'b1) : '0;
-  assign gear_count    = {1'b0, gear_run_base} + 1'b1;
-  assign shift_sum     = {1'b0, cfg.skew_shift} + {1'b0, gear_base};
+  assign growth       = res_jump_q && solver_sup_dir_pos_q && res_steady_q;
+  assign good_count   = res_good_q ? ({1'b0, good_run_q} + 1'b1) : '0;
+  assign growth_count = growth ? ({1'b0, growth_run_q} + 1'b1) : '0;
+  assign shift_sum    = {1'b0, cfg.skew_shift} + {1'b0, gear_base};
 
   always_comb begin
     ref_next        = ref_q;
@@ -391,13 +423,13 @@ module skw_supervisor
 
         // gear run and gear, left alone by a growth window
         if (!growth && res_not_below_q) begin
-          if (gear_count >= {1'b0, cfg.gear_run}) begin
+          if (gear_reach_q) begin
             gear_run_next = '0;
             if (shift_sum < {1'b0, cfg.skew_shift_max}) begin
               gear_next = gear_base + 1'b1;
             end
           end else begin
-            gear_run_next = gear_count[RUN_W-1:0];
+            gear_run_next = gear_count_q[GEAR_RUN_W-1:0];
           end
         end
 

@@ -89,7 +89,7 @@ module skw_regfile_checker
   localparam logic [CONFIG_NUM-1:0][31:0] CONFIG_RESET = {
     32'h0000_0000,
     32'h0000_0001,
-    32'h4203_0402,
+    32'h1203_0402,
     32'h0000_0040,
     32'h003F_0800 | 32'(2 * N - 14),
     32'h0202_0C01,

@@ -3,29 +3,34 @@
 // ============================================================================
 module skw_supervisor_checker
   import skw_pkg::*;
-(
-    input logic                        clk_i,
-    input logic                        rst_ni,
-    input logic                        sched_store_decide,
-    // only the enables, FREEZE, the skew steps and the change flags are checked
+#(
+    parameter int GEAR_RUN_W = 19
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           sched_store_decide,
+    // only the enables, FREEZE, the skew steps, GEAR_RUN and the change flags are checked
     // verilator lint_off UNUSEDSIGNAL
-    input skw_window_t                 sched_loop_window_q,
+    input skw_window_t                    sched_loop_window_q,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                        reg_store_load_pending,
-    input logic                        store_reg_load_done,
-    input logic                        cap_sup_stats_valid,
-    input logic                        solver_sup_done_q,
-    input logic                        og_sup_done_q,
-    input logic          [        2:0] store_sup_saturate,
-    input skw_decision_t               sup_store_decision_q,
-    input logic          [ GEAR_W-1:0] sup_solver_gear,
-    input logic                        sup_solver_applied,
-    input logic                        sup_reg_window_done,
-    input logic                        sup_reg_reject,
-    input logic                        sup_reg_hold,
-    input logic          [CAUSE_W-1:0] sup_reg_cause,
-    input logic          [ GEAR_W-1:0] sup_reg_gear,
-    input logic                        sup_reg_snapshot
+    input logic                           reg_store_load_pending,
+    input logic                           store_reg_load_done,
+    input logic                           cap_sup_stats_valid,
+    input logic                           solver_sup_done_q,
+    input logic                           og_sup_done_q,
+    input logic          [           2:0] store_sup_saturate,
+    input skw_decision_t                  sup_store_decision_q,
+    input logic          [    GEAR_W-1:0] sup_solver_gear,
+    input logic                           sup_solver_applied,
+    input logic                           sup_reg_window_done,
+    input logic                           sup_reg_reject,
+    input logic                           sup_reg_hold,
+    input logic          [   CAUSE_W-1:0] sup_reg_cause,
+    input logic          [    GEAR_W-1:0] sup_reg_gear,
+    input logic                           sup_reg_snapshot,
+    // gear run and its registered comparison inside the supervisor
+    input logic          [GEAR_RUN_W-1:0] gear_run_q,
+    input logic                           gear_reach_q
 );
   import skw_tb_report_pkg::report_failure;
 
@@ -33,6 +38,8 @@ module skw_supervisor_checker
   // verilog_format: off
   localparam int READY_MARGIN = 8;
   localparam int SINCE_W      = 8;
+  localparam int GEAR_RUN_MAX = 15;
+  localparam int GEAR_TOP     = 14;
   // verilog_format: on
 
   // verilator lint_off UNUSEDSIGNAL
@@ -235,9 +242,51 @@ module skw_supervisor_checker
   ) && (sup_reg_gear == '0)))
   else report_failure("supervisor: gear changed outside a decision or carried-out load");
 
+  // ==========================================================================
+  // Gear run
+  // ==========================================================================
+  // The legal STEP values keep the gear at most 14, so the run stays below
+  // the largest limit 15 << 14.
+  longint gear_now;
+  longint gear_run_now;
+  longint gear_limit_now;
+  logic   gear_reach_now;
+
+  assign gear_now       = sched_loop_window_q.step_changed ? 0 : longint'(sup_reg_gear);
+  assign gear_run_now   = sched_loop_window_q.step_changed ? 0 : longint'(gear_run_q);
+  assign gear_limit_now = longint'(cfg.gear_run) << gear_now;
+  assign gear_reach_now = (gear_run_now + 1) >= gear_limit_now;
+
+  a_gear_reach_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide |-> gear_reach_q == gear_reach_now)
+  else report_failure("supervisor: registered gear run comparison stale at the decision");
+
+  a_gear_run_below_top :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    longint'(gear_run_q) < (longint'(GEAR_RUN_MAX) << GEAR_TOP))
+  else report_failure("supervisor: gear run at or above GEAR_RUN_MAX << 14");
+
+  a_gear_up_clears_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_window_done && (sup_reg_gear > $past(
+      sup_reg_gear
+  )) |-> gear_run_q == '0)
+  else report_failure("supervisor: gear grew without restarting the gear run");
+
+  a_gear_run_moves_at_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      gear_run_q
+  ) |-> sup_reg_window_done || ($past(
+      store_reg_load_done
+  ) && (gear_run_q == '0)))
+  else report_failure("supervisor: gear run changed outside a decision or carried-out load");
+
 endmodule
 
-bind skw_supervisor skw_supervisor_checker u_supervisor_checker (
+bind skw_supervisor skw_supervisor_checker #(
+    .GEAR_RUN_W(GEAR_RUN_W)
+) u_supervisor_checker (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
     .sched_store_decide    (sched_store_decide),
@@ -256,5 +305,7 @@ bind skw_supervisor skw_supervisor_checker u_supervisor_checker (
     .sup_reg_hold          (sup_reg_hold),
     .sup_reg_cause         (sup_reg_cause),
     .sup_reg_gear          (sup_reg_gear),
-    .sup_reg_snapshot      (sup_reg_snapshot)
+    .sup_reg_snapshot      (sup_reg_snapshot),
+    .gear_run_q            (gear_run_q),
+    .gear_reach_q          (gear_reach_q)
 );

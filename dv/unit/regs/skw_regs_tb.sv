@@ -597,7 +597,7 @@ module skw_regs_tb
     model_step   = 32'h0202_0C01;
     model_reject = (32'd63 << 16) | (32'd8 << 8) | 32'(2 * N - 14);
     model_clip   = 32'd64;
-    model_supv   = 32'h4203_0402;
+    model_supv   = 32'h1203_0402;
     model_agree  = 32'd1;
     model_irq_en = '0;
     for (int m = 0; m < M; m++) begin

@@ -21,6 +21,8 @@ CAUSE_CLIP = 3
 CAUSE_STUCK = 4
 CAUSE_DERIVATIVE = 5
 CAUSE_HOLD = 6
+GEAR_TOP = 14
+GEAR_RUN_MAX = 15
 
 
 # ============================================================================
@@ -46,7 +48,7 @@ class Settings:
     snap_run: int = 4
     roll_run: int = 3
     growth_shift: int = 2
-    gear_run: int = 4
+    gear_run: int = 1
     agree_shift: int = 1
     log2_l: int = 13
 
@@ -206,11 +208,19 @@ class Supervisor:
         else:
             self.growth_run = 0
 
+        # each gear needs GEAR_RUN << gear counted windows
         if not growth and residue >= reference:
             self.gear_run += 1
-            if self.gear_run >= s.gear_run:
+            limit = s.gear_run << self.gear
+            if self.gear_run >= limit:
+                if self.gear_run > limit:
+                    self.cover("gear_limit_lowered")
                 self.gear_run = 0
                 if s.skew_shift + self.gear < s.skew_shift_max:
+                    if self.gear >= 2:
+                        self.cover("gear_up_doubled")
+                    if self.gear == GEAR_TOP - 1 and s.gear_run == GEAR_RUN_MAX:
+                        self.cover("gear_up_longest")
                     self.gear += 1
                     self.cover("gear_up")
                 else:
@@ -595,38 +605,83 @@ class Sequence:
         self.settings.gear_run = RESET.gear_run
         self.expect("jump_without_direction_gear_kept", before)
 
+    # a window whose residue is at least REF and no jump, counted by the gear run
+    def counted_window(self, step=1):
+        window = self.window(residue=self.supervisor.reference + step)
+        self.emit(window)
+        if window.expected["exp_applied"] != 1:
+            raise SystemExit("FAIL supervisor vectors: counted gear window not applied")
+
+    def gear_up_to(self, gear, limit):
+        for _ in range(limit):
+            if self.supervisor.gear >= gear:
+                return
+            self.counted_window()
+        raise SystemExit(f"FAIL supervisor vectors: gear {gear} not reached in {limit} windows")
+
     def gears(self):
         before = self.mark()
         self.settings.gear_run = 1
         self.settings.skew_shift = 2
         self.settings.skew_shift_max = 5
         self.run(2)
-        for _ in range(8):
-            reference = self.supervisor.reference
-            self.emit(self.window(residue=reference + 1))
+        # up to the top gear 3 and through one run of 8 windows there
+        for _ in range(16):
+            self.counted_window()
         # a STEP change returns the gear to zero for the window's own solve
         self.settings.skew_shift_max = 7
-        reference = self.supervisor.reference
-        self.emit(self.window(residue=reference + 1))
-        for _ in range(6):
-            reference = self.supervisor.reference
-            self.emit(self.window(residue=reference + 1))
+        for _ in range(7):
+            self.counted_window()
+        # gear 3 to 4 after GEAR_RUN 3 << 3 counted windows
         self.settings.gear_run = 3
         self.run(10)
+        self.gear_up_to(4, 64)
         self.settings.ofs_shift = 3
         self.run(2)
-        # a lowered GEAR_RUN below the current gear run
-        self.settings.gear_run = 15
+        # a lowered GEAR_RUN below the current gear run, at gear 2
+        self.gear_up_to(2, 64)
+        self.settings.gear_run = GEAR_RUN_MAX
         for _ in range(10):
-            reference = self.supervisor.reference
-            self.emit(self.window(residue=reference + 2))
+            self.counted_window(2)
+        self.settings.gear_run = 2
+        self.counted_window()
         self.settings.gear_run = 4
         self.run(3)
         self.settings.skew_shift = RESET.skew_shift
         self.settings.skew_shift_max = RESET.skew_shift_max
         self.settings.gear_run = RESET.gear_run
-        for name in ("gear_up", "gear_at_limit", "gear_reset_on_step"):
+        for name in ("gear_up", "gear_up_doubled", "gear_at_limit", "gear_limit_lowered", "gear_reset_on_step"):
             self.expect(name, before)
+
+    # The gear climbs to 13 through 2^13 - 1 counted windows at GEAR_RUN 1 and
+    # to 14 after 15 << 13 more at GEAR_RUN 15, the longest run whose end shows
+    # in the gear. The top gear then counts against the limit 15 << 14.
+    def gear_ladder(self):
+        self.reset()
+        before = self.mark()
+        self.settings.intv_en = 0
+        self.settings.skew_shift = 1
+        self.settings.skew_shift_max = self.settings.skew_shift + GEAR_TOP
+        self.settings.gear_run = 1
+        self.run(2)
+        self.gear_up_to(GEAR_TOP - 1, 1 << (GEAR_TOP - 1))
+        self.settings.gear_run = GEAR_RUN_MAX
+        for _ in range((GEAR_RUN_MAX << (GEAR_TOP - 1)) - 1):
+            self.counted_window()
+        if self.supervisor.gear != GEAR_TOP - 1:
+            raise SystemExit("FAIL supervisor vectors: gear left 13 before the end of its run")
+        self.counted_window()
+        if self.supervisor.gear != GEAR_TOP:
+            raise SystemExit("FAIL supervisor vectors: gear 14 not reached at the end of the longest run")
+        for _ in range(20):
+            self.counted_window()
+        self.settings.intv_en = RESET.intv_en
+        self.settings.skew_shift = RESET.skew_shift
+        self.settings.skew_shift_max = RESET.skew_shift_max
+        self.settings.gear_run = RESET.gear_run
+        self.run(3)
+        self.expect("gear_up_longest", before)
+        self.reset()
 
     def agreement(self):
         before = self.mark()
@@ -790,7 +845,8 @@ COVERAGE = ["cause_alone_%d" % bit for bit in range(6)] + [
     "case_rejected", "case_accepted_nothing_applied", "snapshot", "growth", "growth_keeps_gear",
     "growth_keeps_gear_run", "growth_history_within", "growth_history_bound_met", "growth_history_over_one",
     "growth_history_over_both", "growth_history_ignored",
-    "jump_without_direction", "jump_without_direction_gear_kept", "gear_up", "gear_at_limit",
+    "jump_without_direction", "jump_without_direction_gear_kept", "gear_up", "gear_up_doubled", "gear_at_limit",
+    "gear_up_longest", "gear_limit_lowered",
     "gear_reset_on_step", "history_restart", "hold_skew", "hold_ofs", "hold_gain", "intervention_off",
     "saturation_held", "rollback_over_saturation", "load_resets_state", "reset", "reference_set"]
 
@@ -804,6 +860,7 @@ def build(m, n, seed, windows):
     sequence.growth_history()
     sequence.jumps()
     sequence.gears()
+    sequence.gear_ladder()
     sequence.agreement()
     sequence.full_width()
     sequence.reset()

@@ -12,7 +12,7 @@ module skw_supervisor_tb
   // verilog_format: off
   localparam int LM           = $clog2(M);
   localparam int HALF_PERIOD  = 5;
-  localparam int WATCHDOG     = 2000000;
+  localparam int WATCHDOG     = 10000000;
   localparam int READY_MARGIN = 8;
   localparam int LOAD_LAG     = LM + 2;
   localparam int FAIL_SHOWN   = 40;
