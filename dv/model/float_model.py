@@ -315,7 +315,7 @@ class LoopSettings:
     skew_shift_max:      int  = 12
     offset_shift:        int  = 2
     gain_shift:          int  = 2
-    gear_run:            int  = 4
+    gear_run:            int  = 1
     agree_shift:         int  = 1
     ref_shift:           int  = 2
     snap_run:            int  = 4
@@ -326,8 +326,8 @@ class LoopSettings:
     dexp_max:            int  = 63
     pwr_min_exp:         int  = None
     store_extra_bits:    int  = 16
-    shared_gear:         bool = False
-    doubling_gear:       bool = False
+    shared_gear:         bool = True
+    doubling_gear:       bool = True
     consistent_growth:   bool = True
     rollback_drops_gear: bool = True
     phase_dither:        bool = True

@@ -201,8 +201,8 @@ def store_norm(values):
 # Offset and gain loops
 # ============================================================================
 
-def offset_update(first_sums, m, log2_length, offset_shift):
-    shift = log2_length + clog2(m) + offset_shift - 22
+def offset_update(first_sums, m, log2_length, offset_shift, gear=0):
+    shift = log2_length + clog2(m) + offset_shift + gear - 22
     scaled = [signed_shift(int(s), shift) for s in first_sums]
     total = sum(scaled)
     return [m * a - total for a in scaled]
@@ -212,9 +212,9 @@ def power_exponent(second_sums, m, log2_length):
     return clog2(int(sum(int(s) for s in second_sums))) - log2_length - clog2(m)
 
 
-def gain_update(second_sums, m, log2_length, gain_shift):
+def gain_update(second_sums, m, log2_length, gain_shift, gear=0):
     exponent = power_exponent(second_sums, m, log2_length)
-    shift = log2_length + clog2(m) + gain_shift + exponent + 1 - 32
+    shift = log2_length + clog2(m) + gain_shift + gear + exponent + 1 - 32
     scaled = [signed_shift(int(s), shift) for s in second_sums]
     total = sum(scaled)
     return [total - m * b for b in scaled]

@@ -213,9 +213,10 @@ class Loop:
         if state.growth_run >= settings.roll_run:
             rollback, state.growth_run = True, 0
 
+        # each gear needs twice the counted windows of the one below
         if not growth and residue >= reference:
             state.gear_run += 1
-            if state.gear_run >= settings.gear_run:
+            if state.gear_run >= settings.gear_run << state.gear:
                 state.gear_run = 0
                 if settings.skew_shift + state.gear < settings.skew_shift_max:
                     state.gear += 1
@@ -253,9 +254,9 @@ class Loop:
         if not accepted:
             decision.events.append("WIN_REJECT")
 
-        # candidate updates of the three stores
-        offsets = offset_update(measurement.first_sums, m, settings.log2_length, settings.offset_shift)
-        gains = gain_update(measurement.second_sums, m, settings.log2_length, settings.gain_shift)
+        # candidate updates of the three stores, every loop stepped with the solver's gear
+        offsets = offset_update(measurement.first_sums, m, settings.log2_length, settings.offset_shift, state.gear)
+        gains = gain_update(measurement.second_sums, m, settings.log2_length, settings.gain_shift, state.gear)
         candidates = {
             "skew":   [t + v for t, v in zip(self.store.skew, solution["v"])] if solution["v"] else None,
             "offset": [o + d for o, d in zip(self.store.offset, offsets)],

@@ -150,7 +150,7 @@ def reset_values(m, n):
         "LOG2_L": 13, "LOG2_PERIOD": 13 - lm, "PHASE": 0,
         "SKEW_SHIFT": 1, "SKEW_SHIFT_MAX": 12, "OFS_SHIFT": 2, "GAIN_SHIFT": 2,
         "PWR_MIN_EXP": 2 * n - 14, "DEXP_MIN": 8, "DEXP_MAX": 63, "CLIP_MAX": 64,
-        "REF_SHIFT": 2, "SNAP_RUN": 4, "ROLL_RUN": 3, "GROWTH_SHIFT": 2, "GEAR_RUN": 4, "AGREE_SHIFT": 1,
+        "REF_SHIFT": 2, "SNAP_RUN": 4, "ROLL_RUN": 3, "GROWTH_SHIFT": 2, "GEAR_RUN": 1, "AGREE_SHIFT": 1,
     }
     words = {name: 0 for name in MASKS}
     for name, value in fields.items():

@@ -189,6 +189,12 @@ def test_offset_gain_loops():
     check("store norm", store_norm([3 << 16, -(1 << 16) + 1, 0]), 3)
     check("store norm limit", store_norm([2**47, 2**47]), 2**32 - 1)
 
+    # the gear adds to ko and kg
+    check("offset update gear 3, ko = -5", offset_update([10, -1, 0, 3], 4, 10, 2, 3), [896, -512, -384, 0])
+    check("offset update gear 1, ko = 11", offset_update([5 << 10, -(3 << 10) - 1], 2, 16, 15, 1), [4, -4])
+    check("gain update gear 2, kg = 6", gain_update(second, 4, 10, 2, 2), [2 << 24, 2 << 24, 2 << 24, -6 << 24])
+    check("gain update gear 1, kg = -7", gain_update([1 << 20, 3 << 20], 2, 10, 1, 1), [1 << 28, -1 << 28])
+
 
 def test_projection():
     staged = [1677722, -1677722, -1677722, -1677722]
@@ -244,7 +250,7 @@ NO_LOAD = [[0] * 4] * 3
 
 def test_supervisor():
     loop = Loop(4)
-    skew_only = settings(offset_enable=0, gain_enable=0, intervention=0)
+    skew_only = settings(offset_enable=0, gain_enable=0, intervention=0, gear_run=4)
     first = loop.decide(0, 0, skew_only, measurement([100, 300, 200, 400]), False, NO_LOAD)
     check("first window sets REF", (loop.supervisor.valid, loop.supervisor.reference, loop.supervisor.good_run),
           (True, 200, 0))
@@ -286,6 +292,15 @@ def test_supervisor():
         geared.decide(number, 0, fast, measurement([100, 300, 200, 400]), False, NO_LOAD)
         gears.append(geared.supervisor.gear)
     check("gear grows to SKEW_SHIFT_MAX", gears, [0, 0, 1, 1, 1, 1])
+    doubling = Loop(4)
+    steps = settings(offset_enable=0, gain_enable=0, intervention=0, gear_run=1, skew_shift_max=4)
+    gears, runs = [], []
+    for number in range(17):
+        doubling.decide(number, 0, steps, measurement([100, 300, 200, 400]), False, NO_LOAD)
+        gears.append(doubling.supervisor.gear)
+        runs.append(doubling.supervisor.gear_run)
+    check("gear run limit GEAR_RUN << gear", gears, [0, 1, 1, 2, 2, 2, 2, 3, 3, 3, 3, 3, 3, 3, 3, 3, 3])
+    check("gear run restarts at the limit past SKEW_SHIFT_MAX", runs[7:], [0, 1, 2, 3, 4, 5, 6, 7, 0, 1])
     decision = geared.decide(6, 0, fast, measurement([100, 300, 200, 400]), False, NO_LOAD, step_change=True)
     check("STEP change returns the gear to zero before the solver", (decision.solution["sh"], geared.supervisor.gear),
           (3, 0))
@@ -343,6 +358,49 @@ def test_supervisor():
                               NO_LOAD)
     check("offset update up to the store limit", (fitting.store.offset[0], decision.bank.offset[0], decision.changed),
           (2**31 - 1, 32767, True))
+
+
+def test_gear_steps():
+    # offset and gain steps shrink with the gear that the solver of the same window uses
+    sums = Measurement(correlations=[100, 300, 200, 400], derivative=2**20, first_sums=[10 << 12, -1 << 12, 0, 3 << 12],
+                       second_sums=[1 << 30, 1 << 30, 1 << 30, 3 << 30], clip_count=0, stuck=False, bad=False,
+                       rotation=False)
+    offsets_gear_0 = [7168 << 12, -4096 << 12, -3072 << 12, 0]
+    offsets_gear_1 = [3584 << 12, -2048 << 12, -1536 << 12, 0]
+    offsets_gear_2 = [1792 << 12, -1024 << 12, -768 << 12, 0]
+    gains_gear_0 = [2 << 26, 2 << 26, 2 << 26, -6 << 26]
+    gains_gear_2 = [2 << 24, 2 << 24, 2 << 24, -6 << 24]
+    no_skew = settings(skew_enable=0, intervention=0, skew_shift=1, offset_shift=2, gain_shift=2)
+
+    loop = Loop(4)
+    loop.supervisor.gear = 2
+    decision = loop.decide(0, 0, no_skew, sums, False, NO_LOAD)
+    check("gear 2 shifts dO and dG", (decision.updates["offset"], decision.updates["gain"]),
+          (offsets_gear_2, gains_gear_2))
+    check("gear 2 store update", (loop.store.offset, loop.store.gain), (offsets_gear_2, gains_gear_2))
+    check("NO and NG of the shifted updates", decision.norms[1:], ((3584 << 12) >> 16, (12 << 24) >> 16))
+    decision = loop.decide(1, 1, no_skew, sums, False, NO_LOAD, step_change=True)
+    check("STEP change returns the gear to zero before the offset and gain loops",
+          (decision.updates["offset"], decision.updates["gain"], decision.gear), (offsets_gear_0, gains_gear_0, 0))
+
+    loop.supervisor.gear = 2
+    loop.decide(2, 2, no_skew, sums, True, [[0] * 4, [0] * 4, [0] * 4])
+    decision = loop.decide(3, 3, no_skew, sums, False, NO_LOAD)
+    check("gear zero after a host load", decision.updates["offset"], offsets_gear_0)
+
+    # a gear step of window w applies to the offset and gain loops from window w + 1
+    stepping = Loop(4)
+    fast = settings(gain_enable=0, intervention=0, gear_run=2, skew_shift=1, skew_shift_max=2, offset_shift=2)
+    firsts, gears = [], []
+    for number in range(5):
+        decision = stepping.decide(number, 0, fast, sums, False, NO_LOAD)
+        firsts.append(decision.updates["offset"][0])
+        gears.append(decision.gear)
+    check("gear left by each decision", gears, [0, 0, 1, 1, 1])
+    check("offset step follows the previous decision's gear", firsts,
+          [offsets_gear_0[0]] * 3 + [offsets_gear_1[0]] * 2)
+    check("offset and skew stores both updated", (stepping.store.offset[0], stepping.supervisor.valid),
+          (3 * offsets_gear_0[0] + 2 * offsets_gear_1[0], True))
 
 
 def test_agreement():
@@ -765,8 +823,8 @@ def test_package():
 
 def main():
     tests = [test_notation, test_capture_fill, test_formats, test_products, test_solver, test_offset_gain_loops,
-             test_projection, test_measure, test_supervisor, test_agreement, test_growth_consistency, test_rollback,
-             test_register_legality,
+             test_projection, test_measure, test_supervisor, test_gear_steps, test_agreement, test_growth_consistency,
+             test_rollback, test_register_legality,
              test_apb_timing, test_visibility,
              test_main_path, test_scenario, test_settings_change, test_package]
     for test in tests:

@@ -234,6 +234,26 @@ def test_loop_arithmetic():
           f"are measured: {first_two}, all applied in window 2: {third}")
 
 
+def test_shared_gear():
+    rng = np.random.default_rng(6)
+    m = 8
+    measurement = {"correlations": rng.integers(-2**30, 2**30, m), "slope": 1 << 28,
+                   "first_sums": rng.integers(-2**24, 2**24, m), "second_sums": rng.integers(2**36, 2**38, m)}
+
+    def steps(gear, **changes):
+        loop = fm.CalibrationLoop(m, 12, fm.LoopSettings(log2_l=13, **changes))
+        loop.gear = gear
+        solution = loop.solve(measurement)
+        return solution["offset"].tolist(), solution["gain"].tolist()
+
+    geared = steps(2)
+    shifted = steps(0, offset_shift=4, gain_shift=4)
+    ignored = steps(2, shared_gear=False)
+    ok = geared == shifted and ignored == steps(0) and geared != ignored
+    check("shared_gear M=8", ok, "gear 2 steps the offset and gain loops as shifts larger by 2 at gear 0, and "
+          "without shared_gear the gear leaves them alone")
+
+
 # ============================================================================
 # Loop targets at short length
 # ============================================================================
@@ -371,8 +391,8 @@ def main():
     arguments = parser.parse_args()
     model_tests = [test_pseudo_inverse, test_ideal_filters, test_mitchell, test_quantization_sndr, test_noise_sndr,
                    test_window, test_skew_degradation, test_genie, test_schedule, test_loop_arithmetic,
-                   test_loop_sine, test_loop_stationary, test_loop_burst, test_loop_stationary_offset,
-                   test_spur_coincident]
+                   test_shared_gear, test_loop_sine, test_loop_stationary, test_loop_burst,
+                   test_loop_stationary_offset, test_spur_coincident]
     package_tests = [lambda: test_package(arguments.package)]
     tests = {"all": model_tests + package_tests, "model": model_tests, "package": package_tests}[arguments.group]
     for test in tests:
