@@ -33,7 +33,7 @@ VLT_WAIVE  := rtl/skw_lint.vlt
 VFLAGS_SIM := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL --x-initial unique --x-assign unique \
               -CFLAGS -O1 --output-split 4000 --output-split-cfuncs 1000 -j $(JOBS)
 
-.PHONY: all ci lint elab test formal mutants mutants-draw filters synth clean FORCE
+.PHONY: all ci lint elab test formal mutants mutants-draw filters synth targets unit-cells clean FORCE
 .DELETE_ON_ERROR:
 .SECONDARY:
 
@@ -139,6 +139,13 @@ mutants-draw:
 	@scripts/draw_mutants.sh dv/mutants/mutants.tsv
 
 # ============================================================================
+# Loop targets at full length, floating-point model (outside CI, minutes)
+# ============================================================================
+targets:
+	@mkdir -p $(RESULTS)
+	$(PYTHON) dv/tests/test_float_model.py --group model --long 2>&1 | tee $(RESULTS)/targets.txt
+
+# ============================================================================
 # Filters
 # ============================================================================
 filters:
@@ -167,3 +174,13 @@ $(BUILD)/synth_%/done: $(RTL_FILES) syn/config.mk syn/constraint.sdc
 	  || { tail -30 $(@D)/flow.log; exit 1; }
 	@FLOW_HOME=$(FLOW_HOME) $(PYTHON) scripts/synth_report.py $(@D) | tee $(@D)/report.txt
 	@touch $@
+
+# generic cell count of each unit synthesized alone
+UNIT_CELLS_CONFIG ?= 16_12
+
+unit-cells:
+	@mkdir -p $(BUILD)/unit_cells
+	SKW_RTL_LIST=$(RTL_LIST) SKW_M=$(call m_of,$(UNIT_CELLS_CONFIG)) SKW_N=$(call n_of,$(UNIT_CELLS_CONFIG)) \
+	  SKW_STAT=$(BUILD)/unit_cells/$(UNIT_CELLS_CONFIG).txt \
+	  $(YOSYS) -q -l $(BUILD)/unit_cells/$(UNIT_CELLS_CONFIG).log -c syn/unit_cells.tcl > /dev/null
+	@cat $(BUILD)/unit_cells/$(UNIT_CELLS_CONFIG).txt

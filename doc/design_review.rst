@@ -11,7 +11,8 @@ Design review record
 
 The architecture was reviewed before design work, independently of its writing and from the requirements and the plan
 alone. Each finding below was shown with a concrete failing case, and the plan was changed as stated. A second
-review of the plan added the cases of Section 3. The covering test or run is named by its make target and case. A
+review of the plan added the cases of Section 3, and the review of the decisions taken after the main path was
+built added those of Section 4. The covering test or run is named by its make target and case. A
 finding whose covering test does not exist yet says so.
 
 2 First review
@@ -84,19 +85,22 @@ The table below lists the findings of the first review.
        63.0 dB, below the 64.5 dB target.
      - Medium
      - The skew store has 24 fraction bits, so one unit moves tau by at most 2^-16 Ts (Section 6.1).
-     - Not built yet. Planned: converged residue and SNDR at M = 8 and M = 16 from the target runs.
+     - ``make targets``: mean SNDR after 100 cycles at M = 8 and M = 16 in the floating-point model of the same
+       rules. The RTL runs the same arithmetic bit for bit at L = 2^10 in ``make test`` (``loop_tone``) but has not
+       been run at the full window length.
    * - R9
      - One lane of the main path is about 12,000 cells, so M = 16 is about 200,000 and M = 4 already exceeds the
        40,000-cell layout threshold.
      - High
      - The estimate is restated and layout runs at M = 2 whole if under 40,000 cells, otherwise unit by unit.
-     - Not run yet. Planned: ``make synth`` cell counts per unit.
+     - ``make synth`` at M = 2 and M = 16 and ``make unit-cells`` at M = 16. Both sizes exceed 40,000 cells, so
+       layout is planned unit by unit. It has not been run.
    * - R10
      - The 33-tap first-derivative tree at N = 14 plus its final add is about 52 logic levels, beyond one clock.
      - Medium
      - A tree whose final add exceeds one 32-bit add is split over two stages.
-     - Not run yet. Planned: ``make synth`` timing at N = 12 and N = 14. The latency check of ``make test`` covers the
-       extra stage.
+     - ``make synth`` timing at N = 12 (M = 2 and 16). N = 14 has not been synthesized. The latency check of
+       ``make test`` covers the extra stage.
    * - R11
      - At M = 2 the first measured frame's fine taps reach 6 frames back and their coarse taps 2 more, so frames
        corrected with the old bank entered a measured output.
@@ -140,9 +144,9 @@ The table below lists the cases of the second review of the plan.
      - The supervisor raises the effective skew shift by one gear after each run of windows in which the residue
        stops falling, up to SKEW_SHIFT_MAX, and returns to the base shift after reset, rollback or host load
        (Section 10.2).
-     - Not built yet. The floating-point model shows that the rule as written rarely raises the gear on low-passed
-       noise, which is listed among the known issues. Planned: convergence on a tone, then low-passed noise, with the
-       skew spread measured.
+     - The gear rule was revised (Section 10.2 of the specification) and ``make targets`` measures the skew spread on
+       low-passed noise at full length. The top case ``loop_noise_spread`` fails at L = 2^10 and is listed among the
+       known issues.
    * - S3
      - A divider glitch that skips once without a request leaves the divider one rotation ahead. At the next skip only
        two flags differ from the expected pattern, so a majority check misses it and frames stay misordered.
@@ -154,5 +158,62 @@ The table below lists the cases of the second review of the plan.
      - With skips every PERIOD frames, a tone at fs/16 + fs/(M^2 PERIOD) keeps an almost constant phase on each
        sub-ADC and looks like a fixed offset, which the offset loop then cancels.
      - Medium
-     - None yet. The limitation is stated in Section 5.2 and listed among the known issues.
-     - Not built yet.
+     - The skip period cycles through three values with a per-window phase dither, and an agreement check across
+       the rates holds a biased loop (Sections 5.2 and 9.7). See C2.
+     - ``make test``: the top case ``loop_stationary``, which fails and is listed among the known issues.
+
+4 Review of the decisions after the main path
+=============================================
+
+The table below lists the cases of the review of the gear rule, the periodic-skip countermeasure and the APB timing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - M = 16, converged on low-passed noise at a high gear. A tone burst lets REF decay, and on the return to noise the
+       residue exceeds the growth factor, so the gear drops to zero and the skews wander at the starting step.
+     - High
+     - A growth window needs its residue vector to point the same way as the last applied one and, with intervention
+       on, residues that agree across the rates. A growth window no longer changes the gear, which only a rollback,
+       a host load, a STEP change and reset return to zero (Section 10.2).
+     - ``make targets`` (burst check, floating-point model) and ``make test``: the top case ``loop_burst``, which
+       passes at M = 8 and 16 and fails its jump premise at M = 4 and 2 (listed among the known issues).
+   * - C2
+     - M = 16, PERIOD 512, L = 2^13: a tone at fs/M + 1.5 fs/(M^2 PERIOD) at -20 dBFS passes a two-rate agreement check,
+       and the offset loop cancels it.
+     - High
+     - Three skip periods in turn and a per-window dither of the skip phase (Section 5.2), and the agreement check of
+       Section 9.7. The fractional drift of such a tone is the same at all three periods, so the check alone does not
+       remove the bias, and the dither makes its phase change from window to window.
+     - ``make test``: the top case ``loop_stationary`` and the floating-point check ``loop_stationary_tone``, both
+       listed among the known issues. ``make targets`` runs the frequency sweep.
+   * - C3
+     - A tone stationary at one rate makes every window disagree, and held windows used to raise the gear, so a later
+       sinusoid converged in thousands of windows.
+     - High
+     - Windows whose skew update is not applied change neither REF, nor the runs, nor the gear. The effective shift is
+       min(SKEW_SHIFT + gear, SKEW_SHIFT_MAX) and a STEP change returns the gear to zero (Sections 9.3 and 10.2).
+     - ``make test``: the floating-point check ``loop_stationary`` (C3) and the second phase of the top case
+       ``loop_stationary``.
+   * - C4
+     - PHASE at or above half the period gave no skip in the shorter-period windows, LOG2_PERIOD 0 had no half period,
+       and a LOG2_PERIOD write could put two windows on the same rate.
+     - Medium
+     - PHASE is taken modulo the period in use, LOG2_PERIOD is legal from 2, and the agreement history restarts at
+       any change of the window settings (Sections 5.2, 8.1 and 12.3).
+     - ``make test``: the top case ``loop_rates``, the capture unit case ``rates`` and the scheduler proof.
+   * - C5
+     - A read held through reset was captured in reset and completed with PRDATA 0, and an unmapped address completed
+       without PSLVERR.
+     - Medium
+     - PREADY, PRDATA and PSLVERR come from flops. The response is captured in every clock with PSEL high, PREADY
+       low and the block out of reset, and PREADY rises in the next clock (Sections 12.1 and 14).
+     - ``make test``: the top case ``reset_apb`` and the register unit test (accesses held through reset and set up
+       in the first clock after reset).

@@ -7,11 +7,16 @@ on ASAP7, with an APB4 slave on the same clock for configuration.
 
 ```
  lanes[M] --> CAPTURE --> OFFSET/GAIN --> COARSE --> FINE --> OUTPUT --> AXI4-Stream
- (word,valid,   | tags        ^ o, g       ^ tau      ^ tau, tau^2/2
-  early)        |             |            |          |
- skip request <-+- SCHEDULER -+-- frame descriptors (rotation, skip, window, bank)
-                                    |
- APB4 <------> REGISTER FILE, STAGING BANK, COEFFICIENT BANKS A/B, STORE (host load)
+ (word,valid,   | tags        ^ o, g |     ^ tau      ^ tau, tau^2/2 |
+  early)        |             |      v     |          |              v
+ skip request <-+- SCHEDULER -+-- frame descriptors (rotation, skip, rate, window, bank)
+                     |        |   S1, S2 sums             CORRELATOR BANK (Mitchell products)
+                     |        |      |                        | C[M], S
+                     |        |   OFFSET/GAIN LOOPS       SKEW SOLVER (circulant U-pseudo-inverse)
+                     |        |      |                        |
+                     +------> SUPERVISOR (reject, agreement, residue watch, gear) 
+                                     |
+ APB4 <------> REGISTER FILE, STAGING BANK, STORE (LMS update, snapshot), COEFFICIENT BANKS A/B
 ```
 
 ## Features
@@ -21,24 +26,28 @@ The table below lists what the repository holds today.
 | Feature | State |
 | --- | --- |
 | Capture and re-sequencer: lane groups, lock, lock timeout, arrival-clock framing, rotation and tags, mid-code fill, missing words, early-termination and rotation checks | Built |
-| Intervention scheduler: skip requests with PERIOD and PHASE, rotation, window timeline, bank swap | Built |
+| Intervention scheduler: skip requests with PERIOD and PHASE cycling through three periods with a per-window phase dither, rotation, window timeline, bank swap | Built |
 | Offset and gain application, coarse correction, fine first- and second-derivative correction | Built |
 | Output rounding, overrange, fixed-rate AXI4-Stream with overflow counting | Built |
-| APB4 register file, status, interrupt, counters, staging bank, two coefficient banks, host load with zero-mean projection | Built |
-| Correlator bank, skew solver and LMS update, offset and gain loops, loop supervisor | Not built |
+| Correlator bank: M adjacent-pair correlators with Mitchell's multiplier and the derivative correlator, every pair of every measured frame | Built |
+| Skew solver: differences, power-of-two normalization, serial circulant U-pseudo-inverse product, residue and direction | Built |
+| Offset and gain loops: per-tag sums at full rate, exactly zero-sum updates on stores with 16 extra fraction bits | Built |
+| Loop supervisor: reject causes, three-rate agreement check, residue watch with snapshot, rollback and gear | Built |
+| Coefficient store: zero-sum LMS update, whole-or-nothing saturation, snapshot, rollback, host load with zero-mean projection | Built |
+| APB4 register file with registered responses, status, interrupt, counters, staging bank, two coefficient banks | Built |
 
 The behaviour at the ports and registers is specified in `doc/interface.rst`. The review findings on the architecture
-and the tests that cover them are in `doc/design_review.rst`.
+and the tests that cover them are in `doc/design_review.rst`, and the test plan is in `doc/verification.rst`.
 
 ## Layout
 
 | Folder | Contents |
 | --- | --- |
 | `rtl/` | Design sources, `skw.f` file list, lint waivers |
-| `dv/` | Testbenches, bound checkers, Python models, test cases, planted-fault table |
+| `dv/` | Testbenches, array and divider models, bound checkers, Python models, test cases, planted-fault table |
 | `doc/` | Specification, verification plan and review record |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | Elaboration checks and synthesis configuration |
+| `syn/` | Elaboration checks, synthesis configuration and per-unit cell count |
 | `include/` | C register header |
 | `scripts/` | Filter design, test and mutant scripts |
 
@@ -46,66 +55,100 @@ and the tests that cover them are in `doc/design_review.rst`.
 
 The test command is `make -j"$(nproc)" ci`. It runs `make lint` (Verilator `-Wall` and slang at every
 configuration), `make elab` (Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net),
-`make formal` (the two SymbiYosys proofs), `make test` (Python checks, unit testbenches and the top-level cases against
+`make formal` (the SymbiYosys proofs), `make test` (Python checks, unit testbenches and the top-level cases against
 the transaction model at every configuration) and `make mutants` (the planted faults of `dv/mutants/mutants.tsv`).
-`make synth` and `make filters` run outside CI.
-Python 3 with NumPy and SciPy is needed. The configurations built are (M, N) = (16, 12), (8, 12), (4, 12), (2, 12),
-(16, 10) and (16, 14).
+`make targets` (loop targets of the floating-point model at full length, about 12 minutes), `make synth`,
+`make unit-cells` and `make filters` run outside CI. Python 3 with NumPy and SciPy is needed. The configurations
+built are (M, N) = (16, 12), (8, 12), (4, 12), (2, 12), (16, 10) and (16, 14).
 
 ## Results
 
-The table below gives the main-path figures per configuration, measured by `make test`. Latency is from the frame's
-nominal arrival clock to its beat on the stream, and is the same for skip frames. SNDR is from the `host_load` case, a
+The table below gives figures per configuration, measured by `make test`. Latency is from the frame's nominal arrival
+clock to its beat on the stream, and is the same for skip frames. The host-load SNDR is from the `host_load` case, a
 -1 dBFS tone at 0.4 fs with sub-ADC skews of standard deviation 0.01 Ts, offset and gain errors and noise that limits
-the ENOB to 11 bits, before and after the host loads the true coefficients. Every beat of these runs is bit-exact with
-the transaction model, and the floating-point yardstick agrees within 0.1 dB.
+the ENOB to 11 bits, after the host loads the true coefficients. The loop SNDR is from the `loop_tone` case, the same
+kind of input with the loop converging on its own for 20 windows of 2^10 frames, beside the floating-point figure with
+the true coefficients. Every beat of these runs is bit-exact with the transaction model.
 
-| (M, N) | Latency (clocks) | SNDR before | SNDR after | SFDR after |
+| (M, N) | Latency (clocks) | SNDR after host load | SNDR after 20 loop windows | True-coefficient SNDR |
 | --- | --- | --- | --- | --- |
-| (16, 12) | 20 | 30.2 dB | 65.7 dB | 84.5 dB |
-| (8, 12) | 21 | 33.1 dB | 65.8 dB | 83.4 dB |
-| (4, 12) | 22 | 35.2 dB | 65.8 dB | 83.2 dB |
-| (2, 12) | 26 | 38.0 dB | 66.0 dB | 87.4 dB |
-| (16, 10) | 19 | 33.3 dB | 53.9 dB | 77.7 dB |
-| (16, 14) | 20 | 32.7 dB | 67.0 dB | 96.4 dB |
+| (16, 12) | 20 | 65.7 dB | 63.2 dB | 65.6 dB |
+| (8, 12) | 21 | 65.8 dB | 61.3 dB | 65.7 dB |
+| (4, 12) | 22 | 65.8 dB | 65.5 dB | 65.8 dB |
+| (2, 12) | 26 | 66.0 dB | 60.8 dB | 60.8 dB |
+| (16, 10) | 19 | 53.9 dB | 53.1 dB | 53.9 dB |
+| (16, 14) | 20 | 67.0 dB | 64.6 dB | 66.9 dB |
+
+The loop targets of the requirements are measured at full length (L = 2^13) in the floating-point model of the same
+rules by `make targets`, and are not yet measured on the RTL at that length. The table below compares them with the
+targets.
+
+| Target | Required | Measured | Source |
+| --- | --- | --- | --- |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | TARGET_SINE8 | `make targets` |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | TARGET_SINE16 | `make targets` |
+| Convergence of a sinusoid to within 1 dB | 40 cycles | TARGET_SETTLE | `make targets` |
+| Convergence of low-passed noise to within 1 dB | 400 cycles | TARGET_NOISE | `make targets` |
+| Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -64.4 dBc (-39.2 dBc before) | `make test`, `loop_am_carriers` |
+| Coefficient movement under silence and clipping | 1 LSB over 50 windows | none over 8 rejected windows of each | `make test`, `loop_silence_clip` |
+| Pipeline latency, identical through skips | 40 clocks | 19 to 26 clocks | `make test` |
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`. The table below gives its figures at 1876 ps, before placement and with ideal clocks. Setup is
 taken at the slow corner and hold at the fast corner.
 
-| (M, N) | Cells | Worst setup slack | Register to register | Worst hold slack |
-| --- | --- | --- | --- | --- |
-| (2, 12) | 43,360 | +77 ps | +623 ps | +10 ps |
-| (16, 12) | 302,400 | -269 ps | +522 ps | +10 ps |
+| (M, N) | Cells | Worst setup slack | Worst hold slack |
+| --- | --- | --- | --- |
+| (2, 12) | SYN2_CELLS | SYN2_SETUP | SYN2_HOLD |
+| (16, 12) | SYN16_CELLS | SYN16_SETUP | SYN16_HOLD |
 
-The worst setup path at both sizes runs from the reset synchronizer through the reset net to PSLVERR. Before placement
-that net is a single unbuffered net of over 5,000 loads at M = 16. Place and route has not been run.
+Both sizes exceed the 40,000 cells up to which the whole block is laid out, so place and route is planned unit by unit
+at M = 2 from one configuration and SDC. It has not been run. The table below gives the generic cell count of each unit
+synthesized alone at M = 16 and N = 12 by `make unit-cells`, which shows where the area lies.
+
+UNIT_CELLS_TABLE
 
 ## Known issues
 
 Every check that fails, every target not yet met and every feature not yet built is listed below. The tests named here
 stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are reported without failing the run.
 
-- The calibration loop (correlators, solver and LMS update, offset and gain loops, supervisor) is not built. The CTRL
-  loop enables, the supervisor thresholds and the diagnostic registers exist but have no effect yet, and the top-level
-  cases disable the loops. None of the loop targets (SNDR after 100 cycles, convergence in 40 and 400 cycles, skew spurs
-  25 dB down on the spur-coincident input, stillness under silence and clipping) has been measured on the RTL.
-- `window_reject` fails at every configuration because no supervisor rejects the window, so REJECT_CNT and DIAG_CAUSE
-  stay zero.
+- The loop targets have not been measured on the RTL at their full length (L = 2^13, 100 cycles). They are measured
+  in the floating-point model by `make targets`, and the RTL is compared bit for bit with the transaction model only
+  in the short loop cases of `make test` (L = 2^10, 8 to 28 windows).
+- Convergence of a sinusoid to within 1 dB of its final SNDR takes up to TARGET_SETTLE in the floating-point model,
+  against 40 cycles, for tones at 0.34 fs and 0.44 fs. The first loop rules and the revised rules (dither, wider
+  offset and gain stores, gear in the offset and gain steps) both miss it, and the revised figure is the best one.
+- Low-passed noise: NOISE_ISSUE
+- The stillness target under silence and clipping (1 LSB over 50 windows) is checked over 8 rejected windows of each
+  in `loop_silence_clip`, not over 50.
+- Tones just off k*fs/(2M) near the band edge under intervention lose SNDR in the floating-point model (0.437 fs gives
+  43.8 dB at M = 8, against 65.7 dB with intervention off), because the segments between skips leave an uncancelled
+  part of the 2-omega term that periodic skips line up.
+- `loop_stationary` fails at every configuration but (2, 12). A tone that drifts by a fraction of a cycle per window
+  keeps that fraction at all three skip periods, so the agreement check lets a biased window through, and the
+  offsets and gains move by more than 1 LSB in the short run. The floating-point C2 sweep (`make targets`) also
+  shows skew errors above the converged spread and spur rises of 3 to 15 dB.
+- `loop_noise_spread` fails at every configuration. At L = 2^10 a tone leaves the gear at zero, and the first
+  wideband window moves the skews by the estimator noise of about 0.015 Ts at a step of 1/2.
+- `loop_burst` fails at (4, 12) and (2, 12), where the return to noise is not a jump over the tone's reference at
+  L = 2^10, so the case's premise does not hold. It passes at M = 8 and 16.
+- `loop_freeze` and `loop_step_range` fail at (2, 12). The dithered rate-1 windows change the sign of the tone bias
+  from window to window, so the residue under freeze rises 3.7 times where the case needs 4, and one move at
+  SKEW_SHIFT 6 points away from the true skews.
+- With intervention on and the reset values, a residue that grows gradually cannot order a rollback. The agreement
+  check lets the residue at most double every two windows, and with REF_SHIFT 2 REF then trails it by less than the
+  growth factor of 4.
+- A tone that is stationary at one rate and gives S <= 0 there rejects every window of that rate, so its history entry
+  never becomes valid and every loop holds for as long as the tone plays.
 - `py_float_package` fails. Genie correction with the package filters at M = 16, N = 12 and 0.44 fs reaches 65.3 dB,
   1.7 dB under the mismatch-free figure, where the check allows 1.5 dB. The 64.5 dB target is met there.
-- The floating-point model puts two loop targets at risk. The top of the band, 0.44 fs, lies 0.0025 fs from 7fs/16,
-  a k*fs/(2M) frequency at M = 8 and 16, and a 9-tone sweep after 100 cycles averages 63.7 dB at M = 8, under the
-  64.5 dB target. On low-passed noise the residue stalls near 2e-3 Ts, because the gear rule needs 8 windows in a row
-  whose residue does not fall and that rarely happens.
-- A tone at `k*fs/M + fs/(M^2*PERIOD)` looks like a per-sub-ADC offset to the offset and gain estimators under strictly
-  periodic skips. No countermeasure is specified yet.
-- The capture proof runs at N = 8, because N = 12 did not converge within five minutes.
-- Place and route has not been run. Before placement, `make synth SYN_CONFIGS=16_12` misses 533 MHz by 269 ps on the
-  port path from the reset net to PSLVERR, while every register-to-register path meets it with at least 522 ps to
-  spare. A copy of the last synchronizer stage to drive PREADY was tried and merged back by synthesis.
+- The capture proof runs at N = 8, because N = 12 did not converge within five minutes. The proof that the solver's
+  update sums to zero is bounded (depth 16) at M = 2, because at M = 4 it had not finished after 15 minutes. At other
+  sizes that property is checked by a simulation assertion only.
+- Place and route has not been run, and synthesis has not been run at N = 14.
 - Coverage has not been measured.
-- The bound checkers leave some rules to the model comparison and the unit scoreboards: the outcome table of the
-  early-termination check, the skip schedule against PERIOD and PHASE, the projected value of each host-load entry,
-  counter increments and saturation, and PSTRB handling, which the register checker reads from RTL internals.
-- PSLVERR is combinational from PSEL and PENABLE, so that path uses both the input and the output port budget.
+- The bound checkers leave the projected value of each host-load entry to the model comparison, and the capture
+  checker does not see the early-termination error pulse, so that rule is checked through the frame's bad mark.
+- The top-level testbench does not log PRDATA of writes, so PRDATA being zero in the completing clock of a write is
+  checked by the register unit test and the register checker only.
