@@ -85,12 +85,12 @@ targets.
 
 | Target | Required | Measured | Source |
 | --- | --- | --- | --- |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | TARGET_SINE8 | `make targets` |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | TARGET_SINE16 | `make targets` |
-| Convergence of a sinusoid to within 1 dB | 40 cycles | TARGET_SETTLE | `make targets` |
-| Convergence of low-passed noise to within 1 dB | 400 cycles | TARGET_NOISE | `make targets` |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | 65.6 dB | `make targets` |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 64.9 dB | `make targets` |
+| Convergence of a sinusoid to within 1 dB | 40 cycles | 71 cycles at M = 8, 44 at M = 16 | `make targets` |
+| Convergence of low-passed noise to within 1 dB | 400 cycles | 250 cycles at M = 8, 500 at M = 16 | `make targets` |
 | Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -64.4 dBc (-39.2 dBc before) | `make test`, `loop_am_carriers` |
-| Coefficient movement under silence and clipping | 1 LSB over 50 windows | none over 8 rejected windows of each | `make test`, `loop_silence_clip` |
+| Coefficient movement under silence and clipping | 1 LSB over 50 windows | within 1 LSB over 8 rejected windows of each | `make test`, `loop_silence_clip` |
 | Pipeline latency, identical through skips | 40 clocks | 19 to 26 clocks | `make test` |
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
@@ -116,15 +116,20 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
 - The loop targets have not been measured on the RTL at their full length (L = 2^13, 100 cycles). They are measured
   in the floating-point model by `make targets`, and the RTL is compared bit for bit with the transaction model only
   in the short loop cases of `make test` (L = 2^10, 8 to 28 windows).
-- Convergence of a sinusoid to within 1 dB of its final SNDR takes up to TARGET_SETTLE in the floating-point model,
-  against 40 cycles, for tones at 0.34 fs and 0.44 fs. The first loop rules and the revised rules (dither, wider
-  offset and gain stores, gear in the offset and gain steps) both miss it, and the revised figure is the best one.
-- Low-passed noise: NOISE_ISSUE
+- Convergence of a sinusoid to within 1 dB of its final SNDR takes up to 71 cycles at M = 8 and 44 at M = 16 in the
+  floating-point model, against 40 cycles, for tones at 0.34 fs and 0.44 fs. The first loop rules and the revised
+  rules (dither, wider offset and gain stores, gear in the offset and gain steps) both miss it, and the revised
+  figure is the best one.
+- Low-passed noise at M = 16 comes within 1 dB of its final 55.3 dB only after 500 cycles in the floating-point
+  model, against 400. M = 8 takes 250. The skew spread keeps falling after convergence at both sizes.
+- A tone stationary at one rate at M = 16 and 0.0625 fs, followed by a sinusoid, converges in 43 cycles in the
+  floating-point model against 40, because at low frequency the skew estimate takes up part of the gain residue.
 - The stillness target under silence and clipping (1 LSB over 50 windows) is checked over 8 rejected windows of each
   in `loop_silence_clip`, not over 50.
-- Tones just off k*fs/(2M) near the band edge under intervention lose SNDR in the floating-point model (0.437 fs gives
-  43.8 dB at M = 8, against 65.7 dB with intervention off), because the segments between skips leave an uncancelled
-  part of the 2-omega term that periodic skips line up.
+- Tones just off k*fs/(2M) near the band edge under intervention lose SNDR, by more than 10 dB at M = 8 in study runs
+  of the floating-point model (`dv/model/loop_study.py`, not part of `make targets`), because the segments between
+  skips leave an uncancelled part of the 2-omega term that periodic skips line up. With intervention off such tones
+  reach the full SNDR.
 - `loop_stationary` fails at every configuration but (2, 12). A tone that drifts by a fraction of a cycle per window
   keeps that fraction at all three skip periods, so the agreement check lets a biased window through, and the
   offsets and gains move by more than 1 LSB in the short run. The floating-point C2 sweep (`make targets`) also
