@@ -99,14 +99,31 @@ taken at the slow corner and hold at the fast corner.
 
 | (M, N) | Cells | Worst setup slack | Worst hold slack |
 | --- | --- | --- | --- |
-| (2, 12) | SYN2_CELLS | SYN2_SETUP | SYN2_HOLD |
-| (16, 12) | SYN16_CELLS | SYN16_SETUP | SYN16_HOLD |
+| (2, 12) | 73,784 | +210 ps | +10 ps |
+| (16, 12) | 413,872 | +54 ps | +10 ps |
+
+The (2, 12) run is on the RTL as it stands. The (16, 12) run is on the RTL before its last two changes, the gear in
+the offset and gain shifts and the doubling gear run, which add a few narrow adds and a 19-bit counter in units whose
+paths are not the worst ones, and it has not been repeated.
 
 Both sizes exceed the 40,000 cells up to which the whole block is laid out, so place and route is planned unit by unit
 at M = 2 from one configuration and SDC. It has not been run. The table below gives the generic cell count of each unit
 synthesized alone at M = 16 and N = 12 by `make unit-cells`, which shows where the area lies.
 
-UNIT_CELLS_TABLE
+| Unit | Generic cells |
+| --- | --- |
+| `skw_capture` | 3,914 |
+| `skw_sched` | 1,134 |
+| `skw_og_cal` | 62,943 |
+| `skw_coarse_corr` | 65,514 |
+| `skw_fine_corr` | 215,610 |
+| `skw_output` | 1,251 |
+| `skw_corr_bank` | 17,099 |
+| `skw_solver` | 15,696 |
+| `skw_supervisor` | 5,120 |
+| `skw_coef_store` | 32,677 |
+| `skw_coef_banks` | 2,842 |
+| `skw_regfile` | 14,294 |
 
 ## Known issues
 
@@ -151,7 +168,10 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
 - The capture proof runs at N = 8, because N = 12 did not converge within five minutes. The proof that the solver's
   update sums to zero is bounded (depth 16) at M = 2, because at M = 4 it had not finished after 15 minutes. At other
   sizes that property is checked by a simulation assertion only.
-- Place and route has not been run, and synthesis has not been run at N = 14.
+- Place and route has not been run, and synthesis has not been run at N = 14. At M = 16 the setup margin before
+  placement is only 54 ps. The worst paths run from the measured-frame flag of the offset and gain statistics through
+  its buffer tree into the 32-bit low part of the per-tag accumulators, and from the offset norm's low add into its
+  carry flop. Both are expected to need a narrower split or a registered copy of the flag once wires are placed.
 - Coverage has not been measured.
 - The bound checkers leave the projected value of each host-load entry to the model comparison, and the capture
   checker does not see the early-termination error pulse, so that rule is checked through the frame's bad mark.
