@@ -11,9 +11,10 @@ Sekondi-TIADC verification plan
 
 Expected values come from a bit-accurate transaction model written from the interface specification alone, without
 reference to the RTL. The model takes the same scenario file that the testbench replays, predicts every stream beat,
-every skip request, every APB response and the interrupt, and a checker compares them with the simulation log. Where
-the model and the RTL disagree, the specification decides which one is fixed. A NumPy floating-point model of the
-correction and estimation equations is the yardstick for SNDR, SFDR and skew spur levels.
+every skip request, every APB response and the interrupt, and a checker compares them with the simulation log. The
+log also holds PRDATA in the completing clock of every write, which must be zero, and a write logged without it fails
+the case. Where the model and the RTL disagree, the specification decides which one is fixed. A NumPy floating-point
+model of the correction and estimation equations is the yardstick for SNDR, SFDR and skew spur levels.
 
 Every simulation is built with random initial state and run on fixed seeds, with the protocol and design checkers bound
 in and a cycle watchdog in the testbench. A failed assertion or watchdog ends the run as a failure.

@@ -16,6 +16,7 @@ bind skw_capture skw_capture_checker #(
     .cap_og_frame_q      (cap_og_frame_q),
     .cap_og_word_q       (cap_og_word_q),
     .cap_og_mark_q       (cap_og_mark_q),
+    .cap_reg_et_err      (cap_reg_et_err),
     .cap_reg_rot_err     (cap_reg_rot_err),
     .cap_reg_rot_fault   (cap_reg_rot_fault),
     .cap_reg_lock_timeout(cap_reg_lock_timeout),

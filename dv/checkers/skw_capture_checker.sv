@@ -18,6 +18,7 @@ module skw_capture_checker
     input skw_frame_t                    cap_og_frame_q,
     input logic       [    M-1:0][N-1:0] cap_og_word_q,
     input skw_mark_t  [    M-1:0]        cap_og_mark_q,
+    input logic                          cap_reg_et_err,
     input logic                          cap_reg_rot_err,
     input logic                          cap_reg_rot_fault,
     input logic                          cap_reg_lock_timeout,
@@ -296,6 +297,21 @@ module skw_capture_checker
   else begin
     fail_count++;
     $error("bad frame mark differs from missing words and the early-termination outcome");
+  end
+
+  // The error pulse goes with the release of the frame whose flags caused it,
+  // once per such frame.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cap_og_frame_q.valid |-> (cap_reg_et_err == outcome_et_err))
+  else begin
+    fail_count++;
+    $error("early-termination error differs from the early-termination outcome table");
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !cap_og_frame_q.valid |-> !cap_reg_et_err)
+  else begin
+    fail_count++;
+    $error("early-termination error without a released frame");
   end
 
   // ==========================================================================

@@ -13,13 +13,14 @@ module skw_store_checker
     input logic                                        sched_reg_bank,
     input logic                                        store_sched_swap,
     input logic                                        reg_store_load_pending,
+    input logic          [    M-1:0][       TAU_W-1:0] reg_store_stage_skew,
     input logic                                        store_reg_load_taken,
     input logic                                        store_reg_load_done,
     input logic                                        store_reg_load_refused,
     input logic                                        store_bank_we,
     input logic                                        store_bank_sel,
     input logic          [ROT_W-1:0]                   store_bank_index,
-    // Only the offset and gain of a bank entry are checked here
+    // tau1 and tau2 of a bank entry are not checked here
     // verilator lint_off UNUSEDSIGNAL
     input skw_coef_t                                   store_bank_entry,
     // verilator lint_on UNUSEDSIGNAL
@@ -145,6 +146,44 @@ module skw_store_checker
     return exact;
   endfunction
 
+  // zero-mean projection of staged skews summing to T, with q = T >>> clog2(M)
+  // and R = T - q*M, entries below R losing q + 1 and the others q
+  function automatic logic [M-1:0][63:0] projected_skews(input logic [M-1:0][TAU_W-1:0] staged);
+    logic   [M-1:0][63:0] projected;
+    longint               total;
+    longint               quotient;
+    longint               remainder;
+    total = 0;
+    for (int m = 0; m < M; m++) begin
+      total += longint'($signed(staged[m]));
+    end
+    quotient  = total >>> LM;
+    remainder = total - quotient * M;
+    for (int m = 0; m < M; m++) begin
+      projected[m] = longint'($signed(staged[m])) - quotient - ((longint'(m) < remainder) ? 1 : 0);
+    end
+    return projected;
+  endfunction
+
+  function automatic bit projection_in_range(input logic [M-1:0][63:0] projected);
+    bit in_range;
+    in_range = 1'b1;
+    for (int m = 0; m < M; m++) begin
+      in_range &= ($signed(projected[m]) >= -TAU_LIMIT) && ($signed(projected[m]) < TAU_LIMIT);
+    end
+    return in_range;
+  endfunction
+
+  function automatic bit skews_equal(input logic [M-1:0][TAU_W-1:0] tau,
+                                     input logic [M-1:0][63:0] expected);
+    bit equal;
+    equal = 1'b1;
+    for (int m = 0; m < M; m++) begin
+      equal &= longint'($signed(tau[m])) == $signed(expected[m]);
+    end
+    return equal;
+  endfunction
+
   // an offset or gain store value as a bank takes it, sat(round(value, 16), 16)
   function automatic longint bank_value(input longint value, input int width);
     longint rounded;
@@ -234,7 +273,8 @@ module skw_store_checker
   // The bank write pass reads a store that only a decision changes, and the
   // snapshot reads back as a bank takes it
   a_bank_entry_format :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) store_bank_we |-> longint'($signed(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_bank_we |->
+    store_bank_entry.tau == store_tau_q[store_bank_index[LM-1:0]] && longint'($signed(
       store_bank_entry.ofs
   )) == bank_value(
       longint'($signed(store_ofs_q[store_bank_index[LM-1:0]])), OFS_W
@@ -243,7 +283,7 @@ module skw_store_checker
   )) == bank_value(
       longint'($signed(store_gain_q[store_bank_index[LM-1:0]])), GAIN_W
   ))
-  else report_failure("store: bank offset or gain is not the rounded store value");
+  else report_failure("store: bank skew, offset or gain is not the store value as a bank takes it");
 
   for (genvar m = 0; m < M; m++) begin : g_snap_format
     a_snapshot_format :
@@ -443,6 +483,47 @@ module skw_store_checker
   else report_failure("store: decision while the previous one is in progress");
 
   // ==========================================================================
+  // Host load projection
+  // ==========================================================================
+  // The staged skews of the decision clock are projected at full width, so
+  // the outcome and the loaded skews are judged on the rule alone.
+  logic [M-1:0][63:0] load_expected_q;
+  logic               load_in_range_q;
+  logic               load_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_open_q <= 1'b0;
+      load_in_range_q <= 1'b0;
+    end else if (store_reg_load_taken) begin
+      load_open_q <= 1'b1;
+      load_in_range_q <= projection_in_range(projected_skews(reg_store_stage_skew));
+    end else if (store_reg_load_done || store_reg_load_refused) begin
+      load_open_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (store_reg_load_taken) begin
+      load_expected_q <= projected_skews(reg_store_stage_skew);
+    end
+  end
+
+  a_load_outcome_by_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_reg_load_done || store_reg_load_refused |->
+      load_open_q && (store_reg_load_done == load_in_range_q))
+  else report_failure("store: load outcome differs from the range of the projected skews");
+
+  a_load_projection :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_reg_load_done |-> skews_equal(
+      store_tau_q, load_expected_q
+  ) && skews_equal(
+      snap_tau_q, load_expected_q
+  ))
+  else report_failure("store: loaded skews are not the zero-mean projection of the staged skews");
+
+  // ==========================================================================
   // Shadow bank writes and swap request
   // ==========================================================================
   a_write_shadow_only :
@@ -494,6 +575,7 @@ bind skw_coef_store skw_store_checker #(
     .sched_reg_bank        (sched_reg_bank),
     .store_sched_swap      (store_sched_swap),
     .reg_store_load_pending(reg_store_load_pending),
+    .reg_store_stage_skew  (reg_store_stage_skew),
     .store_reg_load_taken  (store_reg_load_taken),
     .store_reg_load_done   (store_reg_load_done),
     .store_reg_load_refused(store_reg_load_refused),

@@ -54,7 +54,9 @@ class Log:
                     self.reads.append((int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4], 16),
                                        int(fields[5])))
                 elif kind == "w":
-                    self.writes.append((int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4])))
+                    # PRDATA is the last field, absent from the older record
+                    data = int(fields[5], 16) if len(fields) > 5 else None
+                    self.writes.append((int(fields[1]), int(fields[2]), int(fields[3], 16), int(fields[4]), data))
                 elif kind == "s":
                     self.skips.append(int(fields[1]))
                 elif kind == "i":
@@ -73,7 +75,7 @@ class Log:
         return cls(None, 0)
 
     def operations(self):
-        merged = [(setup, end, True, address, None, slverr) for setup, end, address, slverr in self.writes]
+        merged = [(setup, end, True, address, data, slverr) for setup, end, address, slverr, data in self.writes]
         merged += [(setup, end, False, address, data, slverr) for setup, end, address, data, slverr in self.reads]
         return sorted(merged, key=lambda op: (op[1], op[0]))
 
@@ -266,6 +268,16 @@ class Checker:
         self.metrics.update(counts)
         self.skipped_names = skipped_names
 
+    def check_write_data(self):
+        # PRDATA is zero in the completing clock of every write, with or without PSLVERR
+        for _, end, address, _, data in self.log.writes:
+            label = f"write {address:03x} ({self.register_name(address)}) ending {end}"
+            if data is None:
+                self.fail("apb", f"{label}: PRDATA not logged")
+            elif data != 0:
+                self.fail("apb", f"{label}: PRDATA {data:08x}, zero expected")
+        self.metrics["write_prdata"] = len(self.log.writes)
+
     def register_name(self, address):
         target = decode(address, self.model.m)
         if target is None:
@@ -442,6 +454,7 @@ class Checker:
                                       f"in the model, {entry.get('lock')} in the meta file")
         self.check_stream()
         self.check_apb()
+        self.check_write_data()
         self.check_skips()
         self.check_interrupt()
         if meta:

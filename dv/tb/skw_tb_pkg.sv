@@ -533,7 +533,11 @@ package skw_tb_pkg;
       if (ready) begin
         if (current.write) text = $sformatf("w %0d %0d %h", setup_clock, clock, current.address);
         else text = $sformatf("r %0d %0d %h %h", setup_clock, clock, current.address, read_data);
-        log.put($sformatf("%s %0d", text, slave_error));
+        text = $sformatf("%s %0d", text, slave_error);
+
+        // PRDATA of a write goes last, so a reader of the shorter record still parses it
+        if (current.write) text = $sformatf("%s %h", text, read_data);
+        log.put(text);
         phase      = Idle;
         next_start = clock + 1;
       end else if (in_reset) begin
