@@ -47,22 +47,10 @@ module skw_solver
   localparam int RHO_W       = RES_W;
   localparam int PAIR_W      = E_W + 1;
   localparam int PAIR_LO_W   = E_W / 2;
-  localparam int PAIR_HI_W   = PAIR_W - PAIR_LO_W;
   localparam int U_W         = 2 * LM + 1;
-  localparam int PROD_HI_W   = PAIR_HI_W + U_W;
-  localparam int PROD_LO_W   = PAIR_LO_W + 1 + U_W;
-  localparam int ACC_HI_W    = PROD_HI_W + TERM_W;
-  localparam int ACC_LO_W    = PROD_LO_W + TERM_W;
-  localparam int UPPER_W     = ACC_HI_W + 1;
-  localparam int V_W         = UPPER_W + PAIR_LO_W;
+  localparam int V_W         = PAIR_W + U_W + TERM_W + 1;
   localparam int DIR_LO_W    = DIR_W / 2;
-  localparam int DIR_HI_W    = DIR_W - DIR_LO_W;
-  localparam int DPROD_HI_W  = DIR_W + DIR_HI_W;
-  localparam int DPROD_LO_W  = DIR_W + DIR_LO_W + 1;
-  localparam int DACC_HI_W   = DPROD_HI_W + LM;
-  localparam int DACC_LO_W   = DPROD_LO_W + LM;
-  localparam int DUPPER_W    = DACC_HI_W + 1;
-  localparam int DSUM_W      = DUPPER_W + DIR_LO_W;
+  localparam int DSUM_W      = DIR_W + DIR_W + LM + 1;
   localparam int PREP_STAGES = 2;
 
   localparam logic [RES_W-1:0] RES_MAX = '1;
@@ -387,71 +375,36 @@ module skw_solver
     end
   end
 
-  // partial products, the multiply's first stage
-  logic                        mult_valid_q;
-  logic                        mult_first_q;
-  logic                        mult_last_q;
-  logic        [  INDEX_W-1:0] mult_index_q;
-  logic signed [PROD_HI_W-1:0] mult_hi_q;
-  logic signed [PROD_LO_W-1:0] mult_lo_q;
-  logic signed [PAIR_HI_W-1:0] pair_hi;
-  logic signed [  PAIR_LO_W:0] pair_lo;
+  // product with U and sum over the distances
+  logic               acc_done_q;
+  logic [INDEX_W-1:0] acc_index_q;
+  logic [    V_W-1:0] acc_sum;
 
-  assign pair_hi = $signed(pair_q[PAIR_W-1:PAIR_LO_W]);
-  assign pair_lo = $signed({1'b0, pair_q[PAIR_LO_W-1:0]});
+  skw_split_mac #(
+      .A_W   (U_W),
+      .B_W   (PAIR_W),
+      .B_LO_W(PAIR_LO_W),
+      .TERMS (TERMS),
+      .TAG_W (INDEX_W)
+  ) u_prod_mac (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(start),
+      .valid_i(pair_valid_q),
+      .first_i(pair_first_q),
+      .last_i (pair_last_q),
+      .tag_i  (pair_index_q),
+      .a_i    (pair_upinv_q),
+      .b_i    (pair_q),
+      .done_q (acc_done_q),
+      .tag_q  (acc_index_q),
+      .sum_o  (acc_sum)
+  );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mult_valid_q <= 1'b0;
-    end else begin
-      mult_valid_q <= pair_valid_q && !start;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pair_valid_q) begin
-      mult_first_q <= pair_first_q;
-      mult_last_q  <= pair_last_q;
-      mult_index_q <= pair_index_q;
-      mult_hi_q    <= PROD_HI_W'(pair_hi) * PROD_HI_W'(pair_upinv_q);
-      mult_lo_q    <= PROD_LO_W'(pair_lo) * PROD_LO_W'(pair_upinv_q);
-    end
-  end
-
-  // accumulation of both partial products, the multiply's second stage
-  logic                       acc_done_q;
-  logic        [ INDEX_W-1:0] acc_index_q;
-  logic signed [ACC_HI_W-1:0] acc_hi_q;
-  logic signed [ACC_LO_W-1:0] acc_lo_q;
-  logic signed [ACC_HI_W-1:0] acc_hi_base;
-  logic signed [ACC_LO_W-1:0] acc_lo_base;
-
-  assign acc_hi_base = mult_first_q ? '0 : acc_hi_q;
-  assign acc_lo_base = mult_first_q ? '0 : acc_lo_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_done_q <= 1'b0;
-    end else begin
-      acc_done_q <= mult_valid_q && mult_last_q && !start;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mult_valid_q) begin
-      acc_index_q <= mult_index_q;
-      acc_hi_q    <= acc_hi_base + ACC_HI_W'(mult_hi_q);
-      acc_lo_q    <= acc_lo_base + ACC_LO_W'(mult_lo_q);
-    end
-  end
-
-  // v = acc_hi * 2^PAIR_LO_W + acc_lo, whose low bits pass through
-  logic                      full_valid_q;
-  logic        [INDEX_W-1:0] full_index_q;
-  logic        [    V_W-1:0] full_q;
-  logic signed [UPPER_W-1:0] full_upper;
-
-  assign full_upper = UPPER_W'(acc_hi_q) + UPPER_W'(acc_lo_q >>> PAIR_LO_W);
+  // registered entry sum
+  logic               full_valid_q;
+  logic [INDEX_W-1:0] full_index_q;
+  logic [    V_W-1:0] full_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -464,7 +417,7 @@ module skw_solver
   always_ff @(posedge clk_i) begin
     if (acc_done_q) begin
       full_index_q <= acc_index_q;
-      full_q       <= {full_upper, acc_lo_q[PAIR_LO_W-1:0]};
+      full_q       <= acc_sum;
     end
   end
 
@@ -596,21 +549,12 @@ module skw_solver
     end
   end
 
-  // residue sum, saturated, and direction partial products
-  logic                         dprod_valid_q;
-  logic                         dprod_first_q;
-  logic                         dprod_last_q;
-  logic signed [DPROD_HI_W-1:0] dprod_hi_q;
-  logic signed [DPROD_LO_W-1:0] dprod_lo_q;
-  logic        [     RHO_W-1:0] residue_base;
-  logic        [       RHO_W:0] residue_sum;
-  logic signed [  DIR_HI_W-1:0] applied_hi;
-  logic signed [    DIR_LO_W:0] applied_lo;
+  // residue sum, saturated
+  logic [RHO_W-1:0] residue_base;
+  logic [  RHO_W:0] residue_sum;
 
   assign residue_base = mag_first_q ? '0 : solver_sup_residue_q;
   assign residue_sum  = {1'b0, residue_base} + {1'b0, mag_q};
-  assign applied_hi   = $signed(mag_applied_q[DIR_W-1:DIR_LO_W]);
-  assign applied_lo   = $signed({1'b0, mag_applied_q[DIR_LO_W-1:0]});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -620,62 +564,42 @@ module skw_solver
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dprod_valid_q <= 1'b0;
-    end else begin
-      dprod_valid_q <= mag_valid_q && !start;
-    end
-  end
+  // direction product with the applied vector
+  logic              dir_done_q;
+  logic [DSUM_W-1:0] dir_sum;
 
-  always_ff @(posedge clk_i) begin
-    if (mag_valid_q) begin
-      dprod_first_q <= mag_first_q;
-      dprod_last_q  <= mag_last_q;
-      dprod_hi_q    <= DPROD_HI_W'($signed(mag_rho_q)) * DPROD_HI_W'(applied_hi);
-      dprod_lo_q    <= DPROD_LO_W'($signed(mag_rho_q)) * DPROD_LO_W'(applied_lo);
-    end
-  end
-
-  // direction accumulation
-  logic                        dacc_done_q;
-  logic signed [DACC_HI_W-1:0] dacc_hi_q;
-  logic signed [DACC_LO_W-1:0] dacc_lo_q;
-  logic signed [DACC_HI_W-1:0] dacc_hi_base;
-  logic signed [DACC_LO_W-1:0] dacc_lo_base;
-
-  assign dacc_hi_base = dprod_first_q ? '0 : dacc_hi_q;
-  assign dacc_lo_base = dprod_first_q ? '0 : dacc_lo_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      dacc_done_q <= 1'b0;
-    end else begin
-      dacc_done_q <= dprod_valid_q && dprod_last_q && !start;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (dprod_valid_q) begin
-      dacc_hi_q <= dacc_hi_base + DACC_HI_W'(dprod_hi_q);
-      dacc_lo_q <= dacc_lo_base + DACC_LO_W'(dprod_lo_q);
-    end
-  end
+  skw_split_mac #(
+      .A_W   (DIR_W),
+      .B_W   (DIR_W),
+      .B_LO_W(DIR_LO_W),
+      .TERMS (M),
+      .TAG_W (1)
+  ) u_dir_mac (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .flush_i(start),
+      .valid_i(mag_valid_q),
+      .first_i(mag_first_q),
+      .last_i (mag_last_q),
+      .tag_i  (1'b0),
+      .a_i    (mag_rho_q),
+      .b_i    (mag_applied_q),
+      .done_q (dir_done_q),
+      // The direction sum carries no entry index, so its tag stays open
+      // verilator lint_off PINCONNECTEMPTY
+      .tag_q  (),
+      // verilator lint_on PINCONNECTEMPTY
+      .sum_o  (dir_sum)
+  );
 
   // D > 0
-  logic signed [DUPPER_W-1:0] dir_upper;
-  logic        [  DSUM_W-1:0] dir_sum;
-
-  assign dir_upper = DUPPER_W'(dacc_hi_q) + DUPPER_W'(dacc_lo_q >>> DIR_LO_W);
-  assign dir_sum   = {dir_upper, dacc_lo_q[DIR_LO_W-1:0]};
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       solver_sup_dir_pos_q <= 1'b0;
       rho_finished_q       <= 1'b0;
     end else if (start) begin
       rho_finished_q <= 1'b0;
-    end else if (dacc_done_q) begin
+    end else if (dir_done_q) begin
       solver_sup_dir_pos_q <= !dir_sum[DSUM_W-1] && (dir_sum != '0);
       rho_finished_q       <= 1'b1;
     end

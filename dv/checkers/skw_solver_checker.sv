@@ -20,7 +20,13 @@ module skw_solver_checker
     input logic [  RES_W-1:0]                solver_sup_residue_q,
     input logic                              solver_sup_dir_pos_q,
     input logic [      M-1:0][TAU_UPD_W-1:0] solver_store_update_q,
-    input logic                              busy_q
+    input logic                              busy_q,
+    input logic                              pair_valid_q,
+    input logic                              pair_first_q,
+    input logic                              pair_last_q,
+    input logic                              mag_valid_q,
+    input logic                              mag_first_q,
+    input logic                              mag_last_q
 );
   import skw_tb_report_pkg::report_failure;
 
@@ -107,6 +113,44 @@ module skw_solver_checker
   else report_failure("solver: results changed while done");
 
   // ==========================================================================
+  // Accumulator term framing
+  // ==========================================================================
+  // A term that enters a shared accumulator on a latch pulse is dropped, and
+  // the pulse abandons any sum left open.
+  logic prod_open_q;
+  logic dir_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_open_q <= 1'b0;
+    end else if (corr_solver_valid_q) begin
+      prod_open_q <= 1'b0;
+    end else if (pair_valid_q) begin
+      prod_open_q <= !pair_last_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dir_open_q <= 1'b0;
+    end else if (corr_solver_valid_q) begin
+      dir_open_q <= 1'b0;
+    end else if (mag_valid_q) begin
+      dir_open_q <= !mag_last_q;
+    end
+  end
+
+  a_prod_terms_framed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pair_valid_q && !corr_solver_valid_q |-> pair_first_q == !prod_open_q)
+  else report_failure("solver: update term outside its entry's first-to-last run");
+
+  a_dir_terms_framed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mag_valid_q && !corr_solver_valid_q |-> mag_first_q == !dir_open_q)
+  else report_failure("solver: direction term outside the first-to-last run");
+
+  // ==========================================================================
   // Results
   // ==========================================================================
   // The update entries are sums of integer multiples of every E_j with
@@ -164,5 +208,11 @@ bind skw_solver skw_solver_checker #(
     .solver_sup_residue_q  (solver_sup_residue_q),
     .solver_sup_dir_pos_q  (solver_sup_dir_pos_q),
     .solver_store_update_q (solver_store_update_q),
-    .busy_q                (busy_q)
+    .busy_q                (busy_q),
+    .pair_valid_q          (pair_valid_q),
+    .pair_first_q          (pair_first_q),
+    .pair_last_q           (pair_last_q),
+    .mag_valid_q           (mag_valid_q),
+    .mag_first_q           (mag_first_q),
+    .mag_last_q            (mag_last_q)
 );

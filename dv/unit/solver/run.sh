@@ -18,6 +18,7 @@ build=$(cd "$build" && pwd)
 sources=(
   rtl/skw_lint.vlt
   rtl/skw_pkg.sv
+  rtl/skw_split_mac.sv
   rtl/skw_solver.sv
   rtl/skw_coef_store.sv
   dv/tb/skw_tb_report_pkg.sv
