@@ -32,14 +32,17 @@ RTL_FILES  := $(shell sed -e 's/\#.*//' $(RTL_LIST))
 VLT_WAIVE  := rtl/skw_lint.vlt
 VFLAGS_SIM := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL --x-initial unique --x-assign unique \
               -CFLAGS -O1 --output-split 4000 --output-split-cfuncs 1000 -j $(JOBS)
+# the top-level testbench is built once with coverage, for make test and make coverage
+COV_VLT    := dv/coverage/skw_coverage.vlt
+VFLAGS_COV := --coverage-line --coverage-user $(COV_VLT)
 
-.PHONY: all ci lint elab test formal mutants mutants-draw filters synth targets unit-cells clean FORCE
+.PHONY: all ci lint elab test formal mutants mutants-draw coverage filters synth targets unit-cells clean FORCE
 .DELETE_ON_ERROR:
 .SECONDARY:
 
 all: lint elab test
 
-ci: lint elab formal test mutants
+ci: lint elab formal test mutants coverage
 
 # ============================================================================
 # Lint
@@ -110,9 +113,9 @@ $(UNIT_RES): $(RESULTS)/%.res: FORCE
 	  $(word 3,$(subst _, ,$*)) > $(RESULTS)/$*.txt 2>&1; scripts/result.sh $$? $* $(RESULTS)/$*.txt > $@
 
 # top level: one testbench build per configuration, every case against the model
-$(BUILD)/tb_%/Vskw_tb: $(RTL_FILES) $(RTL_LIST) dv/tb/tb.f $(wildcard dv/tb/*.sv) dv/tb/skw_tb.vlt $(wildcard dv/checkers/*)
+$(BUILD)/tb_%/Vskw_tb: $(RTL_FILES) $(RTL_LIST) dv/tb/tb.f $(wildcard dv/tb/*.sv) dv/tb/skw_tb.vlt $(wildcard dv/checkers/*) $(COV_VLT)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(VFLAGS_SIM) -Irtl -Idv/tb $(VLT_WAIVE) dv/tb/skw_tb.vlt -f $(RTL_LIST) -f dv/tb/tb.f -f dv/checkers/checkers.f \
+	$(VERILATOR) $(VFLAGS_SIM) $(VFLAGS_COV) -Irtl -Idv/tb $(VLT_WAIVE) dv/tb/skw_tb.vlt -f $(RTL_LIST) -f dv/tb/tb.f -f dv/checkers/checkers.f \
 	  --top-module skw_tb \
 	  -GM=$(call m_of,$*) -GN=$(call n_of,$*) -Mdir $(@D) -o Vskw_tb > $(@D)/build.log 2>&1 \
 	  || { tail -40 $(@D)/build.log; exit 1; }
@@ -137,6 +140,26 @@ mutants:
 
 mutants-draw:
 	@scripts/draw_mutants.sh dv/mutants/mutants.tsv
+
+# ============================================================================
+# Coverage
+# ============================================================================
+COVERAGE     := $(BUILD)/coverage
+COV_MEASURES := lines branches points
+
+# line, branch and cover-point figures merged over every top-level case at
+# every configuration, from the data files that the test runs leave
+coverage: $(foreach c,$(CONFIGS),$(RESULTS)/top_$(c).done)
+	@rm -rf $(COVERAGE) && mkdir -p $(COVERAGE)/results
+	@$(PYTHON) scripts/coverage.py merge --build $(BUILD) --configs "$(CONFIGS)" --cases "$(TOP_CASES)" \
+	  --out $(COVERAGE) > $(COVERAGE)/merge.txt 2>&1; cat $(COVERAGE)/merge.txt
+	@for measure in $(COV_MEASURES); do \
+	  $(PYTHON) scripts/coverage.py check $$measure --out $(COVERAGE) --exclusions dv/coverage/exclusions.txt \
+	    > $(COVERAGE)/$$measure.txt 2>&1; \
+	  scripts/result.sh $$? coverage_$$measure $(COVERAGE)/$$measure.txt > $(COVERAGE)/results/coverage_$$measure.res; \
+	  head -n 1 $(COVERAGE)/$$measure.txt; \
+	done
+	@$(PYTHON) scripts/summarize.py $(COVERAGE)/results dv/tests/known_issues.txt
 
 # ============================================================================
 # Loop targets at full length, floating-point model (outside CI, minutes)

@@ -11,9 +11,11 @@ mkdir -p "$work" "$RESULTS"
 
 run_case() {
   local case_name=$1
+  rm -f "$work/$case_name.dat"
   $PYTHON dv/model/gen.py --case "$case_name" --m "$M" --n "$N" --out "$work" || return 1
   timeout 600 "$sim" +scenario="$work/$case_name.scn" +log="$work/$case_name.log" \
-    +verilator+rand+reset+2 +verilator+seed+7 > "$work/$case_name.sim.txt" 2>&1
+    +verilator+rand+reset+2 +verilator+seed+7 +verilator+coverage+file+"$work/$case_name.dat" \
+    > "$work/$case_name.sim.txt" 2>&1
   local sim_status=$?
   [ "$sim_status" -eq 0 ] || echo "FAIL simulator exit status $sim_status"
   $PYTHON dv/model/check.py --scenario "$work/$case_name.scn" --log "$work/$case_name.log" \

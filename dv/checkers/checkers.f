@@ -13,3 +13,4 @@ dv/checkers/skw_solver_checker.sv
 dv/checkers/skw_og_checker.sv
 dv/checkers/skw_og_bind.sv
 dv/checkers/skw_supervisor_checker.sv
+dv/checkers/skw_cover.sv
