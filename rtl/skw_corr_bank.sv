@@ -35,8 +35,7 @@ module skw_corr_bank
   localparam int HIGH_STAGE  = MULT_STAGES + 2;
   // verilog_format: on
 
-  // Clocks from a frame at out_corr_frame_q to its products entering the low
-  // accumulators. Only the checker binding reads it.
+  // lag to the low accumulators, for the checker binding
   /* verilator lint_off UNUSEDPARAM */
   localparam int ACCUMULATE_LAG = LOW_STAGE + 1;
   /* verilator lint_on UNUSEDPARAM */
@@ -50,10 +49,8 @@ module skw_corr_bank
   // ==========================================================================
   // Frame registers
   // ==========================================================================
-  // The pairs of frame g are formed while frame g + 1 is at the input, so
-  // the pair from position M-1 can reach position 0 of the next frame. The
-  // derivative of a frame arrives one clock ahead of its samples and is taken
-  // at the position of tag 0 while that frame's rotation is at the input.
+  // A frame's derivative arrives one clock ahead of its samples, so tag 0's
+  // derivative is picked with the rotation of the frame still at the input.
   logic                      pair_measured_q;
   logic                      pair_skip_next_q;
   logic [  LM-1:0]           pair_rot_q;
@@ -90,14 +87,12 @@ module skw_corr_bank
   // ==========================================================================
   // Pairs and rotation to tags
   // ==========================================================================
-  // Position p carries tag (p + rot) mod M, so step s of the rotator moves
-  // every entry up by 2^s places and tag m ends up at index m. A broken pair
-  // enters the multiplier with a zero operand, whose product is zero.
   pair_ctrl_t                  pair_ctrl;
   logic       [M-1:0][  N-1:0] second;
   logic       [M-1:0][2*N-1:0] pair;
   logic       [M-1:0][2*N-1:0] rotated   [LM+1];
 
+  // last pair reaches into the next frame, zero when a skip breaks it
   always_comb begin
     for (int p = 0; p < M - 1; p++) begin
       second[p] = sample_q[p+1];
@@ -111,6 +106,7 @@ module skw_corr_bank
     pair_ctrl.last     = pair_measured_q && !input_measured;
   end
 
+  // position p to tag (p + rot) mod M
   assign rotated[0] = pair;
 
   for (genvar s = 0; s < LM; s++) begin : g_rotate
@@ -132,10 +128,7 @@ module skw_corr_bank
   // ==========================================================================
   // Control line
   // ==========================================================================
-  // The window flags travel beside the products. The low accumulators take a
-  // frame at LOW_STAGE and the high ones one clock later. The first frame of a
-  // window loads its products instead of adding them, which clears the sums of
-  // the previous window without a pass of its own.
+  // window flags beside the products
   pair_ctrl_t [HIGH_STAGE:1] ctrl_q;
   logic                      latch_q;
   logic                      low_enable;
@@ -163,10 +156,8 @@ module skw_corr_bank
   // ==========================================================================
   // Products and accumulators
   // ==========================================================================
-  // Lanes 0 to M-1 are the pair correlators of tags 0 to M-1 and lane M is
-  // the derivative correlator, which takes the second sample of tag 0's pair
-  // and the derivative at its first sample. A sum wider than 32 bits is split
-  // after bit 31, and its high part adds the carry one clock later.
+  // Lane M correlates the second sample of tag 0's pair with the derivative
+  // at its first sample.
   for (genvar m = 0; m < LANES; m++) begin : g_lane
     localparam bit DERIVATIVE = (m == M);
     localparam int B_W = DERIVATIVE ? YD_W : N;
@@ -179,7 +170,9 @@ module skw_corr_bank
     logic [ MAG_W-1:0] magnitude_q;
     logic              negative_q;
     logic [ ACC_W-1:0] addend;
+    logic [   LOW_W:0] low_load;
     logic [   LOW_W:0] low_sum;
+    logic [   LOW_W:0] low_next;
     logic [ LOW_W-1:0] low_q;
     logic              carry_q;
     logic [HIGH_W-1:0] addend_high_q;
@@ -205,15 +198,22 @@ module skw_corr_bank
         .negative_q (negative_q)
     );
 
-    // a negative product enters as its complement plus a carry in
+    // complement and carry in
     assign addend = negative_q ? ~ACC_W'(magnitude_q) : ACC_W'(magnitude_q);
-    assign low_sum = (low_clear ? (LOW_W + 1)'(0) : (LOW_W + 1)'(low_q)) +
-        (LOW_W + 1)'(addend[LOW_W-1:0]) + (LOW_W + 1)'(negative_q);
 
+    // The first frame of a window selects the loaded product after the add
+    // instead of clearing the operand, which keeps the flag's fanout to every
+    // lane off the carry chain.
+    assign low_load = (LOW_W + 1)'(addend[LOW_W-1:0]) + (LOW_W + 1)'(negative_q);
+    assign low_sum = (LOW_W + 1)'(low_q) + (LOW_W + 1)'(addend[LOW_W-1:0]) +
+        (LOW_W + 1)'(negative_q);
+    assign low_next = low_clear ? low_load : low_sum;
+
+    // low part, carry to the high part one clock later
     always_ff @(posedge clk_i) begin
       if (low_enable) begin
-        low_q         <= low_sum[LOW_W-1:0];
-        carry_q       <= low_sum[LOW_W];
+        low_q         <= low_next[LOW_W-1:0];
+        carry_q       <= low_next[LOW_W];
         addend_high_q <= addend[ACC_W-1:LOW_W];
       end
       if (high_enable) begin
@@ -221,7 +221,7 @@ module skw_corr_bank
       end
     end
 
-    // sums of the window
+    // window sums
     if (DERIVATIVE) begin : g_derivative_sum
       always_ff @(posedge clk_i) begin
         if (latch_q) begin

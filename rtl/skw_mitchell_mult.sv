@@ -25,17 +25,15 @@ module skw_mitchell_mult #(
   localparam int WIDE_W = Q + MAG_W;
   // verilog_format: on
 
-  // A fraction holds Q bits below the leading one, so an operand wider than
-  // Q + 1 bits would lose bits that the specification keeps.
-  if (FRACTION && (A_W > Q + 1 || B_W > Q + 1)) begin : g_width_check
-    $error("Mitchell operands are limited to %0d bits", Q + 1);
+  // operand width against the Q-bit fraction
+  if (FRACTION && (A_W > Q + 1 || B_W > Q + 1)) begin : g_width_error
+    $fatal(1, "Mitchell operands are limited to %0d bits", Q + 1);
   end
 
   // ==========================================================================
   // Stage 1: magnitudes and sign
   // ==========================================================================
-  // A magnitude keeps the operand width, which holds 2^(W-1) for the most
-  // negative operand.
+  // unsigned, 2^(W-1) for the most negative operand
   logic [A_W-1:0] magnitude_a_q1;
   logic [B_W-1:0] magnitude_b_q1;
   logic           negative_q1;
@@ -47,7 +45,7 @@ module skw_mitchell_mult #(
   end
 
   // ==========================================================================
-  // Stage 2: leading ones, fractions and their sum
+  // Stage 2: leading ones and fractions
   // ==========================================================================
   logic [KA_W-1:0] lead_a;
   logic [KB_W-1:0] lead_b;
@@ -80,33 +78,36 @@ module skw_mitchell_mult #(
   if (FRACTION) begin : g_mitchell
     logic [A_W-2:0] below_a;
     logic [B_W-2:0] below_b;
-    logic [  Q-1:0] fraction_a;
-    logic [  Q-1:0] fraction_b;
-    logic [    Q:0] fraction_sum_q2;
+    logic [A_W-2:0] below_a_q2;
+    logic [B_W-2:0] below_b_q2;
 
-    // the leading one moves to the top bit and drops out of the fraction
-    assign below_a    = (A_W - 1)'(magnitude_a_q1 << (KA_W'(A_W - 1) - lead_a));
-    assign below_b    = (B_W - 1)'(magnitude_b_q1 << (KB_W'(B_W - 1) - lead_b));
-    assign fraction_a = Q'(below_a) << (Q - A_W + 1);
-    assign fraction_b = Q'(below_b) << (Q - B_W + 1);
+    // normalize, dropping the leading one
+    assign below_a = (A_W - 1)'(magnitude_a_q1 << (KA_W'(A_W - 1) - lead_a));
+    assign below_b = (B_W - 1)'(magnitude_b_q1 << (KB_W'(B_W - 1) - lead_b));
 
     always_ff @(posedge clk_i) begin
-      fraction_sum_q2 <= (Q + 1)'(fraction_a) + (Q + 1)'(fraction_b);
+      below_a_q2 <= below_a;
+      below_b_q2 <= below_b;
     end
 
     // ========================================================================
-    // Stage 3: antilogarithm
+    // Stage 3: fraction sum and antilogarithm
     // ========================================================================
-    // A fraction sum at or above 2^Q already carries its own leading one and
-    // takes one more place of shift, so the mantissa is always 1.s and only
-    // the shift depends on the carry.
-    logic [      Q:0] mantissa;
-    logic [    K_W:0] shift;
+    logic [    Q-1:0] fraction_a;
+    logic [    Q-1:0] fraction_b;
+    logic [      Q:0] fraction_sum;
+    logic [    Q+1:0] mantissa;
     logic [MAG_W-1:0] product;
 
-    assign mantissa = {1'b1, fraction_sum_q2[Q-1:0]};
-    assign shift    = (K_W + 1)'(exponent_q2) + (K_W + 1)'(fraction_sum_q2[Q]);
-    assign product  = MAG_W'((WIDE_W'(mantissa) << shift) >> Q);
+    assign fraction_a = Q'(below_a_q2) << (Q - A_W + 1);
+    assign fraction_b = Q'(below_b_q2) << (Q - B_W + 1);
+    assign fraction_sum = (Q + 1)'(fraction_a) + (Q + 1)'(fraction_b);
+
+    // A sum at or above 2^Q carries its own leading one and takes one more
+    // place of shift. The mantissa is doubled for it rather than the shift
+    // incremented, so no add sits between the sum and the shifter.
+    assign mantissa = fraction_sum[Q] ? {fraction_sum, 1'b0} : {2'b01, fraction_sum[Q-1:0]};
+    assign product = MAG_W'((WIDE_W'(mantissa) << exponent_q2) >> Q);
 
     always_ff @(posedge clk_i) begin
       magnitude_q <= zero_q2 ? '0 : product;

@@ -29,7 +29,7 @@ fi
 
 # Build
 if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -Wno-DECLFILENAME \
-  -GM="$m" -GN="$n" --top-module skw_corr_tb -Mdir "$work/obj" -j "$(nproc)" \
+  -GM="$m" -GN="$n" --top-module skw_corr_tb -Mdir "$work/obj" -j "${JOBS:-$(nproc)}" \
   -F "$here/corr.f" >"$work/build.log" 2>&1; then
   grep -v '^ ' "$work/build.log" | grep -i 'error' | head -20
   echo "FAIL corr: build"
