@@ -162,11 +162,32 @@ coverage: $(foreach c,$(CONFIGS),$(RESULTS)/top_$(c).done)
 	@$(PYTHON) scripts/summarize.py $(COVERAGE)/results dv/tests/known_issues.txt
 
 # ============================================================================
-# Loop targets at full length, floating-point model (outside CI, minutes)
+# Loop targets at full length (outside CI)
 # ============================================================================
+TARGETS        := $(BUILD)/targets
+TARGET_CONFIGS := 16_12 8_12 2_12
+
+.PHONY: targets-model targets-rtl
+
+# both parts run even when the first fails
 targets:
-	@mkdir -p $(RESULTS)
-	$(PYTHON) dv/tests/test_float_model.py --group model --long 2>&1 | tee $(RESULTS)/targets.txt
+	@status=0; $(MAKE) --no-print-directory targets-model || status=1; \
+	  $(MAKE) --no-print-directory targets-rtl || status=1; exit $$status
+
+# Monte Carlo breadth in the floating-point model; a missed target fails its result line
+targets-model:
+	@mkdir -p $(TARGETS)/model
+	@$(PYTHON) dv/tests/test_float_model.py --group model --long --jobs $(JOBS) 2>&1 \
+	  | tee $(TARGETS)/model/targets_model.txt; \
+	  scripts/result.sh $${PIPESTATUS[0]} targets_model $(TARGETS)/model/targets_model.txt \
+	  > $(TARGETS)/model/targets_model.res
+	@$(PYTHON) scripts/summarize.py $(TARGETS)/model dv/tests/known_issues.txt
+
+# parts and tones of the subset on the RTL; a run fails when it crashes, times out or is not bit-exact, while a
+# missed target is reported beside its figure
+targets-rtl: $(foreach c,$(TARGET_CONFIGS),$(BUILD)/tb_$(c)/Vskw_tb)
+	@$(PYTHON) scripts/run_targets.py --build $(BUILD) --out $(TARGETS)/rtl --jobs $(JOBS) --python $(PYTHON)
+	@$(PYTHON) scripts/summarize.py $(TARGETS)/rtl dv/tests/known_issues.txt
 
 # ============================================================================
 # Filters

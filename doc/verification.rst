@@ -31,11 +31,14 @@ Part                           Contents
                                skip schedule, lane and divider faults, APB sequences, TREADY patterns
 ``dv/model/skw_model*.py``     Bit-accurate transaction model of the whole block, calibration loop included
 ``dv/model/check.py``          Comparison of a simulation log with the model, case properties, SNDR and SFDR reports
+``dv/model/gen_long.py``       Scenario writer of the loop target runs, one block of clocks at a time
+``dv/model/check_long.py``     Comparison of a loop target run with the model, its window SNDR and coefficient moves
 ``dv/model/float_model.py``    Floating-point correction, estimation and loop, FFT-based SNDR, SFDR and spur levels
 ``dv/model/loop_study.py``     Loop target runs of the floating-point model (sinusoid sweep, noise, burst, C2 sweep)
 ``dv/tb/``                     Top-level testbench with the sub-ADC array and ring divider models, APB4 driver, stream
                                sink and protocol checkers
-``dv/checkers/``               Design checkers bound into every simulation
+``dv/checkers/``               Design checkers bound into every simulation, and the cover points of the test plan
+``dv/coverage/``               Coverage scope of the top-level build and the list of coverage exclusions
 ``dv/unit/``                   Unit testbenches of capture with the scheduler, the datapath, the registers, the
                                correlator bank, the solver, the offset and gain loops and the supervisor
 ``formal/``                    SymbiYosys proofs of the re-sequencer, the scheduler and the coefficient store
@@ -51,8 +54,9 @@ with the same rule, and the testbench compares a checksum of every clock's lane 
 =================
 
 Each case below runs at every built configuration under ``make test`` and is compared beat by beat, read by read and
-skip request by skip request with the model. Loop cases use windows of 2^10 frames and a few tens of windows, so the
-window counts of the requirements and the review are scaled down, and each case file states its scaling.
+skip request by skip request with the model. Loop cases use windows of 2^10 frames and from a few tens to 110 windows,
+so the window lengths and most window counts of the requirements and the review are scaled down, and each case file
+states its scaling.
 
 ========================  ===========================================================================================
 Case                      Purpose
@@ -74,6 +78,8 @@ Case                      Purpose
                           and a reset in mid-traffic, on a fixed seed
 ``loop_tone``             Convergence on a tone with intervention on, every window's coefficients read back
 ``loop_silence_clip``     Silence, clipping, silence mid-convergence, then a tone that converges again
+``loop_still_long``       A tone for 10 windows, then 50 windows of silence and 50 of full-scale clipping, every
+                          active and snapshot entry read after every swap
 ``loop_sums``             Offset and gain mismatch on a steady tone, sums of offsets and gains never change
 ``loop_freeze``           Snapshot, freeze, residue rise and a host load under freeze
 ``loop_rollback``         A drifting input whose residue grows, rolled back to the snapshot
@@ -87,6 +93,11 @@ Case                      Purpose
 ``loop_host_write``       Host loads of skews while the loop adapts
 ``loop_spur_tone``        A tone exactly at k*fs/(2M)
 ``loop_am_carriers``      The three-AM-carrier input, intervention on and off, interleaving spurs
+``register_readback``     Every read-write register written and read back, every register and array read, a
+                          window of 2^11 frames
+``store_limits``          Offsets and gains loaded at the top of their store range, updates held by saturation, then
+                          small steps that carry a bank value into its saturation
+``clip_long_window``      Every sample clipped through a window of 2^14 frames with CLIP_MAX at its largest value
 ========================  ===========================================================================================
 
 4 Unit tests and proofs
@@ -106,8 +117,159 @@ scheduler proof shows by k-induction that the bank bit changes only at the swap 
 sampling events fall on the frames of the specification, and that skips follow the period, phase and rate of each
 window. The capture proof runs at N = 8 because N = 12 did not converge within five minutes.
 
-5 Not yet covered
+5 Loop targets at full length
+=============================
+
+``make targets`` measures the loop targets of the requirements outside CI, at L = 2^13 and the register reset values
+(intervention is switched off in one spur run), in two parts. ``make targets-model`` runs the floating-point model
+over the Monte Carlo breadth (two parts and nine tones at M = 8 and 16, low-passed noise for 800 windows, tone bursts,
+stationary tones and the C2 sweep). ``make targets-rtl`` runs the subset in the table below on the RTL, with every
+beat, read and skip request compared bit for bit with the transaction model. A part is one draw of the sub-ADC array
+(skews of standard deviation 0.01 Ts, offset and gain errors, and input noise that limits the ENOB to 11 bits), the
+same draw as the floating-point model's part of that number.
+
+=================  ======  ==========================================================================================
+Case               M       Input and length
+=================  ======  ==========================================================================================
+``sine``           8, 16   Parts 1 and 2, each with tones at 0.1467, 0.2444, 0.3422 and 0.44 fs at -1 dBFS, 100
+                           windows from reset
+``noise``          8, 16   Part 1, noise of 0.2 full scale rms low-passed to 0.88 pi with a fresh realization in
+                           every window, 600 windows from reset
+``am_carriers``    2       The three AM carriers, intervention on and off in separate runs, 40 windows each
+``still``          8, 16   The ``loop_still_long`` case at L = 2^13
+=================  ======  ==========================================================================================
+
+The figures are taken from the logged beats as the floating-point model takes them from its own output. The SNDR of
+a sinusoid run is computed over each window's measured frames with a Blackman-Harris window, and the settling cycle
+is the first window from which every later window stays within 1 dB of the mean of the last ten. A noise run computes
+the SNDR against the exact input at the mean skew in every fifth window and in the last one, averages it over blocks
+of 50 windows, and settles at the first block from which every block is within 1 dB of the last. The spur figure is
+the worst interleaving spur at k*fs/M plus or minus a carrier over the 1024 frames before the last swap, relative to
+that carrier, with the same 16-bin spread as ``loop_am_carriers``. The stillness figure is the largest change of any
+ACT or SNAP skew, offset or gain entry over the silent windows, and over the clipped ones, each span starting with the
+reads of the window before it.
+
+A run fails when a step crashes, exceeds its time limit or differs from the model, and each run ends in a result line
+as a CI case does. A figure that misses its target is reported beside the target in ``figures.txt`` and does not fail
+its run. Scenario files of these lengths reach 570 MB, so ``gen_long.py`` writes them one block of clocks at a time
+with the lane words of every clock beside them, and ``check_long.py`` holds the beats in arrays. The scenario
+self-check of ``gen.py`` is not run on them. The testbench's checksum of every clock's lane words and the divider
+model's check of every skip request stand in for it.
+
+6 Coverage
+==========
+
+6.1 Measurement
+---------------
+
+The top-level testbench of every configuration is built with Verilator's line and user coverage, and the one build
+serves both ``make test`` and ``make coverage``. Every case writes its own coverage data file beside its log.
+``make coverage`` runs the top-level cases, merges the data files of every case at every configuration with
+``verilator_coverage`` and judges three figures, each reported as a result line (``coverage_lines``,
+``coverage_branches`` and ``coverage_points``). A data file that is missing or cannot be read fails all three.
+
+Only the files in ``rtl/`` are measured. The testbench and the checkers are built without line coverage, and the unit
+testbenches are built without coverage, so they add nothing to the figures. Verilator places a point on each
+procedural block, on each arm of an if, else-if or case statement and on each arm of a conditional operator, and every
+point lists the source lines that it covers. A continuous assignment without a conditional operator carries no point,
+so its line is in neither figure. Points of every instance and configuration are merged by their source position, and
+code in a generate branch that no tested configuration elaborates has no point at all. The table below gives how each
+figure is counted.
+
+============  ====================================================  ===============================================
+Figure        Counted unit                                          Hit when
+============  ====================================================  ===============================================
+Lines         A source line listed by at least one point            Every point that lists the line was hit
+Branch arms   A point of an if, else, else-if, case item or         The point was hit
+              conditional operator arm
+Cover points  A cover property or covergroup bin of the test plan   The point was hit at least once
+============  ====================================================  ===============================================
+
+Lines and branch arms must each reach 90% after exclusions, and every cover point must be hit in some case at some
+configuration.
+
+6.2 Exclusions
+--------------
+
+``dv/coverage/exclusions.txt`` lists every excluded point with its reason. An entry names a file, the kind of point and
+the text of the line that the point starts on, or the header of a function whose body is excluded whole. An entry that
+matches no point fails the check, so an exclusion cannot outlive its code. Code is excluded only where the elaboration
+or the specification makes it unreachable, never because no case reaches it. Two groups are listed. The constant
+functions of the filters, the carry-save trees and the range bounds are evaluated by the compiler for parameters and
+never run in simulation. The SKEW_SHIFT_MAX arm of the solver's step limit is never selected, because the gear only
+rises while SKEW_SHIFT + gear < SKEW_SHIFT_MAX and any STEP change returns it to zero (interface specification,
+Section 10.2).
+
+6.3 Cover points
+----------------
+
+The cover points are placed in ``dv/checkers/skw_cover.sv``, which is bound to ``skw_top`` in every top-level build.
+Each is a ``cover property`` except the register accesses, which are the bins of one covergroup. The table below lists
+them.
+
+===========================  ====================================================================  ===============
+Name                         A hit shows                                                           Measured at
+===========================  ====================================================================  ===============
+``skip_last_lane``           A skip frame whose waiting sub-ADC sits on the last lane, so the      Capture output
+                             rotation wraps to 0
+``skip_consecutive``         Two skip frames in a row                                              Capture output
+``skip_rate_*``              A skip frame in a window of rate 0, 1 and 2 of the three-rate cycle,  Capture output
+                             one point each
+``tone_half_bin``            64 frame pairs in a row whose samples negate within 2^(N-5) LSB at a  Capture output
+                             level of at least 2^(N-3) LSB, which a tone at an odd multiple of
+                             fs/(2M) produces
+``lock_timeout``             LOCK_TIMEOUT raised                                                   Capture
+``lock_after_timeout``       Lock after LOCK_TIMEOUT                                               Capture
+``missing_word``             A missing lane word                                                   Capture
+``missing_group_*``          A missing word of a sub-ADC in lane group 0 and in lane group 1, one  Capture marks
+                             point each
+``early_termination_error``  An early-termination error                                            Capture
+``rotation_error``           A rotation error                                                      Capture
+``overflow_tready_low``      TREADY low under a pending beat, followed by a discarded frame        Output stage
+``window_l_min``             A decision of a window with L = 2^10                                  Supervisor
+``window_l_other``           A decision of a window with a longer L                                Supervisor
+``reject_*``                 Each of the six reject causes in the DIAG_CAUSE of a decision, one    Supervisor
+                             point each
+``hold_*``                   Each of the three hold causes in the DIAG_CAUSE of a decision, one    Supervisor
+                             point each
+``rollback``                 A rollback carried out                                                Store
+``snapshot``                 A snapshot taken                                                      Supervisor
+``gear_rise``                The gear grows at a decision                                          Supervisor
+``gear_return``              The gear returns to 0 from a higher gear                              Supervisor
+``saturate``                 An update held by saturation (SATURATE)                               Store
+``saturate_*``               An update of the skew, offset or gain store leaving its range at a    Store
+                             decision, one point each
+``load_done``                A host load carried out                                               Store
+``load_refused``             A host load refused                                                   Store
+``bank_swap``                The bank bit toggling at a swap frame                                 Scheduler
+``act_read_at_swap``         An ACT read whose setup clock is the swap clock                       APB, scheduler
+``act_read_before_swap``     An ACT read whose setup clock is the clock before the swap clock      APB, scheduler
+``apb_held_through_reset``   An access whose setup phase falls in reset, completed after it        APB
+``written.*``                Each writable register written without PSLVERR, any entry of an       APB
+                             array, one bin each
+``read.*``                   Each readable register read without PSLVERR, any entry of an array,   APB
+                             one bin each
+===========================  ====================================================================  ===============
+
+6.4 Results
+-----------
+
+The figures below come from ``make coverage`` over the 32 top-level cases at the six configurations. The figures before
+the three cases ``register_readback``, ``store_limits`` and ``clip_long_window`` were added are given beside them.
+
+============  ===========================  ===========================  ===========================
+Figure        Before exclusions            After exclusions             Without the three cases
+============  ===========================  ===========================  ===========================
+Lines         92.5% (1548 of 1673)         99.9% (1549 of 1550)         99.7% (1546 of 1550)
+Branch arms   97.3% (534 of 549)           99.8% (534 of 535)           99.3% (531 of 535)
+Cover points  88 of 88                     88 of 88                     83 of 88
+============  ===========================  ===========================  ===========================
+
+The one arm that is not hit is the saturation of the event counters of ``skw_regfile_counters.sv``, which needs 2^32
+events. The register unit testbench presets the counters to reach it, but its coverage is not merged.
+
+7 Not yet covered
 =================
 
-Coverage measurement has not been run. The loop targets of the requirements are measured in the floating-point model
-and not yet on the RTL at their full window length.
+The loop targets are measured on the RTL for the parts and tones of Section 5 only, and the wider Monte Carlo breadth
+for the floating-point model only.

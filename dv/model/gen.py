@@ -81,6 +81,8 @@ def main():
 
     start = time.time()
     scenario = load_case(arguments.case).build(arguments.m, arguments.n, arguments.seed)
+    # a case below a folder, such as targets/sine, writes below the same folder
+    (arguments.out / arguments.case).parent.mkdir(parents=True, exist_ok=True)
     meta = scenario.write_files(arguments.out, arguments.case)
     yardstick(scenario, meta)
     problems, derived = check_scenario(scenario, arguments.out / f"{arguments.case}.scn")
