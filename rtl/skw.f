@@ -17,6 +17,7 @@ rtl/skw_coarse_corr.sv
 rtl/skw_fine_corr.sv
 rtl/skw_output.sv
 rtl/skw_regfile_counters.sv
+rtl/skw_regfile_decode.sv
 rtl/skw_regfile.sv
 rtl/skw_mitchell_mult.sv
 rtl/skw_corr_bank.sv

@@ -41,7 +41,7 @@ module skw_capture
   localparam int LM          = $clog2(M);
   localparam int GROUP_LANES = M / 2;
   localparam int UNRESOLVED  = unresolved_bits(M, N);
-  localparam int MISSING_W   = $clog2(M + 1);
+  localparam int LANE_CNT_W  = $clog2(M + 1);
   localparam int TIMEOUT_W   = $clog2(LOCK_TIMEOUT_CLOCKS);
   // verilog_format: on
 
@@ -214,11 +214,11 @@ module skw_capture
   // ==========================================================================
   // Fill, marks and rotation
   // ==========================================================================
-  lane_sample_t [        M-1:0] lane_sample;
-  lane_sample_t [        M-1:0] position_sample;
-  logic         [        M-1:0] lane_clip;
-  logic         [MISSING_W-1:0] missing_count;
-  logic         [MISSING_W-1:0] clip_count;
+  lane_sample_t [         M-1:0] lane_sample;
+  lane_sample_t [         M-1:0] position_sample;
+  logic         [         M-1:0] lane_clip;
+  logic         [LANE_CNT_W-1:0] missing_count;
+  logic         [LANE_CNT_W-1:0] clip_count;
 
   always_comb begin
     for (int s = 0; s < M; s++) begin
@@ -251,14 +251,22 @@ module skw_capture
     end
   end
 
-  always_comb begin
-    missing_count = '0;
-    clip_count    = '0;
+  // lanes set, summed as a balanced tree
+  function automatic logic [LANE_CNT_W-1:0] popcount(input logic [M-1:0] bits);
+    logic [M-1:0][LANE_CNT_W-1:0] sum;
     for (int s = 0; s < M; s++) begin
-      missing_count = missing_count + MISSING_W'(!align_valid[s]);
-      clip_count    = clip_count + MISSING_W'(lane_clip[s]);
+      sum[s] = LANE_CNT_W'(bits[s]);
     end
-  end
+    for (int width = M; width > 1; width = width / 2) begin
+      for (int i = 0; i < width / 2; i++) begin
+        sum[i] = sum[2*i] + sum[2*i+1];
+      end
+    end
+    return sum[0];
+  endfunction
+
+  assign missing_count = popcount(~align_valid);
+  assign clip_count    = popcount(lane_clip);
 
   // ==========================================================================
   // Frame release
@@ -311,7 +319,7 @@ module skw_capture
   logic                                    stat_measured_q3;
   logic                                    stat_first_q3;
   logic                                    stat_after_q3;
-  logic [   MISSING_W-1:0]                 stat_clip_q3;
+  logic [  LANE_CNT_W-1:0]                 stat_clip_q3;
   logic [           M-1:0][N-1:UNRESOLVED] stuck_word_q;
   logic [           M-1:0]                 stuck_differ_q;
   logic [CLIP_COUNT_W-1:0]                 clip_total_q;

@@ -97,6 +97,14 @@ package skw_pkg;
   localparam int REJECT_CAUSES    = 6;
   // verilog_format: on
 
+  // loop order of the per-loop flags
+  // verilog_format: off
+  localparam int LOOP_SKEW = 0;
+  localparam int LOOP_OFS  = 1;
+  localparam int LOOP_GAIN = 2;
+  localparam int LOOP_NUM  = 3;
+  // verilog_format: on
+
   // ==========================================================================
   // Frame descriptor
   // ==========================================================================
@@ -140,32 +148,40 @@ package skw_pkg;
   // ==========================================================================
   // Register fields as seen by the units
   // ==========================================================================
+  // verilog_format: off
+  localparam int LOG2_W    = 5;
+  localparam int PHASE_W   = 16;
+  localparam int SHIFT_W   = 4;
+  localparam int RUN_LEN_W = 4;
+  localparam int GROWTH_W  = 3;
+  // verilog_format: on
+
   typedef struct packed {
-    logic [4:0]  log2_l;
-    logic [4:0]  log2_period;
-    logic [15:0] phase;
-    logic        intv_en;
+    logic [LOG2_W-1:0]  log2_l;
+    logic [LOG2_W-1:0]  log2_period;
+    logic [PHASE_W-1:0] phase;
+    logic               intv_en;
   } skw_sched_cfg_t;
 
   typedef struct packed {
-    logic        skew_en;
-    logic        ofs_en;
-    logic        gain_en;
-    logic        freeze;
-    logic [3:0]  skew_shift;
-    logic [3:0]  skew_shift_max;
-    logic [3:0]  ofs_shift;
-    logic [3:0]  gain_shift;
-    logic [5:0]  pwr_min_exp;
-    logic [5:0]  dexp_min;
-    logic [5:0]  dexp_max;
-    logic [16:0] clip_max;
-    logic [3:0]  ref_shift;
-    logic [3:0]  snap_run;
-    logic [3:0]  roll_run;
-    logic [2:0]  growth_shift;
-    logic [3:0]  gear_run;
-    logic [3:0]  agree_shift;
+    logic                  skew_en;
+    logic                  ofs_en;
+    logic                  gain_en;
+    logic                  freeze;
+    logic [SHIFT_W-1:0]    skew_shift;
+    logic [SHIFT_W-1:0]    skew_shift_max;
+    logic [SHIFT_W-1:0]    ofs_shift;
+    logic [SHIFT_W-1:0]    gain_shift;
+    logic [EXP_W-1:0]      pwr_min_exp;
+    logic [EXP_W-1:0]      dexp_min;
+    logic [EXP_W-1:0]      dexp_max;
+    logic [CLIP_MAX_W-1:0] clip_max;
+    logic [SHIFT_W-1:0]    ref_shift;
+    logic [RUN_LEN_W-1:0]  snap_run;
+    logic [RUN_LEN_W-1:0]  roll_run;
+    logic [GROWTH_W-1:0]   growth_shift;
+    logic [RUN_LEN_W-1:0]  gear_run;
+    logic [SHIFT_W-1:0]    agree_shift;
   } skw_loop_cfg_t;
 
   // ==========================================================================
@@ -175,7 +191,7 @@ package skw_pkg;
   // gear to zero, both from a comparison with the previous window's settings
   typedef struct packed {
     skw_loop_cfg_t     loop;
-    logic [4:0]        log2_l;
+    logic [LOG2_W-1:0] log2_l;
     logic              intv_en;
     logic [RATE_W-1:0] rate;
     logic              restart;
@@ -196,22 +212,13 @@ package skw_pkg;
   } skw_decision_t;
 
   // ==========================================================================
-  // Action taken at a window decision
-  // ==========================================================================
-  typedef enum logic [2:0] {
-    ACT_NONE     = 3'd0,
-    ACT_LOAD     = 3'd1,
-    ACT_REFUSE   = 3'd2,
-    ACT_ROLLBACK = 3'd3,
-    ACT_COMMIT   = 3'd4,
-    ACT_SATURATE = 3'd5
-  } skw_action_e;
-
-  // ==========================================================================
   // Register map
   // ==========================================================================
   // verilog_format: off
   localparam int ADDR_W = 12;
+  localparam int DATA_W = 32;
+  localparam int STRB_W = DATA_W / 8;
+  localparam int WORD_W = ADDR_W - 2;
 
   localparam logic [ADDR_W-1:0] REG_ID           = 12'h000;
   localparam logic [ADDR_W-1:0] REG_CTRL         = 12'h004;
@@ -283,7 +290,76 @@ package skw_pkg;
   localparam int CNT_ROLLBACK = 7;
   localparam int CNT_REFUSED  = 8;
   localparam int CNT_NUM      = 9;
+  localparam int COUNTER_W    = DATA_W;
   // verilog_format: on
+
+  // ==========================================================================
+  // Register fields and words
+  // ==========================================================================
+  // verilog_format: off
+  localparam int CTRL_SKEW_EN        = 0;
+  localparam int CTRL_OFS_EN         = 1;
+  localparam int CTRL_GAIN_EN        = 2;
+  localparam int CTRL_INTV_EN        = 3;
+  localparam int CTRL_FREEZE         = 4;
+  localparam int CMD_LOAD            = 0;
+  localparam int CMD_CLEAR           = 1;
+  localparam int WINDOW_LOG2_L       = 0;
+  localparam int INTV_LOG2_PERIOD    = 0;
+  localparam int INTV_PHASE          = 16;
+  localparam int STEP_SKEW_SHIFT     = 0;
+  localparam int STEP_SKEW_SHIFT_MAX = 8;
+  localparam int STEP_OFS_SHIFT      = 16;
+  localparam int STEP_GAIN_SHIFT     = 24;
+  localparam int REJECT_PWR_MIN_EXP  = 0;
+  localparam int REJECT_DEXP_MIN     = 8;
+  localparam int REJECT_DEXP_MAX     = 16;
+  localparam int CLIP_MAX_FIELD      = 0;
+  localparam int SUPV_REF_SHIFT      = 0;
+  localparam int SUPV_SNAP_RUN       = 8;
+  localparam int SUPV_ROLL_RUN       = 16;
+  localparam int SUPV_GROWTH_SHIFT   = 24;
+  localparam int SUPV_GEAR_RUN       = 28;
+  localparam int AGREE_SHIFT_FIELD   = 0;
+  localparam int STATE_LOCKED        = 0;
+  localparam int STATE_LOAD_PENDING  = 1;
+  localparam int STATE_BANK          = 2;
+  localparam int STATE_ROT_FAULT     = 3;
+  localparam int STATE_ROT           = 4;
+  localparam int STATE_GEAR          = 8;
+  localparam int DIAG_DERIV_EXP      = 0;
+  localparam int DIAG_DERIV_POS      = 8;
+  // verilog_format: on
+
+  // words the register file reads back and merges writes into
+  typedef struct packed {
+    logic [DATA_W-1:0] ctrl;
+    logic [DATA_W-1:0] window;
+    logic [DATA_W-1:0] intv;
+    logic [DATA_W-1:0] step;
+    logic [DATA_W-1:0] reject;
+    logic [DATA_W-1:0] clip;
+    logic [DATA_W-1:0] supv;
+    logic [DATA_W-1:0] agree;
+    logic [DATA_W-1:0] status;
+    logic [DATA_W-1:0] irq_en;
+    logic [DATA_W-1:0] state;
+    logic [DATA_W-1:0] deriv;
+  } skw_reg_words_t;
+
+  function automatic logic [DATA_W-1:0] expand_strobe(input logic [STRB_W-1:0] strobe);
+    logic [DATA_W-1:0] mask;
+    for (int b = 0; b < STRB_W; b++) begin
+      mask[8*b+:8] = {8{strobe[b]}};
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [DATA_W-1:0] merge_word(input logic [DATA_W-1:0] current,
+                                                   input logic [DATA_W-1:0] data,
+                                                   input logic [DATA_W-1:0] byte_mask);
+    return (data & byte_mask) | (current & ~byte_mask);
+  endfunction
 
   // ==========================================================================
   // Elaboration-time helpers

@@ -6,44 +6,44 @@ module skw_regfile_counters
 #(
     parameter int M = 16
 ) (
-    input  logic                         clk_i,
-    input  logic                         rst_ni,
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
     // events
-    input  logic [$clog2(M+1)-1:0]       cap_reg_missing,
-    input  logic                         cap_reg_et_err,
-    input  logic                         cap_reg_rot_err,
-    input  logic                         cap_reg_lock_timeout,
-    input  logic                         out_reg_overflow,
-    input  logic                         sup_reg_window_done,
-    input  logic                         sup_reg_reject,
-    input  logic                         sup_reg_hold,
-    input  logic [    CAUSE_W-1:0]       sup_reg_cause,
-    input  logic [      EXP_W-1:0]       sup_reg_deriv_exp,
-    input  logic                         sup_reg_deriv_pos,
-    input  logic [      RES_W-1:0]       sup_reg_residue,
-    input  logic [      EXP_W-1:0]       sup_reg_power_exp,
-    input  logic                         sup_reg_snapshot,
-    input  logic                         store_reg_saturate,
-    input  logic                         store_reg_rollback,
-    input  logic                         store_reg_load_done,
-    input  logic                         store_reg_load_refused,
+    input  logic [$clog2(M+1)-1:0]                cap_reg_missing,
+    input  logic                                  cap_reg_et_err,
+    input  logic                                  cap_reg_rot_err,
+    input  logic                                  cap_reg_lock_timeout,
+    input  logic                                  out_reg_overflow,
+    input  logic                                  sup_reg_window_done,
+    input  logic                                  sup_reg_reject,
+    input  logic                                  sup_reg_hold,
+    input  logic [    CAUSE_W-1:0]                sup_reg_cause,
+    input  logic [      EXP_W-1:0]                sup_reg_deriv_exp,
+    input  logic                                  sup_reg_deriv_pos,
+    input  logic [      RES_W-1:0]                sup_reg_residue,
+    input  logic [      EXP_W-1:0]                sup_reg_power_exp,
+    input  logic                                  sup_reg_snapshot,
+    input  logic                                  store_reg_saturate,
+    input  logic                                  store_reg_rollback,
+    input  logic                                  store_reg_load_done,
+    input  logic                                  store_reg_load_refused,
     // register access
-    input  logic [   STATUS_W-1:0]       reg_cnt_status_clear,
-    input  logic                         reg_cnt_count_clear,
-    input  logic [   STATUS_W-1:0]       reg_cnt_irq_en,
-    output logic [   STATUS_W-1:0]       cnt_reg_status,
-    output logic [    CNT_NUM-1:0][31:0] cnt_reg_count,
-    output logic [      EXP_W-1:0]       cnt_reg_deriv_exp,
-    output logic                         cnt_reg_deriv_pos,
-    output logic [      RES_W-1:0]       cnt_reg_residue,
-    output logic [    CAUSE_W-1:0]       cnt_reg_cause,
-    output logic [      EXP_W-1:0]       cnt_reg_power_exp,
-    output logic                         skw_irq_o
+    input  logic [   STATUS_W-1:0]                reg_cnt_status_clear,
+    input  logic                                  reg_cnt_count_clear,
+    input  logic [   STATUS_W-1:0]                reg_cnt_irq_en,
+    output logic [   STATUS_W-1:0]                cnt_reg_status,
+    output logic [    CNT_NUM-1:0][COUNTER_W-1:0] cnt_reg_count,
+    output logic [      EXP_W-1:0]                cnt_reg_deriv_exp,
+    output logic                                  cnt_reg_deriv_pos,
+    output logic [      RES_W-1:0]                cnt_reg_residue,
+    output logic [    CAUSE_W-1:0]                cnt_reg_cause,
+    output logic [      EXP_W-1:0]                cnt_reg_power_exp,
+    output logic                                  skw_irq_o
 );
 
+  // a frame's missing count is the widest event
   // verilog_format: off
-  localparam int DATA_W       = 32;
-  localparam int MISS_W       = $clog2(M + 1);
+  localparam int INCREMENT_W = $clog2(M + 1);
   // verilog_format: on
 
   // ==========================================================================
@@ -93,35 +93,35 @@ module skw_regfile_counters
   // ==========================================================================
   // Event counters
   // ==========================================================================
-  logic [CNT_NUM-1:0][MISS_W-1:0] count_increment;
-  logic [CNT_NUM-1:0][DATA_W-1:0] count_q;
+  logic [CNT_NUM-1:0][INCREMENT_W-1:0] count_increment;
+  logic [CNT_NUM-1:0][  COUNTER_W-1:0] count_q;
 
   always_comb begin
     count_increment               = '0;
-    count_increment[CNT_WINDOW]   = MISS_W'(sup_reg_window_done);
+    count_increment[CNT_WINDOW]   = INCREMENT_W'(sup_reg_window_done);
     count_increment[CNT_MISSING]  = cap_reg_missing;
-    count_increment[CNT_ET_ERR]   = MISS_W'(cap_reg_et_err);
-    count_increment[CNT_ROT_ERR]  = MISS_W'(cap_reg_rot_err);
-    count_increment[CNT_OVERFLOW] = MISS_W'(out_reg_overflow);
-    count_increment[CNT_REJECT]   = MISS_W'(sup_reg_reject);
-    count_increment[CNT_SAT]      = MISS_W'(store_reg_saturate);
-    count_increment[CNT_ROLLBACK] = MISS_W'(store_reg_rollback);
-    count_increment[CNT_REFUSED]  = MISS_W'(store_reg_load_refused);
+    count_increment[CNT_ET_ERR]   = INCREMENT_W'(cap_reg_et_err);
+    count_increment[CNT_ROT_ERR]  = INCREMENT_W'(cap_reg_rot_err);
+    count_increment[CNT_OVERFLOW] = INCREMENT_W'(out_reg_overflow);
+    count_increment[CNT_REJECT]   = INCREMENT_W'(sup_reg_reject);
+    count_increment[CNT_SAT]      = INCREMENT_W'(store_reg_saturate);
+    count_increment[CNT_ROLLBACK] = INCREMENT_W'(store_reg_rollback);
+    count_increment[CNT_REFUSED]  = INCREMENT_W'(store_reg_load_refused);
   end
 
   // the events of a clearing clock are counted from zero
   for (genvar i = 0; i < CNT_NUM; i++) begin : g_counter
-    logic [DATA_W:0] count_sum;
+    logic [COUNTER_W:0] count_sum;
 
-    assign count_sum = {1'b0, count_q[i]} + (DATA_W + 1)'(count_increment[i]);
+    assign count_sum = {1'b0, count_q[i]} + (COUNTER_W + 1)'(count_increment[i]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q[i] <= '0;
       end else if (reg_cnt_count_clear) begin
-        count_q[i] <= DATA_W'(count_increment[i]);
+        count_q[i] <= COUNTER_W'(count_increment[i]);
       end else if (count_increment[i] != '0) begin
-        count_q[i] <= count_sum[DATA_W] ? '1 : count_sum[DATA_W-1:0];
+        count_q[i] <= count_sum[COUNTER_W] ? '1 : count_sum[COUNTER_W-1:0];
       end
     end
   end

@@ -84,8 +84,8 @@ module skw_sched
   sched_state_e                  state_q;
   logic           [ FRAME_W-1:0] lead_frame_q;
   logic           [OFFSET_W-1:0] lead_offset_q;
-  logic           [         4:0] window_log2_period_q;
-  logic           [        15:0] window_phase_q;
+  logic           [  LOG2_W-1:0] window_log2_period_q;
+  logic           [ PHASE_W-1:0] window_phase_q;
   logic           [ FRAME_W-1:0] window_period_mask_q;
   logic           [ FRAME_W-1:0] window_skip_phase_q;
   logic           [DITHER_W-1:0] next_dither_q;
@@ -97,7 +97,7 @@ module skw_sched
   logic           [OFFSET_W-1:0] window_last_q;
   logic           [OFFSET_W-1:0] next_len;
   logic           [  RATE_W-1:0] next_rate;
-  logic           [         4:0] next_period_log2;
+  logic           [  LOG2_W-1:0] next_period_log2;
   logic           [ FRAME_W-1:0] next_period_mask;
   logic           [ FRAME_W-1:0] next_skip_phase;
   logic           [DITHER_W-1:0] dither_stepped;
@@ -160,26 +160,21 @@ module skw_sched
   // ==========================================================================
   // Window settings
   // ==========================================================================
-  // The rate counts windows modulo three from window 0, and the skip period
-  // of a window is PERIOD shifted down by its rate. LOG2_PERIOD below 2 is
-  // illegal, and the shift saturates at a period of one frame so the schedule
-  // stays defined. The settings of a window take effect LOOKAHEAD clocks
-  // before its first frame and hold until the same point of the next window,
-  // which lies 43 clocks after the decision.
+  // The skip period is PERIOD shifted down by the rate. The shift saturates
+  // at one frame, so an illegal LOG2_PERIOD below 2 still gives a defined
+  // schedule.
   assign next_rate = (pre_window || (sched_loop_window_q.rate == LAST_RATE)) ?
       '0 : sched_loop_window_q.rate + RATE_W'(1);
-  assign next_period_log2 = (next_cfg_q.log2_period > 5'(next_rate)) ?
-      next_cfg_q.log2_period - 5'(next_rate) : '0;
+  assign next_period_log2 = (next_cfg_q.log2_period > LOG2_W'(next_rate)) ?
+      next_cfg_q.log2_period - LOG2_W'(next_rate) : '0;
   assign next_period_mask = ~({FRAME_W{1'b1}} << next_period_log2);
 
   // skip dither
-  // The dither register holds the value of the window being loaded and steps
-  // with every load. The period divides 2^16, so the phase add may wrap at
-  // the frame width.
+  // The period divides 2^16, so the phase add may wrap at the frame width.
   assign dither_stepped = (next_dither_q >> 1) ^ (next_dither_q[0] ? DITHER_TAPS : '0);
   assign next_skip_phase = (next_cfg_q.phase + next_dither_q) & next_period_mask;
 
-  // settings compared with those of the window in effect
+  // restart and step-change flags
   assign next_step_changed = (next_loop_q.skew_shift != sched_loop_window_q.loop.skew_shift) ||
       (next_loop_q.skew_shift_max != sched_loop_window_q.loop.skew_shift_max) ||
       (next_loop_q.ofs_shift != sched_loop_window_q.loop.ofs_shift) ||

@@ -23,8 +23,8 @@ module skw_supervisor
     input  logic          [           M-1:0] cap_sup_stuck,
     input  logic                             cap_sup_bad,
     input  logic                             cap_reg_rot_fault,
-    // window results. The done flags are read by the bound checker only,
-    // because every result is stable from 8 clocks before the decision.
+    // window results
+    // The done flags are read by the bound checker only.
     // verilator lint_off UNUSEDSIGNAL
     input  logic                             solver_sup_done_q,
     input  logic                             og_sup_done_q,
@@ -36,7 +36,7 @@ module skw_supervisor
     input  logic signed   [ POWER_EXP_W-1:0] og_sup_power_exp_q,
     input  logic          [      NORM_W-1:0] og_sup_norm_ofs_q,
     input  logic          [      NORM_W-1:0] og_sup_norm_gain_q,
-    input  logic          [             2:0] store_sup_saturate,
+    input  logic          [    LOOP_NUM-1:0] store_sup_saturate,
     // verdict and feedback
     output skw_decision_t                    sup_store_decision_q,
     output logic          [      GEAR_W-1:0] sup_solver_gear,
@@ -58,15 +58,10 @@ module skw_supervisor
   // Parameters
   // ==========================================================================
   // verilog_format: off
-  localparam int LOOP_NUM      = 3;
-  localparam int LOOP_SKEW     = 0;
-  localparam int LOOP_OFS      = 1;
-  localparam int LOOP_GAIN     = 2;
-  localparam int RUN_W         = 4;
   localparam int GEAR_MAX      = (1 << GEAR_W) - 1;
-  localparam int GEAR_RUN_W    = RUN_W + GEAR_MAX;
-  localparam int AGREE_MAX     = 15;
-  localparam int GROWTH_MAX    = 7;
+  localparam int GEAR_RUN_W    = RUN_LEN_W + GEAR_MAX;
+  localparam int AGREE_MAX     = (1 << SHIFT_W) - 1;
+  localparam int GROWTH_MAX    = (1 << GROWTH_W) - 1;
   localparam int BOUND_W       = NORM_W + AGREE_MAX;
   localparam int GROWN_W       = RES_W + GROWTH_MAX;
   localparam int DIFF_W        = RES_W + 1;
@@ -74,8 +69,7 @@ module skw_supervisor
   localparam int POWER_EXP_MIN = -(LOG2_L_MAX + $clog2(M));
   // verilog_format: on
 
-  // DIAG_POWER shows EP as a two's complement field of EXP_W bits, which must
-  // hold every EP from -(LOG2_L_MAX + log2 M) to 2N + 2
+  // power exponent range within DIAG_POWER
   if ((POWER_EXP_MAX >= (1 << (EXP_W - 1))) || (POWER_EXP_MIN < -(1 << (EXP_W - 1))))
   begin : g_power_exp_error
     $fatal(1, "power exponent range exceeds %0d bits", EXP_W);
@@ -125,9 +119,9 @@ module skw_supervisor
   // ==========================================================================
   // Reject causes
   // ==========================================================================
-  // The comparisons are registered in every clock. Each window result is
-  // stable from 8 clocks before the decision, so the decision reads current
-  // flags. The rotation fault alone is taken live in the decision clock.
+  // The compares are registered in every clock, which is safe because each
+  // result is stable from 8 clocks before the decision. The rotation fault
+  // alone is taken live in the decision clock.
   logic signed [POWER_EXP_W-1:0] power_min;
   logic                          low_power;
   logic                          clip_excess;
@@ -169,13 +163,13 @@ module skw_supervisor
   logic      [LOOP_NUM-1:0][       1:0][NORM_W-1:0] bound_low_q;
   logic      [LOOP_NUM-1:0]                         agree_q;
 
-  // the entries of the two other rates, read before this window writes its own
+  // entries of the two other rates
   assign rate          = sched_loop_window_q.rate;
   assign other_rate[0] = (rate == RATE_W'(0)) ? RATE_W'(1) : RATE_W'(0);
   assign other_rate[1] = (rate == RATE_W'(2)) ? RATE_W'(1) : RATE_W'(2);
   assign history_valid = sched_loop_window_q.restart ? '0 : history_valid_q;
 
-  // each entry's norm shifted left by AGREE_SHIFT, kept as overflow and low word
+  // entry norm << AGREE_SHIFT as overflow and low word
   for (genvar l = 0; l < LOOP_NUM; l++) begin : g_agree_loop
     logic [1:0] bound_ok;
 
@@ -186,14 +180,9 @@ module skw_supervisor
       assign bound_ok[k] = history_valid[other_rate[k]] &&
           (bound_over_q[l][k] || (norm_now[l] <= bound_low_q[l][k]));
 
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          bound_over_q[l][k] <= 1'b0;
-          bound_low_q[l][k]  <= '0;
-        end else begin
-          bound_over_q[l][k] <= |bound[BOUND_W-1:NORM_W];
-          bound_low_q[l][k]  <= bound[NORM_W-1:0];
-        end
+      always_ff @(posedge clk_i) begin
+        bound_over_q[l][k] <= |bound[BOUND_W-1:NORM_W];
+        bound_low_q[l][k]  <= bound[NORM_W-1:0];
       end
     end
 
@@ -225,40 +214,29 @@ module skw_supervisor
   assign ref_grown = GROWN_W'(ref_q) << cfg.growth_shift;
 
   // REF << GROWTH_SHIFT and RES - REF
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ref_grown_over_q <= 1'b0;
-      ref_grown_low_q  <= '0;
-      ref_diff_q       <= '0;
-    end else begin
-      ref_grown_over_q <= |ref_grown[GROWN_W-1:RES_W];
-      ref_grown_low_q  <= ref_grown[RES_W-1:0];
-      ref_diff_q       <= $signed({1'b0, residue}) - $signed({1'b0, ref_q});
-    end
+  always_ff @(posedge clk_i) begin
+    ref_grown_over_q <= |ref_grown[GROWN_W-1:RES_W];
+    ref_grown_low_q  <= ref_grown[RES_W-1:0];
+    ref_diff_q       <= $signed({1'b0, residue}) - $signed({1'b0, ref_q});
   end
 
-  // jump, good and not-below flags and the shifted difference
+  // jump, good and not-below flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       res_jump_q      <= 1'b0;
       res_good_q      <= 1'b0;
       res_not_below_q <= 1'b0;
-      ref_step_q      <= '0;
     end else begin
       res_jump_q      <= !ref_grown_over_q && (residue > ref_grown_low_q);
       res_good_q      <= ({1'b0, residue} <= {ref_q, 1'b0});
       res_not_below_q <= !ref_diff_q[DIFF_W-1];
-      ref_step_q      <= RES_W'(ref_diff_q >>> cfg.ref_shift);
     end
   end
 
   // REF + ((RES - REF) >>> REF_SHIFT) lies between REF and RES, so it fits RES_W
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ref_average_q <= '0;
-    end else begin
-      ref_average_q <= ref_q + ref_step_q;
-    end
+  always_ff @(posedge clk_i) begin
+    ref_step_q    <= RES_W'(ref_diff_q >>> cfg.ref_shift);
+    ref_average_q <= ref_q + ref_step_q;
   end
 
   // ==========================================================================
@@ -274,18 +252,13 @@ module skw_supervisor
 
   assign res_bound = BOUND_W'(residue) << cfg.agree_shift;
 
-  // RES << AGREE_SHIFT, kept as overflow and low word
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      res_bound_over_q <= 1'b0;
-      res_bound_low_q  <= '0;
-    end else begin
-      res_bound_over_q <= |res_bound[BOUND_W-1:NORM_W];
-      res_bound_low_q  <= res_bound[NORM_W-1:0];
-    end
+  // RES << AGREE_SHIFT as overflow and low word
+  always_ff @(posedge clk_i) begin
+    res_bound_over_q <= |res_bound[BOUND_W-1:NORM_W];
+    res_bound_low_q  <= res_bound[NORM_W-1:0];
   end
 
-  // skew norm of each other rate within RES << AGREE_SHIFT
+  // other skew norms within the bound
   for (genvar k = 0; k < 2; k++) begin : g_res_other
     assign res_bound_ok[k] = res_bound_over_q ||
         (history_norm_q[other_rate[k]][LOOP_SKEW] <= res_bound_low_q);
@@ -319,15 +292,10 @@ module skw_supervisor
   assign gear_run_base = sched_loop_window_q.step_changed ? '0 : gear_run_q;
   assign gear_limit    = GEAR_RUN_W'(cfg.gear_run) << gear_base;
 
-  // GEAR_RUN << gear and the run after one more counted window
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gear_limit_q <= '0;
-      gear_count_q <= '0;
-    end else begin
-      gear_limit_q <= gear_limit;
-      gear_count_q <= {1'b0, gear_run_base} + 1'b1;
-    end
+  // limit and run after one more window
+  always_ff @(posedge clk_i) begin
+    gear_limit_q <= gear_limit;
+    gear_count_q <= {1'b0, gear_run_base} + 1'b1;
   end
 
   // run at its limit
@@ -364,7 +332,7 @@ module skw_supervisor
   assign hold         = accepted ? ~agree_q : '0;
   assign loops_open   = accepted && !reg_store_load_pending && !cfg.freeze && any_loop_en;
 
-  // loops that would apply before the saturation check, and those it holds
+  // apply or hold on saturation
   assign apply_ready  = (loops_open ? loop_en : '0) & agree_q;
   assign apply_held   = apply_ready & store_sup_saturate;
   assign apply        = apply_ready & ~store_sup_saturate;
@@ -376,14 +344,14 @@ module skw_supervisor
   logic [     RES_W-1:0] ref_next;
   logic                  ref_valid_q;
   logic                  ref_valid_next;
-  logic [     RUN_W-1:0] good_run_q;
-  logic [     RUN_W-1:0] good_run_next;
-  logic [     RUN_W-1:0] growth_run_q;
-  logic [     RUN_W-1:0] growth_run_next;
+  logic [ RUN_LEN_W-1:0] good_run_q;
+  logic [ RUN_LEN_W-1:0] good_run_next;
+  logic [ RUN_LEN_W-1:0] growth_run_q;
+  logic [ RUN_LEN_W-1:0] growth_run_next;
   logic [GEAR_RUN_W-1:0] gear_run_next;
   logic [    GEAR_W-1:0] gear_next;
-  logic [       RUN_W:0] good_count;
-  logic [       RUN_W:0] growth_count;
+  logic [   RUN_LEN_W:0] good_count;
+  logic [   RUN_LEN_W:0] growth_count;
   logic [      GEAR_W:0] shift_sum;
   logic                  growth;
   logic                  snapshot;
@@ -415,13 +383,13 @@ module skw_supervisor
       end else begin
         // good run and snapshot
         snapshot        = res_good_q && (good_count >= {1'b0, cfg.snap_run});
-        good_run_next   = snapshot ? '0 : good_count[RUN_W-1:0];
+        good_run_next   = snapshot ? '0 : good_count[RUN_LEN_W-1:0];
 
         // growth run and rollback
         rollback        = growth && (growth_count >= {1'b0, cfg.roll_run});
-        growth_run_next = rollback ? '0 : growth_count[RUN_W-1:0];
+        growth_run_next = rollback ? '0 : growth_count[RUN_LEN_W-1:0];
 
-        // gear run and gear, left alone by a growth window
+        // gear run and gear
         if (!growth && res_not_below_q) begin
           if (gear_reach_q) begin
             gear_run_next = '0;
@@ -473,9 +441,9 @@ module skw_supervisor
   // ==========================================================================
   // Agreement history
   // ==========================================================================
-  // An accepted window writes its entry whatever the loop enables, FREEZE and
-  // a pending load. A rollback, a carried-out load and a settings change
-  // clear every entry.
+  // An accepted window writes its entry even under FREEZE, a pending load or
+  // disabled loops. A rollback, a carried-out load and a settings change clear
+  // every entry.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       history_valid_q <= '0;
@@ -494,10 +462,9 @@ module skw_supervisor
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      history_norm_q <= '0;
-    end else if (sched_store_decide && accepted) begin
+  // Entries need no reset because every use is qualified by the valid flags.
+  always_ff @(posedge clk_i) begin
+    if (sched_store_decide && accepted) begin
       for (int r = 0; r < RATE_NUM; r++) begin
         if (rate == RATE_W'(r)) begin
           history_norm_q[r] <= norm_now;

@@ -63,9 +63,6 @@ module skw_cover
   localparam int TONE_RUN       = 64;
   localparam int TONE_RUN_W     = $clog2(TONE_RUN + 1);
   localparam int GROUP_LANES    = M / 2;
-  localparam int LOOP_SKEW      = 0;
-  localparam int LOOP_OFS       = 1;
-  localparam int LOOP_GAIN      = 2;
   localparam int HELD_MAX       = 4;
   // verilog_format: on
 

@@ -18,7 +18,7 @@ module skw_supervisor_checker
     input logic                           cap_sup_stats_valid,
     input logic                           solver_sup_done_q,
     input logic                           og_sup_done_q,
-    input logic          [           2:0] store_sup_saturate,
+    input logic          [  LOOP_NUM-1:0] store_sup_saturate,
     input skw_decision_t                  sup_store_decision_q,
     input logic          [    GEAR_W-1:0] sup_solver_gear,
     input logic                           sup_solver_applied,
@@ -186,11 +186,11 @@ module skw_supervisor_checker
 
   a_saturated_loop_still :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_window_done |-> !($past(
-      store_sup_saturate[0]
+      store_sup_saturate[LOOP_SKEW]
   ) && sup_store_decision_q.skew) && !($past(
-      store_sup_saturate[1]
+      store_sup_saturate[LOOP_OFS]
   ) && sup_store_decision_q.ofs) && !($past(
-      store_sup_saturate[2]
+      store_sup_saturate[LOOP_GAIN]
   ) && sup_store_decision_q.gain))
   else report_failure("supervisor: saturating update applied");
 

@@ -18,6 +18,7 @@ sources=(
   rtl/skw_pkg.sv
   rtl/skw_reset_sync.sv
   rtl/skw_regfile_counters.sv
+  rtl/skw_regfile_decode.sv
   rtl/skw_regfile.sv
   rtl/skw_coef_store.sv
   rtl/skw_coef_banks.sv
@@ -29,7 +30,7 @@ sources=(
 
 cd "$root" || exit 1
 if ! verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps --x-initial unique --x-assign unique \
-    -CFLAGS -O0 -j "$(nproc)" --top-module skw_regs_tb -GM="$m" -GN="$n" \
+    -CFLAGS -O0 -j 2 --top-module skw_regs_tb -GM="$m" -GN="$n" \
     -Mdir "$build/obj" -o Vskw_regs_tb "${sources[@]}" > "$build/build.log" 2>&1; then
   tail -40 "$build/build.log"
   echo "regs: build failed"
