@@ -30,16 +30,17 @@ cover: depth 16
 smtbmc bitwuzla
 
 [script]
-zero_sum: read_slang skw_pkg.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=4 -G N=10 -G SOLVER_FEED=0 -G GROUP=0 --top skw_store_formal
-whole: read_slang skw_pkg.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=4 -G N=10 -G SOLVER_FEED=0 -G GROUP=1 --top skw_store_formal
-sums: read_slang skw_pkg.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=4 -G N=10 -G SOLVER_FEED=0 -G GROUP=2 --top skw_store_formal
-freeze: read_slang skw_pkg.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=4 -G N=10 -G SOLVER_FEED=0 -G GROUP=3 --top skw_store_formal
-update: read_slang skw_pkg.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=2 -G N=10 -G SOLVER_FEED=1 -G GROUP=4 --top skw_store_formal
-cover: read_slang skw_pkg.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=2 -G N=10 -G SOLVER_FEED=1 -G GROUP=4 --top skw_store_formal
+zero_sum: read_slang skw_pkg.sv skw_leading_one.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=4 -G N=10 -G SOLVER_FEED=0 -G GROUP=0 --top skw_store_formal
+whole: read_slang skw_pkg.sv skw_leading_one.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=4 -G N=10 -G SOLVER_FEED=0 -G GROUP=1 --top skw_store_formal
+sums: read_slang skw_pkg.sv skw_leading_one.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=4 -G N=10 -G SOLVER_FEED=0 -G GROUP=2 --top skw_store_formal
+freeze: read_slang skw_pkg.sv skw_leading_one.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=4 -G N=10 -G SOLVER_FEED=0 -G GROUP=3 --top skw_store_formal
+update: read_slang skw_pkg.sv skw_leading_one.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=2 -G N=10 -G SOLVER_FEED=1 -G GROUP=4 --top skw_store_formal
+cover: read_slang skw_pkg.sv skw_leading_one.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=2 -G N=10 -G SOLVER_FEED=1 -G GROUP=4 --top skw_store_formal
 prep -top skw_store_formal
 
 [files]
 ../rtl/skw_pkg.sv
+../rtl/skw_leading_one.sv
 ../rtl/skw_split_mac.sv
 ../rtl/skw_solver.sv
 ../rtl/skw_coef_store.sv

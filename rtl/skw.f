@@ -21,6 +21,7 @@ rtl/skw_regfile_decode.sv
 rtl/skw_regfile.sv
 rtl/skw_mitchell_mult.sv
 rtl/skw_corr_bank.sv
+rtl/skw_leading_one.sv
 rtl/skw_split_mac.sv
 rtl/skw_solver.sv
 rtl/skw_supervisor.sv

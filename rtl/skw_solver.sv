@@ -52,15 +52,25 @@ module skw_solver
   localparam int DIR_LO_W    = DIR_W / 2;
   localparam int DSUM_W      = DIR_W + DIR_W + LM + 1;
   localparam int PREP_STAGES = 2;
+  localparam int DERIV_POS_W = $clog2(DERIV_W - 1);
 
   localparam logic [RES_W-1:0] RES_MAX = '1;
   // verilog_format: on
 
+  if (DERIV_W > (1 << EXP_W)) begin : g_exponent_error
+    $fatal(1, "skw_solver: EXP_W %0d cannot hold clog2 of a %0d-bit sum", EXP_W, DERIV_W);
+  end
+
+  // saturation inputs within WIDE_W
+  if (V_W > WIDE_W || RHO_W > WIDE_W) begin : g_saturate_error
+    $fatal(1, "skw_solver: V_W %0d or RHO_W %0d exceeds WIDE_W %0d", V_W, RHO_W, WIDE_W);
+  end
+
   // ==========================================================================
   // Scaling and saturation
   // ==========================================================================
-  // e * 2^PRE_SHIFT shifted right by amount, so that amount = k gives
-  // e >>> sh0 and amount = k + step gives e >>> sh for every k
+  // sh0 and sh can be negative. Shifting e * 2^PRE_SHIFT right by k or
+  // k + step gives both as right shifts.
   function automatic logic signed [WIDE_W-1:0] scale(input logic [DIFF_W-1:0] diff,
                                                      input logic [AMOUNT_W-1:0] amount);
     logic signed [WIDE_W-1:0] wide;
@@ -68,28 +78,17 @@ module skw_solver
     return wide >>> amount;
   endfunction
 
-  function automatic logic [E_W-1:0] saturate_e(input logic signed [WIDE_W-1:0] value);
-    logic fits;
-    fits = (value[WIDE_W-1:E_W-1] == '0) || (value[WIDE_W-1:E_W-1] == '1);
-    return fits ? value[E_W-1:0] : {value[WIDE_W-1], {(E_W - 1) {!value[WIDE_W-1]}}};
-  endfunction
-
-  function automatic logic [RHO_W-1:0] saturate_rho(input logic signed [WIDE_W-1:0] value);
-    logic fits;
-    fits = (value[WIDE_W-1:RHO_W-1] == '0) || (value[WIDE_W-1:RHO_W-1] == '1);
-    return fits ? value[RHO_W-1:0] : {value[WIDE_W-1], {(RHO_W - 1) {!value[WIDE_W-1]}}};
-  endfunction
-
-  function automatic logic [DIR_W-1:0] saturate_dir(input logic [RHO_W-1:0] value);
-    logic fits;
-    fits = (value[RHO_W-1:DIR_W-1] == '0) || (value[RHO_W-1:DIR_W-1] == '1);
-    return fits ? value[DIR_W-1:0] : {value[RHO_W-1], {(DIR_W - 1) {!value[RHO_W-1]}}};
-  endfunction
-
-  function automatic logic [TAU_UPD_W-1:0] saturate_update(input logic [V_W-1:0] value);
-    logic fits;
-    fits = (value[V_W-1:TAU_UPD_W-1] == '0) || (value[V_W-1:TAU_UPD_W-1] == '1);
-    return fits ? value[TAU_UPD_W-1:0] : {value[V_W-1], {(TAU_UPD_W - 1) {!value[V_W-1]}}};
+  // saturation to width bits, sign-extended
+  function automatic logic signed [WIDE_W-1:0] saturate(input logic signed [WIDE_W-1:0] value,
+                                                        input int width);
+    logic signed [WIDE_W-1:0] high;
+    logic signed [WIDE_W-1:0] limit;
+    high  = value >>> (width - 1);
+    limit = (WIDE_W'(1) <<< (width - 1)) - WIDE_W'(1);
+    if ((high == '0) || (high == '1)) begin
+      return value;
+    end
+    return value[WIDE_W-1] ? ~limit : limit;
   endfunction
 
   // ==========================================================================
@@ -129,36 +128,25 @@ module skw_solver
   // ==========================================================================
   // Derivative exponent and shift amounts
   // ==========================================================================
-  // clog2(S) is the position of the leading one, plus one when any lower bit
-  // is set, which needs no decrement of S.
-  logic               deriv_pos;
-  logic [DERIV_W-1:0] deriv_above;
-  logic [  EXP_W-1:0] deriv_floor;
-  logic               deriv_lower;
-  logic [ STEP_W-1:0] skew_shift;
-  logic [ STEP_W-1:0] skew_shift_max;
-  logic [   STEP_W:0] step_sum;
-  logic [ STEP_W-1:0] step;
+  // clog2(S) is the leading one plus one when a lower bit is set, so S needs
+  // no decrement.
+  logic                   deriv_pos;
+  logic [DERIV_POS_W-1:0] deriv_floor;
+  logic                   deriv_lower;
+  logic [     STEP_W-1:0] skew_shift;
+  logic [     STEP_W-1:0] skew_shift_max;
+  logic [       STEP_W:0] step_sum;
+  logic [     STEP_W-1:0] step;
 
   assign deriv_pos = !corr_solver_deriv_q[DERIV_W-1] && (corr_solver_deriv_q != '0);
 
-  always_comb begin
-    deriv_above[DERIV_W-1] = 1'b0;
-    for (int i = DERIV_W - 2; i >= 0; i--) begin
-      deriv_above[i] = deriv_above[i+1] || corr_solver_deriv_q[i+1];
-    end
-  end
-
-  always_comb begin
-    deriv_floor = '0;
-    for (int i = 0; i < DERIV_W - 1; i++) begin
-      if (corr_solver_deriv_q[i]) begin
-        deriv_floor = EXP_W'(i);
-      end
-    end
-  end
-
-  assign deriv_lower = |(corr_solver_deriv_q & deriv_above);
+  skw_leading_one #(
+      .WIDTH(DERIV_W - 1)
+  ) u_deriv_log (
+      .value_i   (corr_solver_deriv_q[DERIV_W-2:0]),
+      .position_o(deriv_floor),
+      .lower_o   (deriv_lower)
+  );
 
   // min(SKEW_SHIFT + gear, SKEW_SHIFT_MAX)
   assign skew_shift = sched_loop_window_q.loop.skew_shift;
@@ -182,7 +170,7 @@ module skw_solver
 
   always_ff @(posedge clk_i) begin
     if (start) begin
-      floor_q <= deriv_pos ? deriv_floor : '0;
+      floor_q <= deriv_pos ? EXP_W'(deriv_floor) : '0;
       lower_q <= deriv_pos && deriv_lower;
       step_q  <= step;
     end
@@ -225,7 +213,7 @@ module skw_solver
     assign high_sum = minuend[DIFF_W-1:DIFF_LO_W] + subtrahend[DIFF_W-1:DIFF_LO_W] +
         DIFF_HI_W'(diff_carry_q[m]);
 
-    // the sums stay stable until the next window, so the upper half reads them again
+    // The sums hold until the next window, so the upper half reads them again.
     always_ff @(posedge clk_i) begin
       if (start) begin
         diff_lo_q[m]    <= low_sum[DIFF_LO_W-1:0];
@@ -243,8 +231,8 @@ module skw_solver
   // ==========================================================================
   // Circulant product sequence
   // ==========================================================================
-  // Update m pairs E(m+d) with E(m-d) for d = 0 to M/2, one product per clock.
-  // Distances 0 and M/2 name one entry twice and take it once.
+  // Entry m pairs E(m+d) with E(m-d) for d = 0 to M/2. Distances 0 and M/2
+  // name one entry twice and take it once.
   logic [  TERMS-1:0][U_W-1:0] upinv;
   logic                        prod_run_q;
   logic [INDEX_W-1:0]          prod_m_q;
@@ -314,7 +302,7 @@ module skw_solver
     end
   end
 
-  // shift by sh and saturate to E_W bits
+  // scale and saturate
   logic                      scale_valid_q;
   logic                      scale_first_q;
   logic                      scale_last_q;
@@ -339,8 +327,8 @@ module skw_solver
       scale_single_q <= read_single_q;
       scale_index_q  <= read_index_q;
       scale_upinv_q  <= read_upinv_q;
-      scale_a_q      <= saturate_e(scale(read_diff_a_q, e_amount_q));
-      scale_b_q      <= saturate_e(scale(read_diff_b_q, e_amount_q));
+      scale_a_q      <= E_W'(saturate(scale(read_diff_a_q, e_amount_q), E_W));
+      scale_b_q      <= E_W'(saturate(scale(read_diff_b_q, e_amount_q), E_W));
     end
   end
 
@@ -375,10 +363,10 @@ module skw_solver
     end
   end
 
-  // product with U and sum over the distances
-  logic               acc_done_q;
-  logic [INDEX_W-1:0] acc_index_q;
-  logic [    V_W-1:0] acc_sum;
+  // U product over the distances
+  logic               full_valid_q;
+  logic [INDEX_W-1:0] full_index_q;
+  logic [    V_W-1:0] full_q;
 
   skw_split_mac #(
       .A_W   (U_W),
@@ -396,41 +384,31 @@ module skw_solver
       .tag_i  (pair_index_q),
       .a_i    (pair_upinv_q),
       .b_i    (pair_q),
-      .done_q (acc_done_q),
-      .tag_q  (acc_index_q),
-      .sum_o  (acc_sum)
+      .done_q (full_valid_q),
+      .tag_q  (full_index_q),
+      .sum_q  (full_q)
   );
 
-  // registered entry sum
-  logic               full_valid_q;
-  logic [INDEX_W-1:0] full_index_q;
-  logic [    V_W-1:0] full_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      full_valid_q <= 1'b0;
-    end else begin
-      full_valid_q <= acc_done_q && !start;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (acc_done_q) begin
-      full_index_q <= acc_index_q;
-      full_q       <= acc_sum;
-    end
-  end
-
   // saturated update entry
+  logic [TAU_UPD_W-1:0] update_entry;
+
+  assign update_entry = TAU_UPD_W'(saturate(WIDE_W'($signed(full_q)), TAU_UPD_W));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      solver_store_update_q <= '0;
-      prod_finished_q       <= 1'b0;
+      prod_finished_q <= 1'b0;
     end else if (start) begin
       prod_finished_q <= 1'b0;
     end else if (full_valid_q) begin
-      solver_store_update_q[full_index_q] <= saturate_update(full_q);
-      prod_finished_q                     <= (full_index_q == INDEX_W'(M - 1));
+      prod_finished_q <= (full_index_q == INDEX_W'(M - 1));
+    end
+  end
+
+  // Every entry is rewritten before done rises and the vector is used only
+  // under done, so these flops carry no reset.
+  always_ff @(posedge clk_i) begin
+    if (full_valid_q && !start) begin
+      solver_store_update_q[full_index_q] <= update_entry;
     end
   end
 
@@ -499,11 +477,11 @@ module skw_solver
       rho_first_q       <= rho_read_first_q;
       rho_last_q        <= rho_read_last_q;
       rho_entry_index_q <= rho_read_index_q;
-      rho_q             <= saturate_rho(scale(rho_read_diff_q, rho_amount_q));
+      rho_q             <= RHO_W'(saturate(scale(rho_read_diff_q, rho_amount_q), RHO_W));
     end
   end
 
-  // magnitude, 16-bit residue entry and the last applied entry
+  // magnitude and direction operands
   logic [    M-1:0][DIR_W-1:0] rho_current_q;
   logic [    M-1:0][DIR_W-1:0] rho_applied_q;
   logic                        mag_valid_q;
@@ -513,8 +491,10 @@ module skw_solver
   logic [DIR_W-1:0]            mag_rho_q;
   logic [DIR_W-1:0]            mag_applied_q;
   logic [RHO_W-1:0]            rho_negated;
+  logic [DIR_W-1:0]            rho_entry;
 
   assign rho_negated = RHO_W'(0) - rho_q;
+  assign rho_entry   = DIR_W'(saturate(WIDE_W'($signed(rho_q)), DIR_W));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -529,18 +509,18 @@ module skw_solver
       mag_first_q   <= rho_first_q;
       mag_last_q    <= rho_last_q;
       mag_q         <= rho_q[RHO_W-1] ? rho_negated : rho_q;
-      mag_rho_q     <= saturate_dir(rho_q);
+      mag_rho_q     <= rho_entry;
       mag_applied_q <= rho_applied_q[rho_entry_index_q];
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rho_valid_q) begin
-      rho_current_q[rho_entry_index_q] <= saturate_dir(rho_q);
+      rho_current_q[rho_entry_index_q] <= rho_entry;
     end
   end
 
-  // an applied window's vector becomes the reference of the direction product
+  // applied vector as reference
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rho_applied_q <= '0;
@@ -564,9 +544,9 @@ module skw_solver
     end
   end
 
-  // direction product with the applied vector
+  // direction product
   logic              dir_done_q;
-  logic [DSUM_W-1:0] dir_sum;
+  logic [DSUM_W-1:0] dir_sum_q;
 
   skw_split_mac #(
       .A_W   (DIR_W),
@@ -589,7 +569,7 @@ module skw_solver
       // verilator lint_off PINCONNECTEMPTY
       .tag_q  (),
       // verilator lint_on PINCONNECTEMPTY
-      .sum_o  (dir_sum)
+      .sum_q  (dir_sum_q)
   );
 
   // D > 0
@@ -600,7 +580,7 @@ module skw_solver
     end else if (start) begin
       rho_finished_q <= 1'b0;
     end else if (dir_done_q) begin
-      solver_sup_dir_pos_q <= !dir_sum[DSUM_W-1] && (dir_sum != '0);
+      solver_sup_dir_pos_q <= !dir_sum_q[DSUM_W-1] && (dir_sum_q != '0);
       rho_finished_q       <= 1'b1;
     end
   end

@@ -20,7 +20,7 @@ module skw_split_mac #(
     input  logic [  B_W-1:0] b_i,
     output logic             done_q,
     output logic [TAG_W-1:0] tag_q,
-    output logic [SUM_W-1:0] sum_o
+    output logic [SUM_W-1:0] sum_q
 );
 
   // ==========================================================================
@@ -34,10 +34,17 @@ module skw_split_mac #(
   localparam int ACC_HI_W  = PROD_HI_W + GROW_W;
   localparam int ACC_LO_W  = PROD_LO_W + GROW_W;
   localparam int UPPER_W   = ACC_HI_W + 1;
+  localparam int PART_MAX  = 16 * 9;
   // verilog_format: on
 
+  // A partial product is a whole multiply in one stage, so its array is
+  // capped at the size of a 16 x 9 product.
+  if (A_W * B_HI_W > PART_MAX || A_W * (B_LO_W + 1) > PART_MAX) begin : g_part_error
+    $fatal(1, "skw_split_mac: a partial product array exceeds %0d bits", PART_MAX);
+  end
+
   // ==========================================================================
-  // Partial products, the multiply's first stage
+  // Partial products
   // ==========================================================================
   // The low part gets a zero sign bit, so both partial products are signed
   // and need no correction term.
@@ -74,8 +81,10 @@ module skw_split_mac #(
   end
 
   // ==========================================================================
-  // Accumulation of both partial products, the multiply's second stage
+  // Accumulation
   // ==========================================================================
+  logic                       acc_done_q;
+  logic        [   TAG_W-1:0] acc_tag_q;
   logic signed [ACC_HI_W-1:0] acc_hi_q;
   logic signed [ACC_LO_W-1:0] acc_lo_q;
   logic signed [ACC_HI_W-1:0] acc_hi_base;
@@ -86,27 +95,41 @@ module skw_split_mac #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      done_q <= 1'b0;
+      acc_done_q <= 1'b0;
     end else begin
-      done_q <= prod_valid_q && prod_last_q && !flush_i;
+      acc_done_q <= prod_valid_q && prod_last_q && !flush_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (prod_valid_q) begin
-      tag_q    <= prod_tag_q;
-      acc_hi_q <= acc_hi_base + ACC_HI_W'(prod_hi_q);
-      acc_lo_q <= acc_lo_base + ACC_LO_W'(prod_lo_q);
+      acc_tag_q <= prod_tag_q;
+      acc_hi_q  <= acc_hi_base + ACC_HI_W'(prod_hi_q);
+      acc_lo_q  <= acc_lo_base + ACC_LO_W'(prod_lo_q);
     end
   end
 
   // ==========================================================================
   // Recombination
   // ==========================================================================
-  // sum = acc_hi * 2^B_LO_W + acc_lo, whose low bits pass through
+  // acc_hi * 2^B_LO_W + acc_lo, low bits passed through
   logic signed [UPPER_W-1:0] upper;
 
   assign upper = UPPER_W'(acc_hi_q) + UPPER_W'(acc_lo_q >>> B_LO_W);
-  assign sum_o = {upper, acc_lo_q[B_LO_W-1:0]};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_q <= 1'b0;
+    end else begin
+      done_q <= acc_done_q && !flush_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (acc_done_q) begin
+      tag_q <= acc_tag_q;
+      sum_q <= {upper, acc_lo_q[B_LO_W-1:0]};
+    end
+  end
 
 endmodule

@@ -4,9 +4,10 @@
 module skw_solver_checker
   import skw_pkg::*;
 #(
-    parameter int M       = 16,
-    parameter int CORR_W  = 42,
-    parameter int DERIV_W = 50
+    parameter  int M       = 16,
+    parameter  int CORR_W  = 42,
+    parameter  int DERIV_W = 50,
+    localparam int INDEX_W = $clog2(M)
 ) (
     input logic                              clk_i,
     input logic                              rst_ni,
@@ -26,7 +27,9 @@ module skw_solver_checker
     input logic                              pair_last_q,
     input logic                              mag_valid_q,
     input logic                              mag_first_q,
-    input logic                              mag_last_q
+    input logic                              mag_last_q,
+    input logic                              full_valid_q,
+    input logic [INDEX_W-1:0]                full_index_q
 );
   import skw_tb_report_pkg::report_failure;
 
@@ -188,6 +191,26 @@ module skw_solver_checker
     solver_sup_done_q |-> int'(solver_sup_deriv_exp_q) < DERIV_W)
   else report_failure("solver: exponent beyond the derivative sum width");
 
+  // ==========================================================================
+  // Update entries written before use
+  // ==========================================================================
+  // The update flops carry no reset, so every entry must be written after
+  // the latch before done rises.
+  logic [M-1:0] written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q <= '0;
+    end else if (corr_solver_valid_q) begin
+      written_q <= '0;
+    end else if (full_valid_q) begin
+      written_q[full_index_q] <= 1'b1;
+    end
+  end
+
+  a_update_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) solver_sup_done_q |-> &written_q)
+  else report_failure("solver: done with an update entry not written since the latch");
 
 endmodule
 
@@ -214,5 +237,7 @@ bind skw_solver skw_solver_checker #(
     .pair_last_q           (pair_last_q),
     .mag_valid_q           (mag_valid_q),
     .mag_first_q           (mag_first_q),
-    .mag_last_q            (mag_last_q)
+    .mag_last_q            (mag_last_q),
+    .full_valid_q          (full_valid_q),
+    .full_index_q          (full_index_q)
 );

@@ -18,6 +18,7 @@ build=$(cd "$build" && pwd)
 sources=(
   rtl/skw_lint.vlt
   rtl/skw_pkg.sv
+  rtl/skw_leading_one.sv
   rtl/skw_split_mac.sv
   rtl/skw_solver.sv
   rtl/skw_coef_store.sv
