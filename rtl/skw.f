@@ -8,6 +8,9 @@ rtl/skw_coef_rotate.sv
 rtl/skw_csa_tree.sv
 rtl/skw_csa_fir.sv
 rtl/skw_csa_mult.sv
+rtl/skw_frame_delay.sv
+rtl/skw_sample_window.sv
+rtl/skw_product_subtract.sv
 rtl/skw_capture.sv
 rtl/skw_sched.sv
 rtl/skw_og_stats.sv

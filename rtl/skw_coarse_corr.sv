@@ -30,14 +30,12 @@ module skw_coarse_corr
   localparam int LM         = $clog2(M);
   localparam int HALF       = (HC_TAPS - 1) / 2;
   localparam int AHEAD      = (HALF + M - 1) / M;
-  localparam int CENTER     = AHEAD * M;
-  localparam int NEWEST     = 2 * AHEAD * M;
-  localparam int OLDEST     = CENTER - HALF;
   localparam int PAIR_W     = Y_W + 1;
   localparam int CORR_SHIFT = HC_FRAC + TAU1_FRAC;
+  localparam int COEF_W     = $bits(hc_coef(0));
   // verilog_format: on
 
-  typedef logic [HALF-1:0][31:0] coef_list_t;
+  typedef logic [HALF-1:0][COEF_W-1:0] coef_list_t;
 
   function automatic coef_list_t pair_coefs();
     coef_list_t coefs;
@@ -54,7 +52,7 @@ module skw_coarse_corr
 
   localparam int C_W = $clog2(coef_abs_sum()) + Y_W;
 
-  // bound of |yc| for any y and tau1 of their formats
+  // bound of |yc| over all inputs
   function automatic longint yc_bound();
     longint c_bound;
     c_bound = longint'(coef_abs_sum()) <<< (Y_W - 1);
@@ -82,30 +80,35 @@ module skw_coarse_corr
   // ==========================================================================
   skw_frame_t [COARSE_LATENCY:0] frame_pipe;
 
-  assign frame_pipe[0] = og_coarse_frame_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frame_pipe[COARSE_LATENCY:1] <= '0;
-    end else begin
-      frame_pipe[COARSE_LATENCY:1] <= frame_pipe[COARSE_LATENCY-1:0];
-    end
-  end
+  skw_frame_delay #(
+      .DEPTH(COARSE_LATENCY)
+  ) u_frame_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .frame_i(og_coarse_frame_q),
+      .frame_o(frame_pipe)
+  );
 
   assign coarse_fine_frame_q = frame_pipe[COARSE_LATENCY];
 
   // ==========================================================================
   // Sample history and center samples
   // ==========================================================================
-  logic [NEWEST+M-1:OLDEST][Y_W-1:0] window;
-  logic [NEWEST-1:OLDEST][Y_W-1:0] history_q;
-  logic [COARSE_LATENCY:STAGE_PAIR][M-1:0][Y_W-1:0] y_pipe_q;
+  logic [             M+2*HALF-1:0][Y_W-1:0]          window;
+  logic [COARSE_LATENCY:STAGE_PAIR][  M-1:0][Y_W-1:0] y_pipe_q;
 
-  assign window = {og_coarse_y_q, history_q};
+  skw_sample_window #(
+      .M    (M),
+      .WIDTH(Y_W),
+      .HALF (HALF)
+  ) u_window (
+      .clk_i   (clk_i),
+      .sample_i(og_coarse_y_q),
+      .window_o(window)
+  );
 
   always_ff @(posedge clk_i) begin
-    history_q <= window[NEWEST+M-1:OLDEST+M];
-    y_pipe_q[STAGE_PAIR] <= window[CENTER+:M];
+    y_pipe_q[STAGE_PAIR] <= window[HALF+:M];
     y_pipe_q[COARSE_LATENCY:STAGE_PAIR+1] <= y_pipe_q[COARSE_LATENCY-1:STAGE_PAIR];
   end
 
@@ -114,8 +117,8 @@ module skw_coarse_corr
   // ==========================================================================
   // tau1 by position
   // ==========================================================================
-  logic [1:0][M-1:0][TAU1_W-1:0] bank_tau1;
-  logic [M-1:0][TAU1_W-1:0] tau1_q;
+  logic [  1:0][     M-1:0][TAU1_W-1:0] bank_tau1;
+  logic [M-1:0][TAU1_W-1:0]             tau1_q;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     for (genvar m = 0; m < M; m++) begin : g_entry
@@ -145,15 +148,11 @@ module skw_coarse_corr
     logic [YC_W-1:0]             product_sum_q;
     logic [YC_W-1:0]             product_carry_q;
     logic                        product_round_q;
-    logic [     3:0][  YC_W-1:0] combine_rows;
-    logic [YC_W-1:0]             combine_sum;
-    logic [YC_W-1:0]             combine_carry;
 
     // antisymmetric pre-add
     for (genvar k = 0; k < HALF; k++) begin : g_pair
       always_ff @(posedge clk_i) begin
-        pair_q[k] <= PAIR_W'($signed(window[CENTER+p+HALF-k])) -
-            PAIR_W'($signed(window[CENTER+p-HALF+k]));
+        pair_q[k] <= PAIR_W'($signed(window[p+2*HALF-k])) - PAIR_W'($signed(window[p+k]));
       end
     end
 
@@ -190,26 +189,18 @@ module skw_coarse_corr
     );
 
     // y minus the rounded product
-    // The negated product in carry-save form leaves 2 - r, which is {~r, r}.
-    assign combine_rows[0] = YC_W'({
-      ~y_pipe_q[STAGE_PRODUCT][p][Y_W-1], y_pipe_q[STAGE_PRODUCT][p][Y_W-2:0]
-    });
-    assign combine_rows[1] = ~product_sum_q;
-    assign combine_rows[2] = ~product_carry_q;
-    assign combine_rows[3] = -(YC_W'(1) << (Y_W - 1)) | YC_W'({~product_round_q, product_round_q});
-
-    skw_csa_tree #(
-        .ROWS (4),
-        .WIDTH(YC_W)
-    ) u_combine (
-        .rows_i (combine_rows),
-        .sum_o  (combine_sum),
-        .carry_o(combine_carry)
+    skw_product_subtract #(
+        .PRODUCTS(1),
+        .Y_W     (Y_W),
+        .OUT_W   (YC_W)
+    ) u_subtract (
+        .clk_i       (clk_i),
+        .y_i         (y_pipe_q[STAGE_PRODUCT][p]),
+        .sum_i       (product_sum_q),
+        .carry_i     (product_carry_q),
+        .round_i     (product_round_q),
+        .difference_q(coarse_fine_yc_q[p])
     );
-
-    always_ff @(posedge clk_i) begin
-      coarse_fine_yc_q[p] <= combine_sum + combine_carry;
-    end
   end
 
 endmodule

@@ -37,17 +37,15 @@ module skw_fine_corr
   localparam int B2       = h2_frac(M, N);
   localparam int HALF     = (H1 > H2) ? H1 : H2;
   localparam int AHEAD    = (HALF + M - 1) / M;
-  localparam int CENTER   = AHEAD * M;
-  localparam int NEWEST   = 2 * AHEAD * M;
-  localparam int OLDEST   = CENTER - HALF;
   localparam int PAIR_W   = YC_W + 1;
   localparam int SHIFT1   = B1 + TAU1_FRAC;
   localparam int SHIFT2   = B2 + TAU2_FRAC;
   localparam int YD_SHIFT = B1 + Y_FRAC;
+  localparam int COEF_W   = $bits(h1_coef(M, N, 0));
   // verilog_format: on
 
-  typedef logic [H1-1:0][31:0] first_list_t;
-  typedef logic [H2:0][31:0] second_list_t;
+  typedef logic [H1-1:0][COEF_W-1:0] first_list_t;
+  typedef logic [H2:0][COEF_W-1:0] second_list_t;
 
   function automatic first_list_t first_coefs();
     first_list_t coefs;
@@ -162,7 +160,8 @@ module skw_fine_corr
   // verilog_format: off
   localparam int FIRST_LEVELS  = tree_levels(first_rows());
   localparam int SECOND_LEVELS = tree_levels(second_rows());
-  localparam bit SPLIT         = (FIRST_LEVELS > FIR_LEVELS_MAX) || (SECOND_LEVELS > FIR_LEVELS_MAX);
+  localparam bit SPLIT         = (FIRST_LEVELS > FIR_LEVELS_MAX) ||
+                                 (SECOND_LEVELS > FIR_LEVELS_MAX);
   // verilog_format: on
 
   // verilog_format: off
@@ -175,18 +174,17 @@ module skw_fine_corr
   // ==========================================================================
   // Frame descriptors and delayed y
   // ==========================================================================
-  skw_frame_t [FINE_LATENCY:0] frame_pipe;
-  logic [STAGE_PRODUCT:1][M-1:0][Y_W-1:0] y_pipe_q;
+  skw_frame_t [ FINE_LATENCY:0]                 frame_pipe;
+  logic       [STAGE_PRODUCT:1][M-1:0][Y_W-1:0] y_pipe_q;
 
-  assign frame_pipe[0] = coarse_fine_frame_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frame_pipe[FINE_LATENCY:1] <= '0;
-    end else begin
-      frame_pipe[FINE_LATENCY:1] <= frame_pipe[FINE_LATENCY-1:0];
-    end
-  end
+  skw_frame_delay #(
+      .DEPTH(FINE_LATENCY)
+  ) u_frame_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .frame_i(coarse_fine_frame_q),
+      .frame_o(frame_pipe)
+  );
 
   always_ff @(posedge clk_i) begin
     y_pipe_q[1] <= coarse_fine_y_q;
@@ -198,22 +196,25 @@ module skw_fine_corr
   // ==========================================================================
   // Coarse-corrected sample history
   // ==========================================================================
-  logic [NEWEST+M-1:OLDEST][YC_W-1:0] window;
-  logic [  NEWEST-1:OLDEST][YC_W-1:0] history_q;
+  logic [M+2*HALF-1:0][YC_W-1:0] window;
 
-  assign window = {coarse_fine_yc_q, history_q};
-
-  always_ff @(posedge clk_i) begin
-    history_q <= window[NEWEST+M-1:OLDEST+M];
-  end
+  skw_sample_window #(
+      .M    (M),
+      .WIDTH(YC_W),
+      .HALF (HALF)
+  ) u_window (
+      .clk_i   (clk_i),
+      .sample_i(coarse_fine_yc_q),
+      .window_o(window)
+  );
 
   // ==========================================================================
   // tau1 and tau2 by position
   // ==========================================================================
   localparam int TAU_PAIR_W = TAU1_W + TAU2_W;
 
-  logic [1:0][M-1:0][TAU_PAIR_W-1:0] bank_tau;
-  logic [M-1:0][TAU_PAIR_W-1:0] tau_q;
+  logic [  1:0][         M-1:0][TAU_PAIR_W-1:0] bank_tau;
+  logic [M-1:0][TAU_PAIR_W-1:0]                 tau_q;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     for (genvar m = 0; m < M; m++) begin : g_entry
@@ -250,30 +251,26 @@ module skw_fine_corr
     logic [XF_W-1:0]             second_sum_q;
     logic [XF_W-1:0]             second_carry_q;
     logic                        second_round_q;
-    logic [     2:0]             round_bits;
-    logic [     5:0][  XF_W-1:0] combine_rows;
-    logic [XF_W-1:0]             combine_sum;
-    logic [XF_W-1:0]             combine_carry;
     logic [YD_W-1:0]             yd_q;
 
-    // first-derivative differences, antisymmetric taps
+    // first-derivative differences
     for (genvar k = 0; k < H1; k++) begin : g_first_pair
       always_ff @(posedge clk_i) begin
-        first_pair_q[k] <= PAIR_W'($signed(window[CENTER+p+H1-k])) -
-            PAIR_W'($signed(window[CENTER+p-H1+k]));
+        first_pair_q[k] <= PAIR_W'($signed(window[HALF+p+H1-k])) -
+            PAIR_W'($signed(window[HALF+p-H1+k]));
       end
     end
 
-    // second-derivative sums, symmetric taps, and the center tap
+    // second-derivative sums and center tap
     for (genvar k = 0; k < H2; k++) begin : g_second_pair
       always_ff @(posedge clk_i) begin
-        second_pair_q[k] <= PAIR_W'($signed(window[CENTER+p+H2-k])) +
-            PAIR_W'($signed(window[CENTER+p-H2+k]));
+        second_pair_q[k] <= PAIR_W'($signed(window[HALF+p+H2-k])) +
+            PAIR_W'($signed(window[HALF+p-H2+k]));
       end
     end
 
     always_ff @(posedge clk_i) begin
-      second_pair_q[H2] <= PAIR_W'($signed(window[CENTER+p]));
+      second_pair_q[H2] <= PAIR_W'($signed(window[HALF+p]));
     end
 
     // derivative filters
@@ -352,35 +349,18 @@ module skw_fine_corr
     );
 
     // y minus both rounded products
-    // Each negated product in carry-save form leaves 2 - r, so both rounding
-    // carries enter as the single small value 4 - r1 - r2.
-    assign round_bits = {
-      ~first_round_q & ~second_round_q,
-      first_round_q | second_round_q,
-      first_round_q ^ second_round_q
-    };
-
-    assign combine_rows[0] = XF_W'({
-      ~y_pipe_q[STAGE_PRODUCT][p][Y_W-1], y_pipe_q[STAGE_PRODUCT][p][Y_W-2:0]
-    });
-    assign combine_rows[1] = ~first_sum_q;
-    assign combine_rows[2] = ~first_carry_q;
-    assign combine_rows[3] = ~second_sum_q;
-    assign combine_rows[4] = ~second_carry_q;
-    assign combine_rows[5] = -(XF_W'(1) << (Y_W - 1)) | XF_W'(round_bits);
-
-    skw_csa_tree #(
-        .ROWS (6),
-        .WIDTH(XF_W)
-    ) u_combine (
-        .rows_i (combine_rows),
-        .sum_o  (combine_sum),
-        .carry_o(combine_carry)
+    skw_product_subtract #(
+        .PRODUCTS(2),
+        .Y_W     (Y_W),
+        .OUT_W   (XF_W)
+    ) u_subtract (
+        .clk_i       (clk_i),
+        .y_i         (y_pipe_q[STAGE_PRODUCT][p]),
+        .sum_i       ({second_sum_q, first_sum_q}),
+        .carry_i     ({second_carry_q, first_carry_q}),
+        .round_i     ({second_round_q, first_round_q}),
+        .difference_q(fine_out_xf_q[p])
     );
-
-    always_ff @(posedge clk_i) begin
-      fine_out_xf_q[p] <= combine_sum + combine_carry;
-    end
 
     // derivative for the estimator
     always_ff @(posedge clk_i) begin

@@ -12,10 +12,8 @@ module skw_og_cal
     input  logic                                          rst_ni,
     input  skw_frame_t                                    cap_og_frame_q,
     input  logic        [          M-1:0][         N-1:0] cap_og_word_q,
-    // The application path reads no sample mark
-    // verilator lint_off UNUSEDSIGNAL
-    input  skw_mark_t   [          M-1:0]                 cap_og_mark_q,
     // Each stage reads only its own fields of a bank entry
+    // verilator lint_off UNUSEDSIGNAL
     input  skw_coef_t   [            1:0][         M-1:0] bank_dp_coef,
     // The loops read only L and their own step shifts
     input  skw_window_t                                   sched_loop_window_q,
@@ -41,7 +39,7 @@ module skw_og_cal
   localparam int Y_SHIFT  = OFS_FRAC + GAIN_FRAC - Y_FRAC;
   // verilog_format: on
 
-  // bound of |y| for any word, offset and gain of their formats
+  // bound of |y| over all inputs
   function automatic longint y_bound();
     longint diff_bound;
     diff_bound = (longint'(1) <<< (N - 1 + OFS_FRAC)) + (longint'(1) <<< (OFS_W - 1));
@@ -65,25 +63,24 @@ module skw_og_cal
   // ==========================================================================
   skw_frame_t [OG_LATENCY:0] frame_pipe;
 
-  assign frame_pipe[0] = cap_og_frame_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frame_pipe[OG_LATENCY:1] <= '0;
-    end else begin
-      frame_pipe[OG_LATENCY:1] <= frame_pipe[OG_LATENCY-1:0];
-    end
-  end
+  skw_frame_delay #(
+      .DEPTH(OG_LATENCY)
+  ) u_frame_delay (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .frame_i(cap_og_frame_q),
+      .frame_o(frame_pipe)
+  );
 
   assign og_coarse_frame_q = frame_pipe[OG_LATENCY];
 
   // ==========================================================================
   // Coefficients by position
   // ==========================================================================
-  logic [1:0][M-1:0][OFS_W-1:0] bank_offset;
-  logic [1:0][M-1:0][GAIN_W-1:0] bank_gain;
-  logic [M-1:0][OFS_W-1:0] offset_q;
-  logic [M-1:0][GAIN_W-1:0] gain_q;
+  logic [  1:0][     M-1:0][ OFS_W-1:0] bank_offset;
+  logic [  1:0][     M-1:0][GAIN_W-1:0] bank_gain;
+  logic [M-1:0][ OFS_W-1:0]             offset_q;
+  logic [M-1:0][GAIN_W-1:0]             gain_q;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     for (genvar m = 0; m < M; m++) begin : g_entry

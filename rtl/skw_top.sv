@@ -48,106 +48,111 @@ module skw_top
   // ==========================================================================
   // Interconnect
   // ==========================================================================
-  localparam int Y_W = y_width(N);
-  localparam int YC_W = N + 8;
-  localparam int XF_W = N + 10;
-  localparam int YD_W = N + 8;
-  localparam int CORR_W = 2 * N + 18;
+  // verilog_format: off
+  localparam int Y_W     = y_width(N);
+  localparam int YC_W    = N + 8;
+  localparam int XF_W    = N + 10;
+  localparam int YD_W    = N + 8;
+  localparam int CORR_W  = 2 * N + 18;
   localparam int DERIV_W = 2 * N + 26;
+  // verilog_format: on
 
   // capture and scheduler
-  logic                                          cap_sched_lock;
-  logic           [       ROT_W-1:0]             sched_cap_rot_q;
-  logic                                          sched_cap_skip_q;
-  logic                                          sched_cap_skip_next_q;
-  logic                                          sched_cap_measured_q;
-  logic                                          sched_cap_out_en_q;
-  logic                                          sched_cap_bank_q;
-  logic           [      RATE_W-1:0]             sched_cap_rate_q;
-  skw_window_t                                   sched_loop_window_q;
-  logic                                          sched_reg_sample;
-  logic                                          sched_reg_locked;
-  logic           [       ROT_W-1:0]             sched_reg_rot;
-  logic                                          sched_reg_bank;
-  logic                                          sched_store_decide;
-  logic                                          sched_store_swap;
-  logic                                          store_sched_swap;
-  logic           [ $clog2(M+1)-1:0]             cap_reg_missing;
-  logic                                          cap_reg_et_err;
-  logic                                          cap_reg_rot_err;
-  logic                                          cap_reg_rot_fault;
-  logic                                          cap_reg_lock_timeout;
-  logic                                          cap_sup_stats_valid;
-  logic           [CLIP_COUNT_W-1:0]             cap_sup_clip_count;
-  logic           [           M-1:0]             cap_sup_stuck;
-  logic                                          cap_sup_bad;
+  logic                                              cap_sched_lock;
+  logic           [       ROT_W-1:0]                 sched_cap_rot_q;
+  logic                                              sched_cap_skip_q;
+  logic                                              sched_cap_skip_next_q;
+  logic                                              sched_cap_measured_q;
+  logic                                              sched_cap_out_en_q;
+  logic                                              sched_cap_bank_q;
+  logic           [      RATE_W-1:0]                 sched_cap_rate_q;
+  skw_window_t                                       sched_loop_window_q;
+  logic                                              sched_reg_sample;
+  logic                                              sched_reg_locked;
+  logic           [       ROT_W-1:0]                 sched_reg_rot;
+  logic                                              sched_reg_bank;
+  logic                                              sched_store_decide;
+  logic                                              sched_store_swap;
+  logic                                              store_sched_swap;
+  logic           [ $clog2(M+1)-1:0]                 cap_reg_missing;
+  logic                                              cap_reg_et_err;
+  logic                                              cap_reg_rot_err;
+  logic                                              cap_reg_rot_fault;
+  logic                                              cap_reg_lock_timeout;
+  logic                                              cap_sup_stats_valid;
+  logic           [CLIP_COUNT_W-1:0]                 cap_sup_clip_count;
+  logic           [           M-1:0]                 cap_sup_stuck;
+  logic                                              cap_sup_bad;
 
   // main path
-  skw_frame_t                                    cap_og_frame_q;
-  logic           [           M-1:0][     N-1:0] cap_og_word_q;
-  skw_mark_t      [           M-1:0]             cap_og_mark_q;
-  skw_frame_t                                    og_coarse_frame_q;
-  logic           [           M-1:0][   Y_W-1:0] og_coarse_y_q;
-  skw_frame_t                                    coarse_fine_frame_q;
-  logic           [           M-1:0][   Y_W-1:0] coarse_fine_y_q;
-  logic           [           M-1:0][  YC_W-1:0] coarse_fine_yc_q;
-  skw_frame_t                                    fine_out_frame_q;
-  logic           [           M-1:0][  XF_W-1:0] fine_out_xf_q;
-  logic           [           M-1:0][  YD_W-1:0] fine_corr_yd_q;
-  logic           [           M-1:0][LANE_W-1:0] out_axis_tdata;
-  logic                                          out_reg_overflow;
-  skw_frame_t                                    out_corr_frame_q;
-  logic           [           M-1:0][     N-1:0] out_corr_sample_q;
+  skw_frame_t                                        cap_og_frame_q;
+  logic           [           M-1:0][         N-1:0] cap_og_word_q;
+  // The sample marks are a capture test point that checkers read
+  // verilator lint_off UNUSEDSIGNAL
+  skw_mark_t      [           M-1:0]                 cap_og_mark_q;
+  // verilator lint_on UNUSEDSIGNAL
+  skw_frame_t                                        og_coarse_frame_q;
+  logic           [           M-1:0][       Y_W-1:0] og_coarse_y_q;
+  skw_frame_t                                        coarse_fine_frame_q;
+  logic           [           M-1:0][       Y_W-1:0] coarse_fine_y_q;
+  logic           [           M-1:0][      YC_W-1:0] coarse_fine_yc_q;
+  skw_frame_t                                        fine_out_frame_q;
+  logic           [           M-1:0][      XF_W-1:0] fine_out_xf_q;
+  logic           [           M-1:0][      YD_W-1:0] fine_corr_yd_q;
+  logic           [           M-1:0][    LANE_W-1:0] out_axis_tdata;
+  logic                                              out_reg_overflow;
+  skw_frame_t                                        out_corr_frame_q;
+  logic           [           M-1:0][         N-1:0] out_corr_sample_q;
 
   // registers, store and banks
-  skw_sched_cfg_t                                reg_sched_cfg;
-  skw_loop_cfg_t                                 reg_loop_cfg;
-  logic                                          reg_store_load_pending;
-  logic                                          store_reg_load_taken;
-  logic           [           M-1:0][ TAU_W-1:0] reg_store_stage_skew;
-  logic           [           M-1:0][ OFS_W-1:0] reg_store_stage_ofs;
-  logic           [           M-1:0][GAIN_W-1:0] reg_store_stage_gain;
-  logic                                          store_reg_load_done;
-  logic                                          store_reg_load_refused;
-  skw_coef_t      [           M-1:0]             store_reg_snap;
-  logic                                          store_bank_we;
-  logic                                          store_bank_sel;
-  logic           [       ROT_W-1:0]             store_bank_index;
-  skw_coef_t                                     store_bank_entry;
-  skw_coef_t      [             1:0][     M-1:0] bank_dp_coef;
+  skw_sched_cfg_t                                    reg_sched_cfg;
+  skw_loop_cfg_t                                     reg_loop_cfg;
+  logic                                              reg_store_load_pending;
+  logic                                              store_reg_load_taken;
+  logic           [           M-1:0][     TAU_W-1:0] reg_store_stage_skew;
+  logic           [           M-1:0][     OFS_W-1:0] reg_store_stage_ofs;
+  logic           [           M-1:0][    GAIN_W-1:0] reg_store_stage_gain;
+  logic                                              store_reg_load_done;
+  logic                                              store_reg_load_refused;
+  skw_coef_t      [           M-1:0]                 store_reg_snap;
+  logic                                              store_bank_we;
+  logic                                              store_bank_sel;
+  logic           [       ROT_W-1:0]                 store_bank_index;
+  skw_coef_t                                         store_bank_entry;
+  skw_coef_t      [             1:0][         M-1:0] bank_dp_coef;
 
   // calibration loop
-  logic                                          corr_solver_valid_q;
-  logic           [           M-1:0][CORR_W-1:0] corr_solver_sum_q;
-  logic           [     DERIV_W-1:0]             corr_solver_deriv_q;
-  logic                                          solver_sup_done_q;
-  logic                                          solver_sup_deriv_pos_q;
-  logic           [       EXP_W-1:0]             solver_sup_deriv_exp_q;
-  logic           [       RES_W-1:0]             solver_sup_residue_q;
-  logic                                          solver_sup_dir_pos_q;
-  logic           [           M-1:0][TAU_UPD_W-1:0] solver_store_update_q;
-  logic                                          og_sup_done_q;
-  logic signed    [ POWER_EXP_W-1:0]             og_sup_power_exp_q;
-  logic           [      NORM_W-1:0]             og_sup_norm_ofs_q;
-  logic           [      NORM_W-1:0]             og_sup_norm_gain_q;
-  logic           [           M-1:0][OFS_UPD_W-1:0] og_store_ofs_update_q;
+  logic                                              corr_solver_valid_q;
+  logic           [           M-1:0][    CORR_W-1:0] corr_solver_sum_q;
+  logic           [     DERIV_W-1:0]                 corr_solver_deriv_q;
+  logic                                              solver_sup_done_q;
+  logic                                              solver_sup_deriv_pos_q;
+  logic           [       EXP_W-1:0]                 solver_sup_deriv_exp_q;
+  logic           [       RES_W-1:0]                 solver_sup_residue_q;
+  logic                                              solver_sup_dir_pos_q;
+  logic           [           M-1:0][ TAU_UPD_W-1:0] solver_store_update_q;
+  logic                                              og_sup_done_q;
+  logic signed    [ POWER_EXP_W-1:0]                 og_sup_power_exp_q;
+  logic           [      NORM_W-1:0]                 og_sup_norm_ofs_q;
+  logic           [      NORM_W-1:0]                 og_sup_norm_gain_q;
+  logic           [           M-1:0][ OFS_UPD_W-1:0] og_store_ofs_update_q;
   logic           [           M-1:0][GAIN_UPD_W-1:0] og_store_gain_update_q;
-  logic           [             2:0]             store_sup_saturate;
-  skw_decision_t                                 sup_store_decision_q;
-  logic           [      GEAR_W-1:0]             sup_solver_gear;
-  logic                                          sup_solver_applied;
-  logic                                          sup_reg_window_done;
-  logic                                          sup_reg_reject;
-  logic                                          sup_reg_hold;
-  logic           [     CAUSE_W-1:0]             sup_reg_cause;
-  logic           [       EXP_W-1:0]             sup_reg_deriv_exp;
-  logic                                          sup_reg_deriv_pos;
-  logic           [       RES_W-1:0]             sup_reg_residue;
-  logic           [       EXP_W-1:0]             sup_reg_power_exp;
-  logic           [      GEAR_W-1:0]             sup_reg_gear;
-  logic                                          sup_reg_snapshot;
-  logic                                          store_reg_saturate;
-  logic                                          store_reg_rollback;
+  logic           [             2:0]                 store_sup_saturate;
+  skw_decision_t                                     sup_store_decision_q;
+  logic           [      GEAR_W-1:0]                 sup_solver_gear;
+  logic                                              sup_solver_applied;
+  logic                                              sup_reg_window_done;
+  logic                                              sup_reg_reject;
+  logic                                              sup_reg_hold;
+  logic           [     CAUSE_W-1:0]                 sup_reg_cause;
+  logic           [       EXP_W-1:0]                 sup_reg_deriv_exp;
+  logic                                              sup_reg_deriv_pos;
+  logic           [       RES_W-1:0]                 sup_reg_residue;
+  logic           [       EXP_W-1:0]                 sup_reg_power_exp;
+  logic           [      GEAR_W-1:0]                 sup_reg_gear;
+  logic                                              sup_reg_snapshot;
+  logic                                              store_reg_saturate;
+  logic                                              store_reg_rollback;
 
   // ==========================================================================
   // Capture and scheduler
@@ -216,11 +221,10 @@ module skw_top
       .M(M),
       .N(N)
   ) u_og_cal (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_sync_n),
-      .cap_og_frame_q   (cap_og_frame_q),
-      .cap_og_word_q    (cap_og_word_q),
-      .cap_og_mark_q    (cap_og_mark_q),
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_sync_n),
+      .cap_og_frame_q        (cap_og_frame_q),
+      .cap_og_word_q         (cap_og_word_q),
       .bank_dp_coef          (bank_dp_coef),
       .og_coarse_frame_q     (og_coarse_frame_q),
       .og_coarse_y_q         (og_coarse_y_q),

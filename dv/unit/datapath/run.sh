@@ -21,6 +21,9 @@ sources=(
   rtl/skw_csa_mult.sv
   rtl/skw_csa_fir.sv
   rtl/skw_coef_rotate.sv
+  rtl/skw_frame_delay.sv
+  rtl/skw_sample_window.sv
+  rtl/skw_product_subtract.sv
   rtl/skw_og_stats.sv
   rtl/skw_og_loop.sv
   rtl/skw_og_cal.sv
@@ -33,7 +36,7 @@ sources=(
 
 cd "$root" || exit 1
 if ! verilator --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
-    -Wno-DECLFILENAME -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -j "$(nproc)" \
+    -Wno-DECLFILENAME -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -j "${JOBS:-$(nproc)}" \
     --top-module skw_datapath_tb -GM="$m" -GN="$n" -Mdir "$build/obj" -o Vskw_datapath_tb \
     "${sources[@]}" > "$build/build.log" 2>&1; then
   tail -40 "$build/build.log"

@@ -52,7 +52,6 @@ module skw_datapath_tb
 
   skw_frame_t                     cap_og_frame_q;
   logic       [M-1:0][     N-1:0] cap_og_word_q;
-  skw_mark_t  [M-1:0]             cap_og_mark_q;
   skw_coef_t  [  1:0][     M-1:0] bank_dp_coef;
   skw_frame_t                     og_coarse_frame_q;
   logic       [M-1:0][   Y_W-1:0] og_coarse_y_q;
@@ -78,7 +77,6 @@ module skw_datapath_tb
       .rst_ni                (rst_ni),
       .cap_og_frame_q        (cap_og_frame_q),
       .cap_og_word_q         (cap_og_word_q),
-      .cap_og_mark_q         (cap_og_mark_q),
       .bank_dp_coef          (bank_dp_coef),
       .og_coarse_frame_q     (og_coarse_frame_q),
       .og_coarse_y_q         (og_coarse_y_q),
@@ -158,7 +156,7 @@ module skw_datapath_tb
   endfunction
 
   // ==========================================================================
-  // Arithmetic of the specification
+  // Reference arithmetic
   // ==========================================================================
   function automatic longint round_shift(input longint value, input int shift);
     if (shift == 0) return value;
@@ -562,7 +560,6 @@ module skw_datapath_tb
     cap_og_frame_q <= '0;
     for (int p = 0; p < M; p++) begin
       cap_og_word_q[p] <= N'($urandom());
-      cap_og_mark_q[p] <= skw_mark_t'($urandom());
     end
   endtask
 
@@ -570,7 +567,6 @@ module skw_datapath_tb
     cap_og_frame_q <= stim_frame[f];
     for (int p = 0; p < M; p++) begin
       cap_og_word_q[p] <= stim_word[f][p];
-      cap_og_mark_q[p] <= skw_mark_t'($urandom());
     end
     for (int b = 0; b < 2; b++) begin
       if (bank_write[f][b]) begin

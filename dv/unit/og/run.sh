@@ -24,6 +24,7 @@ sources=(
   rtl/skw_csa_tree.sv
   rtl/skw_csa_mult.sv
   rtl/skw_coef_rotate.sv
+  rtl/skw_frame_delay.sv
   rtl/skw_og_stats.sv
   rtl/skw_og_loop.sv
   rtl/skw_og_cal.sv

@@ -30,7 +30,6 @@ module skw_og_tb
 
   skw_frame_t                                    cap_og_frame_q;
   logic        [          M-1:0][         N-1:0] cap_og_word_q;
-  skw_mark_t   [          M-1:0]                 cap_og_mark_q;
   skw_coef_t   [            1:0][         M-1:0] bank_dp_coef;
   skw_frame_t                                    og_coarse_frame_q;
   logic        [          M-1:0][       Y_W-1:0] og_coarse_y_q;
@@ -51,7 +50,6 @@ module skw_og_tb
       .rst_ni                (rst_ni),
       .cap_og_frame_q        (cap_og_frame_q),
       .cap_og_word_q         (cap_og_word_q),
-      .cap_og_mark_q         (cap_og_mark_q),
       .bank_dp_coef          (bank_dp_coef),
       .og_coarse_frame_q     (og_coarse_frame_q),
       .og_coarse_y_q         (og_coarse_y_q),
@@ -130,7 +128,6 @@ module skw_og_tb
     cap_og_frame_q = FRAME_IDLE;
     for (int p = 0; p < M; p++) begin
       cap_og_word_q[p] = N'($urandom());
-      cap_og_mark_q[p] = skw_mark_t'($urandom());
     end
   endtask
 
@@ -266,7 +263,6 @@ module skw_og_tb
             cap_og_frame_q = frame(measured != 0, int'(rotation));
             for (int p = 0; p < M; p++) begin
               cap_og_word_q[p] = N'(words[p]);
-              cap_og_mark_q[p] = skw_mark_t'($urandom());
             end
             if (decision != 0) compare();
           end
