@@ -209,13 +209,17 @@ FLOW_HOME   ?= /opt/orfs/flow
 
 synth: $(foreach c,$(SYN_CONFIGS),$(BUILD)/synth_$(c)/done)
 
-$(BUILD)/synth_%/done: $(RTL_FILES) syn/config.mk syn/constraint.sdc
+$(BUILD)/synth_%/flow.done: $(RTL_FILES) syn/config.mk syn/constraint.sdc syn/keep_units.tcl
 	@mkdir -p $(@D)
 	cd $(@D) && SKW_M=$(call m_of,$*) SKW_N=$(call n_of,$*) SKW_SYN_DIR=$(abspath syn) \
 	  SKW_RTL_FILES="$(addprefix $(abspath .)/,$(filter %.sv,$(RTL_FILES)))" \
 	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
 	  WORK_HOME=$(abspath $(@D)) NUM_CORES=$(JOBS) floorplan > flow.log 2>&1 \
 	  || { tail -30 $(@D)/flow.log; exit 1; }
+	@touch $@
+
+# cells per unit, slack by path class and the ten worst setup end points
+$(BUILD)/synth_%/done: $(BUILD)/synth_%/flow.done syn/report_timing.tcl scripts/synth_report.py
 	@FLOW_HOME=$(FLOW_HOME) $(PYTHON) scripts/synth_report.py $(@D) | tee $(@D)/report.txt
 	@touch $@
 
@@ -228,3 +232,4 @@ unit-cells:
 	  SKW_STAT=$(BUILD)/unit_cells/$(UNIT_CELLS_CONFIG).txt \
 	  $(YOSYS) -q -l $(BUILD)/unit_cells/$(UNIT_CELLS_CONFIG).log -c syn/unit_cells.tcl > /dev/null
 	@cat $(BUILD)/unit_cells/$(UNIT_CELLS_CONFIG).txt
+

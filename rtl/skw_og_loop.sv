@@ -34,10 +34,10 @@ module skw_og_loop
   // exceeds 2^30, because no square sum of a tag exceeds the power-of-two
   // ceiling of their total, and neither does the total of B. A larger gear
   // only shrinks A and B. Adds wider than LOW_W + 1 bits are split at LOW_W
-  // with a registered carry.
+  // with a registered carry, low enough for a norm's add after its complement.
   // verilog_format: off
   localparam int LM          = $clog2(M);
-  localparam int LOW_W       = 31;
+  localparam int LOW_W       = 20;
   localparam int SHIFT1_W    = 6;
   localparam int FIELD_MAX   = 15;
   localparam int GEAR_MAX    = 2 ** GEAR_W - 1;

@@ -27,13 +27,13 @@ module skw_og_stats
   localparam int LM     = $clog2(M);
   localparam int YI_W   = MAG_W + 1;
   localparam int SQ_W   = 2 * MAG_W;
-  localparam int LOW_W  = 31;
+  localparam int LOW_W  = SUM2_W / 2 - 1;
   localparam int HIGH_W = SUM2_W - LOW_W;
+  localparam int PART_W = SQ_W - LOW_W;
   localparam int ROWS   = MAG_W + 1;
   // verilog_format: on
 
-  // The low part of the square sum and its carry out make one 32-bit add
-  if (SQ_W > LOW_W || HIGH_W < 1) begin : g_width_error
+  if (SQ_W <= LOW_W || PART_W > HIGH_W) begin : g_width_error
     $fatal(1, "square sum split does not fit %0d + %0d bits", LOW_W, HIGH_W);
   end
 
@@ -41,7 +41,7 @@ module skw_og_stats
   // Frame marks through the stages
   // ==========================================================================
   // Stage 1 rounds and rotates, stage 2 adds the sample and forms the square,
-  // stage 3 adds the square to the low part and stage 4 takes its carry.
+  // stage 3 adds the square's low half and stage 4 its high half and carry.
   typedef struct packed {
     logic measured;
     logic first;
@@ -96,26 +96,35 @@ module skw_og_stats
   // Per-tag sums
   // ==========================================================================
   for (genvar t = 0; t < M; t++) begin : g_tag
-    logic [ MAG_W-1:0]           magnitude;
-    logic                        negative;
-    logic [  ROWS-1:0][SQ_W-1:0] square_rows;
-    logic [  SQ_W-1:0]           square_sum;
-    logic [  SQ_W-1:0]           square_carry;
-    logic [  SQ_W-1:0]           square_sum_q;
-    logic [  SQ_W-1:0]           square_carry_q;
-    logic [SUM1_W-1:0]           sum1_q;
-    logic [ LOW_W-1:0]           low_q;
-    logic                        low_carry_q;
-    logic [HIGH_W-1:0]           high_q;
-    logic [       2:0][ LOW_W:0] low_rows;
-    logic [   LOW_W:0]           low_sum;
-    logic [   LOW_W:0]           low_carry;
-    logic [   LOW_W:0]           low_next;
+    logic [ MAG_W-1:0]             magnitude;
+    logic                          negative;
+    logic [  ROWS-1:0][  SQ_W-1:0] square_rows;
+    logic [  SQ_W-1:0]             square_sum;
+    logic [  SQ_W-1:0]             square_carry;
+    logic [  SQ_W-1:0]             square_sum_q;
+    logic [  SQ_W-1:0]             square_carry_q;
+    logic [SUM1_W-1:0]             sample_extended;
+    logic [SUM1_W-1:0]             sum1_q;
+    logic [ LOW_W-1:0]             low_q;
+    logic [       1:0]             low_carry_q;
+    logic [PART_W-1:0]             part_q;
+    logic [HIGH_W-1:0]             high_q;
+    logic [       2:0][ LOW_W+1:0] low_rows;
+    logic [ LOW_W+1:0]             low_sum;
+    logic [ LOW_W+1:0]             low_carry;
+    logic [ LOW_W+1:0]             low_next;
+    logic [       2:0][HIGH_W-1:0] high_rows;
+    logic [HIGH_W-1:0]             high_sum;
+    logic [HIGH_W-1:0]             high_carry;
 
-    // sample sum
+    // The first frame of a window selects the sample after the add rather
+    // than clearing its operand, so the mark's wide fanout stays off the carry
+    // chain.
+    assign sample_extended = SUM1_W'($signed(sample_q[t]));
+
     always_ff @(posedge clk_i) begin
       if (mark_q[1].measured) begin
-        sum1_q <= (mark_q[1].first ? '0 : sum1_q) + SUM1_W'($signed(sample_q[t]));
+        sum1_q <= mark_q[1].first ? sample_extended : sum1_q + sample_extended;
       end
     end
 
@@ -150,14 +159,15 @@ module skw_og_stats
     end
 
     // Every row is non-negative and the total stays below the width, so the
-    // two rows of each tree add to the exact value without a wrap.
-    assign low_rows[0] = mark_q[2].first ? '0 : (LOW_W + 1)'(low_q);
-    assign low_rows[1] = (LOW_W + 1)'(square_sum_q);
-    assign low_rows[2] = (LOW_W + 1)'(square_carry_q);
+    // two rows of each tree add to the exact value without a wrap, and so do
+    // their high halves. Three low halves carry out at most two.
+    assign low_rows[0] = mark_q[2].first ? '0 : (LOW_W + 2)'(low_q);
+    assign low_rows[1] = (LOW_W + 2)'(square_sum_q[LOW_W-1:0]);
+    assign low_rows[2] = (LOW_W + 2)'(square_carry_q[LOW_W-1:0]);
 
     skw_csa_tree #(
         .ROWS (3),
-        .WIDTH(LOW_W + 1)
+        .WIDTH(LOW_W + 2)
     ) u_low (
         .rows_i (low_rows),
         .sum_o  (low_sum),
@@ -166,18 +176,32 @@ module skw_og_stats
 
     assign low_next = low_sum + low_carry;
 
-    // square sum, low part and registered carry
+    // square sum, low part, its carry and the square's high half
     always_ff @(posedge clk_i) begin
       if (mark_q[2].measured) begin
         low_q       <= low_next[LOW_W-1:0];
-        low_carry_q <= low_next[LOW_W];
+        low_carry_q <= low_next[LOW_W+1:LOW_W];
+        part_q      <= PART_W'(square_sum_q[SQ_W-1:LOW_W]) + PART_W'(square_carry_q[SQ_W-1:LOW_W]);
       end
     end
+
+    assign high_rows[0] = mark_q[3].first ? '0 : high_q;
+    assign high_rows[1] = HIGH_W'(part_q);
+    assign high_rows[2] = HIGH_W'(low_carry_q);
+
+    skw_csa_tree #(
+        .ROWS (3),
+        .WIDTH(HIGH_W)
+    ) u_high (
+        .rows_i (high_rows),
+        .sum_o  (high_sum),
+        .carry_o(high_carry)
+    );
 
     // square sum, high part
     always_ff @(posedge clk_i) begin
       if (mark_q[3].measured) begin
-        high_q <= (mark_q[3].first ? '0 : high_q) + HIGH_W'(low_carry_q);
+        high_q <= high_sum + high_carry;
       end
     end
 
