@@ -282,7 +282,9 @@ module skw_store_formal
   // Reset and assumptions
   // ==========================================================================
   // Decisions come at least LOAD_GAP clocks apart, far closer than the
-  // specification's window period. The verdict is free in every clock.
+  // specification's window period. In the store groups a verdict comes in the
+  // clock after a decision, on loop results that were done and held in the
+  // decision clock. It is free in every clock for the solver update.
   logic               started_q;
   logic [SINCE_W-1:0] since_decide_q;
 
@@ -354,6 +356,7 @@ module skw_store_formal
   // Previous clock
   // ==========================================================================
   logic                           past_valid_q;
+  logic                           past_done_q;
   logic [M-1:0][       TAU_W-1:0] past_tau_q;
   logic [M-1:0][ OFS_STORE_W-1:0] past_ofs_q;
   logic [M-1:0][GAIN_STORE_W-1:0] past_gain_q;
@@ -389,6 +392,7 @@ module skw_store_formal
 
   always_ff @(posedge clk_i) begin
     past_valid_q       <= started_q && rst_ni;
+    past_done_q        <= solver_sup_done_q && og_sup_done_q;
     past_tau_q         <= u_store.store_tau_q;
     past_ofs_q         <= u_store.store_ofs_q;
     past_gain_q        <= u_store.store_gain_q;
@@ -407,15 +411,27 @@ module skw_store_formal
     past_apply_q       <= order & ~outside & {3{verdict_loops}};
   end
 
+  // verdict timing for the store groups
+  always_comb begin
+    if (GROUP != UPDATE && sup_store_decision_q.valid) begin
+      assume (since_decide_q == '0);
+      assume (past_done_q);
+      assume (solver_store_update_q == past_tau_update_q);
+      assume (og_store_ofs_update_q == past_ofs_update_q);
+      assume (og_store_gain_update_q == past_gain_update_q);
+    end
+  end
+
   // ==========================================================================
   // Induction invariants
   // ==========================================================================
   // A load in progress started at the last decision, each node of the skew sum
   // tree holds the sum of its staged entries from the step after its level on,
   // and the projected entries sum to zero. These split the zero-sum argument
-  // into one adder level per step.
+  // into one adder level per step. The first also keeps a load commit out of
+  // the clock before a verdict for the whole-update group.
   always_comb begin
-    if (GROUP == ZERO_SUM && rst_ni && started_q) begin
+    if ((GROUP == ZERO_SUM || GROUP == WHOLE) && rst_ni && started_q) begin
       for (int i = 1; i <= LM + 1; i++) begin
         assert (!u_store.load_step_q[i] || (since_decide_q == SINCE_W'(i - 1)));
       end
@@ -474,6 +490,15 @@ module skw_store_formal
     end
 
     if (checked) begin
+      // The registered range flags stand at a verdict. This is proved in the
+      // whole-update group and taken as given in the other store groups.
+      if (GROUP == WHOLE && verdict) begin
+        assert (u_store.saturate_q == u_store.outside);
+        assert (store_sup_saturate == outside);
+      end else if (GROUP != UPDATE && verdict) begin
+        assume (u_store.saturate_q == u_store.outside);
+      end
+
       // an ordered loop in range moves every entry by exactly its update,
       // any other loop moves none
       if (GROUP == WHOLE && past_loops_q) begin

@@ -47,20 +47,26 @@ module skw_coef_store
   localparam int INDEX_W    = LM;
   localparam int SUM_W      = TAU_W + LM;
   localparam int PROJ_W     = TAU_W + 2;
-  localparam int SPLIT      = TAU_W / 2;
-  localparam int SQ_HI_W    = TAU_W + (TAU_W - SPLIT);
-  localparam int SQ_LO_W    = TAU_W + SPLIT + 1;
-  localparam int SQ_SUM_W   = SQ_LO_W;
   localparam int TAU1_SH    = TAU_FRAC - TAU1_FRAC;
   localparam int TAU2_SH    = 2 * TAU_FRAC + 1 - TAU2_FRAC;
-  localparam int TAU2_SH_HI = TAU2_SH - SPLIT;
   localparam int OFS_HI_W   = OFS_UPD_W - EXTRA_FRAC + 1;
   localparam int GAIN_HI_W  = GAIN_UPD_W - EXTRA_FRAC + 1;
-  localparam int OFS_RND_W  = OFS_STORE_W - EXTRA_FRAC + 1;
-  localparam int GAIN_RND_W = GAIN_STORE_W - EXTRA_FRAC + 1;
+  localparam int BANK_W     = OFS_W;
+  localparam int STORE_W    = OFS_STORE_W;
+  localparam int ROUND_W    = STORE_W - EXTRA_FRAC + 1;
+  localparam int MAG_W      = TAU_W - 1;
+  localparam int SQ_W       = TAU2_SH + TAU2_W;
+  localparam int SQ_ROWS    = MAG_W + 2;
+  localparam int SQ_LEVELS  = $clog2(SQ_ROWS) - 1;
+  localparam int TREE_ROWS  = 2 ** (SQ_LEVELS + 1);
 
-  localparam logic signed [SQ_LO_W-1:0] ROUND_LO = SQ_LO_W'(2 ** (TAU2_SH - 1));
+  localparam logic [SQ_W-1:0] ROUND_ROW = SQ_W'(1) << (TAU2_SH - 1);
   // verilog_format: on
+
+  // one rounding for offset and gain
+  if (GAIN_W != BANK_W || GAIN_STORE_W != STORE_W) begin : g_format_error
+    $fatal(1, "offset and gain formats differ");
+  end
 
   // ==========================================================================
   // Host load sequencing
@@ -83,7 +89,7 @@ module skw_coef_store
     end
   end
 
-  // staged values taken at the decision clock
+  // staged values at the decision
   logic [M-1:0][ TAU_W-1:0] load_skew_q;
   logic [M-1:0][ OFS_W-1:0] load_ofs_q;
   logic [M-1:0][GAIN_W-1:0] load_gain_q;
@@ -99,7 +105,7 @@ module skw_coef_store
   // ==========================================================================
   // Skew sum, one tree level per clock
   // ==========================================================================
-  // Node i adds nodes 2i and 2i+1, and nodes M to 2M-1 are the staged skews.
+  // node i sums nodes 2i and 2i+1
   logic [M-1:1][SUM_W-1:0] sum_node_q;
 
   for (genvar i = 1; i < M; i++) begin : g_sum_node
@@ -132,7 +138,7 @@ module skw_coef_store
   logic        [      M-1:0][PROJ_W-1:0] proj_skew_q;
   logic        [      M-1:0]             proj_out_of_range_q;
 
-  // quotient and remainder of the sum by M
+  // quotient and remainder by M
   assign skew_quotient  = TAU_W'($signed(sum_node_q[1]) >>> LM);
   assign skew_remainder = sum_node_q[1][LM-1:0];
   assign remainder_mask = ~({M{1'b1}} << skew_remainder);
@@ -141,7 +147,7 @@ module skw_coef_store
     logic signed [PROJ_W-1:0] staged;
     logic signed [PROJ_W-1:0] projected;
 
-    // staged - quotient - (m < remainder) as one adder with carry in
+    // staged - q - (m < R) in one adder
     assign staged    = PROJ_W'($signed(load_skew_q[m]));
     assign projected = staged + ~PROJ_W'(skew_quotient) + PROJ_W'(!remainder_mask[m]);
 
@@ -181,10 +187,9 @@ module skw_coef_store
   // ==========================================================================
   // Loop candidates and range flags
   // ==========================================================================
-  // An offset or gain candidate is wider than one 32-bit add, so its upper
-  // part is formed for both carries out of the low EXTRA_FRAC bits and the
-  // low part's carry picks one, which keeps the candidate and its range flag
-  // in step with the store and the updates.
+  // An offset or gain candidate is wider than one 32-bit add. Its upper part
+  // is formed for both carries out of the low EXTRA_FRAC bits, and the low
+  // part's carry picks one.
   logic [M-1:0][       TAU_W-1:0] cand_tau;
   logic [M-1:0][ OFS_STORE_W-1:0] cand_ofs;
   logic [M-1:0][GAIN_STORE_W-1:0] cand_gain;
@@ -220,7 +225,7 @@ module skw_coef_store
     assign gain_low = {1'b0, store_gain_q[m][EXTRA_FRAC-1:0]} +
         {1'b0, og_store_gain_update_q[m][EXTRA_FRAC-1:0]};
 
-    // upper parts for a carry in of 0 and 1
+    // upper parts for both carries
     assign ofs_store_high = OFS_HI_W'($signed(store_ofs_q[m][OFS_STORE_W-1:EXTRA_FRAC]));
     assign ofs_update_high = OFS_HI_W'($signed(og_store_ofs_update_q[m][OFS_UPD_W-1:EXTRA_FRAC]));
     assign gain_store_high = GAIN_HI_W'($signed(store_gain_q[m][GAIN_STORE_W-1:EXTRA_FRAC]));
@@ -228,7 +233,7 @@ module skw_coef_store
         og_store_gain_update_q[m][GAIN_UPD_W-1:EXTRA_FRAC]
     ));
 
-    // out of range when the bits above the store's sign bit differ from it
+    // range test above the sign bit
     for (genvar carry = 0; carry < 2; carry++) begin : g_carry
       assign ofs_high[carry] = ofs_store_high + ofs_update_high + OFS_HI_W'(carry);
       assign gain_high[carry] = gain_store_high + gain_update_high + GAIN_HI_W'(carry);
@@ -247,7 +252,7 @@ module skw_coef_store
     assign gain_outside[m] = gain_beyond[gain_low[EXTRA_FRAC]];
   end
 
-  // {gain, ofs, skew}, zero until both loops have their results
+  // {gain, ofs, skew}, zero until both loops are done
   logic [2:0] saturate_q;
   logic [2:0] outside;
 
@@ -266,9 +271,10 @@ module skw_coef_store
   // ==========================================================================
   // Decision
   // ==========================================================================
-  // The supervisor orders nothing in a window that takes a host load. Its
-  // verdict is still ignored while the load is under way, and a loop is never
-  // applied with an entry out of range, whatever the verdict says.
+  // The apply enables take the registered range flags, so that the candidate
+  // adders stay out of the store's enable path. The flags stand for the
+  // verdict clock, because the store and the loop results hold from the
+  // decision clock to its verdict.
   logic decision_take;
   logic rollback_take;
   logic snapshot_take;
@@ -283,11 +289,12 @@ module skw_coef_store
   assign decision_take = sup_store_decision_q.valid && !load_busy;
   assign rollback_take = decision_take && sup_store_decision_q.rollback;
   assign snapshot_take = decision_take && sup_store_decision_q.snapshot && !rollback_take;
-  assign tau_apply = decision_take && !rollback_take && sup_store_decision_q.skew && !outside[0];
-  assign ofs_apply = decision_take && !rollback_take && sup_store_decision_q.ofs && !outside[1];
-  assign gain_apply = decision_take && !rollback_take && sup_store_decision_q.gain && !outside[2];
+  assign tau_apply = decision_take && !rollback_take && sup_store_decision_q.skew && !saturate_q[0];
+  assign ofs_apply = decision_take && !rollback_take && sup_store_decision_q.ofs && !saturate_q[1];
+  assign gain_apply = decision_take && !rollback_take && sup_store_decision_q.gain &&
+      !saturate_q[2];
   assign order = {sup_store_decision_q.gain, sup_store_decision_q.ofs, sup_store_decision_q.skew};
-  assign range_held = decision_take && !rollback_take && (|(order & outside));
+  assign range_held = decision_take && !rollback_take && (|(order & saturate_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -324,7 +331,7 @@ module skw_coef_store
   logic [M-1:0][ OFS_STORE_W-1:0] snap_ofs_q;
   logic [M-1:0][GAIN_STORE_W-1:0] snap_gain_q;
 
-  // a staged offset or gain enters its store below the extra fraction bits
+  // staged values in store format
   for (genvar m = 0; m < M; m++) begin : g_load_value
     assign load_tau[m]  = proj_skew_q[m][TAU_W-1:0];
     assign load_ofs[m]  = {load_ofs_q[m], EXTRA_FRAC'(0)};
@@ -354,7 +361,7 @@ module skw_coef_store
     end
   end
 
-  // a snapshot ordered by a decision copies the store before its update
+  // snapshot of the store before its update
   always_comb begin
     if (load_commit) begin
       snap_tau_next  = load_tau;
@@ -406,24 +413,14 @@ module skw_coef_store
   // ==========================================================================
   // Bank format
   // ==========================================================================
-  // round(value, EXTRA_FRAC) then saturation to the bank width. Only the top
-  // of the range can leave it, because the rounding adds.
-  function automatic logic [OFS_RND_W-1:0] ofs_round(input logic [OFS_STORE_W-1:0] value);
-    return OFS_RND_W'($signed(value[OFS_STORE_W-1:EXTRA_FRAC])) + OFS_RND_W'(value[EXTRA_FRAC-1]);
+  // Rounding can only leave the range at the top, so the limit is one-sided.
+  function automatic logic [ROUND_W-1:0] bank_round(input logic [STORE_W-1:0] value);
+    return ROUND_W'($signed(value[STORE_W-1:EXTRA_FRAC])) + ROUND_W'(value[EXTRA_FRAC-1]);
   endfunction
 
-  function automatic logic [GAIN_RND_W-1:0] gain_round(input logic [GAIN_STORE_W-1:0] value);
-    return GAIN_RND_W'($signed(value[GAIN_STORE_W-1:EXTRA_FRAC])) +
-        GAIN_RND_W'(value[EXTRA_FRAC-1]);
-  endfunction
-
-  function automatic logic [OFS_W-1:0] ofs_limit(input logic [OFS_RND_W-1:0] value);
-    return (value[OFS_RND_W-1] != value[OFS_W-1]) ? {1'b0, {(OFS_W - 1) {1'b1}}} : value[OFS_W-1:0];
-  endfunction
-
-  function automatic logic [GAIN_W-1:0] gain_limit(input logic [GAIN_RND_W-1:0] value);
-    return (value[GAIN_RND_W-1] != value[GAIN_W-1]) ? {1'b0, {(GAIN_W - 1) {1'b1}}} :
-        value[GAIN_W-1:0];
+  function automatic logic [BANK_W-1:0] bank_limit(input logic [ROUND_W-1:0] value);
+    return (value[ROUND_W-1] != value[BANK_W-1]) ? {1'b0, {(BANK_W - 1) {1'b1}}} :
+        value[BANK_W-1:0];
   endfunction
 
   // snapshot as a bank takes it
@@ -432,15 +429,15 @@ module skw_coef_store
             tau: snap_tau_q[m],
             tau1: '0,
             tau2: '0,
-            ofs: ofs_limit(ofs_round(snap_ofs_q[m])),
-            gain: gain_limit(gain_round(snap_gain_q[m]))
+            ofs: bank_limit(bank_round(snap_ofs_q[m])),
+            gain: bank_limit(bank_round(snap_gain_q[m]))
         };
   end
 
   // ==========================================================================
   // Shadow bank write pass, one entry per clock
   // ==========================================================================
-  // The entry select is one-hot so that each select bit drives one entry's read gates.
+  // The entry select is one-hot, so each select bit drives one entry's read gates.
   logic               pass_active_q;
   logic [INDEX_W-1:0] pass_index_q;
   logic [      M-1:0] pass_select_q;
@@ -499,18 +496,76 @@ module skw_coef_store
     end
   end
 
-  // partial squares, tau1 and the rounded offset and gain
-  logic                         square_valid_q;
-  logic        [   INDEX_W-1:0] square_index_q;
-  logic        [     TAU_W-1:0] square_tau_q;
-  logic        [    TAU1_W-1:0] square_tau1_q;
-  logic        [ OFS_RND_W-1:0] square_ofs_q;
-  logic        [GAIN_RND_W-1:0] square_gain_q;
-  logic signed [   SQ_HI_W-1:0] square_hi_q;
-  logic signed [   SQ_LO_W-1:0] square_lo_q;
-  logic signed [       TAU_W:0] tau1_sum;
+  // ==========================================================================
+  // tau2 square in carry-save form
+  // ==========================================================================
+  // The square of tau is that of its ones' complement magnitude y, plus 2y + 1
+  // when tau is negative. Rows below the tau2 field only give its carry in.
+  logic                           square_sign;
+  logic [    MAG_W-1:0]           square_magnitude;
+  logic [TREE_ROWS-1:0][SQ_W-1:0] square_rows;
 
-  assign tau1_sum = (TAU_W + 1)'(read_tau_q) + (TAU_W + 1)'(2 ** (TAU1_SH - 1));
+  assign square_sign      = read_tau_q[TAU_W-1];
+  assign square_magnitude = read_tau_q[MAG_W-1:0] ^ {MAG_W{square_sign}};
+
+  // row i: y_i at 2i, y_i y_j (j > i) at i + j + 1
+  for (genvar i = 0; i < MAG_W; i++) begin : g_square_row
+    assign square_rows[i] = square_magnitude[i] ?
+        (SQ_W'(square_magnitude >> (i + 1)) << (2 * i + 2)) | (SQ_W'(1) << (2 * i)) : '0;
+  end
+
+  assign square_rows[MAG_W]   = square_sign ? SQ_W'({square_magnitude, 1'b1}) : '0;
+  assign square_rows[MAG_W+1] = ROUND_ROW;
+
+  for (genvar r = SQ_ROWS; r < TREE_ROWS; r++) begin : g_square_pad
+    assign square_rows[r] = '0;
+  end
+
+  // {carry, sum} of three rows
+  function automatic logic [1:0][SQ_W-1:0] carry_save(
+      input logic [SQ_W-1:0] a, input logic [SQ_W-1:0] b, input logic [SQ_W-1:0] c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
+
+  // four rows to two per level
+  for (genvar l = 0; l <= SQ_LEVELS; l++) begin : g_square_level
+    logic [(TREE_ROWS>>l)-1:0][SQ_W-1:0] rows;
+
+    if (l == 0) begin : g_input
+      assign rows = square_rows;
+    end else begin : g_compress
+      for (genvar g = 0; g < (TREE_ROWS >> (l + 1)); g++) begin : g_group
+        logic [1:0][SQ_W-1:0] first;
+
+        assign first = carry_save(
+            g_square_level[l-1].rows[4*g],
+            g_square_level[l-1].rows[4*g+1],
+            g_square_level[l-1].rows[4*g+2]
+        );
+        assign rows[2*g+1:2*g] = carry_save(first[0], first[1], g_square_level[l-1].rows[4*g+3]);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Entry formats
+  // ==========================================================================
+  logic                      square_valid_q;
+  logic        [INDEX_W-1:0] square_index_q;
+  logic        [  TAU_W-1:0] square_tau_q;
+  logic        [ TAU1_W-1:0] square_tau1_q;
+  logic        [ROUND_W-1:0] square_ofs_q;
+  logic        [ROUND_W-1:0] square_gain_q;
+  logic        [ TAU2_W-1:0] square_sum_q;
+  logic        [ TAU2_W-1:0] square_carry_q;
+  logic                      square_round_q;
+  logic        [   SQ_W-1:0] tree_sum;
+  logic        [   SQ_W-1:0] tree_carry;
+  logic signed [    TAU_W:0] tau1_sum;
+
+  assign tree_sum   = g_square_level[SQ_LEVELS].rows[0];
+  assign tree_carry = g_square_level[SQ_LEVELS].rows[1];
+  assign tau1_sum   = (TAU_W + 1)'(read_tau_q) + (TAU_W + 1)'(2 ** (TAU1_SH - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -520,26 +575,23 @@ module skw_coef_store
     end
   end
 
+  // low-part carry, a + b overflows exactly when a > ~b
   always_ff @(posedge clk_i) begin
     if (read_valid_q) begin
       square_index_q <= read_index_q;
       square_tau_q   <= read_tau_q;
       square_tau1_q  <= TAU1_W'(tau1_sum >>> TAU1_SH);
-      square_ofs_q   <= ofs_round(read_ofs_q);
-      square_gain_q  <= gain_round(read_gain_q);
-      square_hi_q    <= read_tau_q * $signed(read_tau_q[TAU_W-1:SPLIT]);
-      square_lo_q    <= read_tau_q * $signed({1'b0, read_tau_q[SPLIT-1:0]}) + ROUND_LO;
+      square_ofs_q   <= bank_round(read_ofs_q);
+      square_gain_q  <= bank_round(read_gain_q);
+      square_sum_q   <= tree_sum[SQ_W-1:TAU2_SH];
+      square_carry_q <= tree_carry[SQ_W-1:TAU2_SH];
+      square_round_q <= tree_sum[TAU2_SH-1:0] > ~tree_carry[TAU2_SH-1:0];
     end
   end
 
-  // tau2 = round(tau * tau, TAU2_SH), the rounding constant riding in the
-  // lower partial square so that the sum below has two operands
-  logic signed [SQ_SUM_W-1:0] square_sum;
-  logic                       bank_we_q;
-  logic        [ INDEX_W-1:0] bank_index_q;
-  skw_coef_t                  bank_entry_q;
-
-  assign square_sum = SQ_SUM_W'(square_hi_q) + SQ_SUM_W'(square_lo_q >>> SPLIT);
+  logic                    bank_we_q;
+  logic      [INDEX_W-1:0] bank_index_q;
+  skw_coef_t               bank_entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -554,9 +606,9 @@ module skw_coef_store
       bank_index_q      <= square_index_q;
       bank_entry_q.tau  <= square_tau_q;
       bank_entry_q.tau1 <= square_tau1_q;
-      bank_entry_q.tau2 <= TAU2_W'(square_sum >>> TAU2_SH_HI);
-      bank_entry_q.ofs  <= ofs_limit(square_ofs_q);
-      bank_entry_q.gain <= gain_limit(square_gain_q);
+      bank_entry_q.tau2 <= square_sum_q + square_carry_q + TAU2_W'(square_round_q);
+      bank_entry_q.ofs  <= bank_limit(square_ofs_q);
+      bank_entry_q.gain <= bank_limit(square_gain_q);
     end
   end
 

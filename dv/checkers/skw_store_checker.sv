@@ -20,10 +20,7 @@ module skw_store_checker
     input logic                                        store_bank_we,
     input logic                                        store_bank_sel,
     input logic          [ROT_W-1:0]                   store_bank_index,
-    // tau1 and tau2 of a bank entry are not checked here
-    // verilator lint_off UNUSEDSIGNAL
     input skw_coef_t                                   store_bank_entry,
-    // verilator lint_on UNUSEDSIGNAL
     input skw_coef_t     [    M-1:0]                   store_reg_snap,
     input logic                                        store_write_en,
     input logic                                        snap_write_en,
@@ -56,6 +53,8 @@ module skw_store_checker
   localparam int VERDICT_LAG  = 1;
   localparam int READY_MARGIN = 8;
   localparam int RUN_W        = 4;
+  localparam int TAU1_SHIFT   = TAU_FRAC - TAU1_FRAC;
+  localparam int TAU2_SHIFT   = 2 * TAU_FRAC + 1 - TAU2_FRAC;
 
   localparam longint TAU_LIMIT  = longint'(1) << (TAU_W - 1);
   localparam longint OFS_LIMIT  = longint'(1) << (OFS_STORE_W - 1);
@@ -146,8 +145,7 @@ module skw_store_checker
     return exact;
   endfunction
 
-  // zero-mean projection of staged skews summing to T, with q = T >>> clog2(M)
-  // and R = T - q*M, entries below R losing q + 1 and the others q
+  // zero-mean projection, entries below R losing q + 1
   function automatic logic [M-1:0][63:0] projected_skews(input logic [M-1:0][TAU_W-1:0] staged);
     logic   [M-1:0][63:0] projected;
     longint               total;
@@ -184,13 +182,25 @@ module skw_store_checker
     return equal;
   endfunction
 
-  // an offset or gain store value as a bank takes it, sat(round(value, 16), 16)
+  // offset or gain as a bank takes it
   function automatic longint bank_value(input longint value, input int width);
     longint rounded;
     rounded = (value + (longint'(1) << (EXTRA_FRAC - 1))) >>> EXTRA_FRAC;
     if (rounded >= (longint'(1) << (width - 1))) return (longint'(1) << (width - 1)) - 1;
     if (rounded < -(longint'(1) << (width - 1))) return -(longint'(1) << (width - 1));
     return rounded;
+  endfunction
+
+  // tau1 and tau2 of a store skew
+  function automatic bit tau_terms_match(input logic [TAU_W-1:0] tau, input logic [TAU1_W-1:0] tau1,
+                                         input logic [TAU2_W-1:0] tau2);
+    longint value;
+    longint first;
+    longint second;
+    value  = longint'($signed(tau));
+    first  = (value + (longint'(1) << (TAU1_SHIFT - 1))) >>> TAU1_SHIFT;
+    second = (value * value + (longint'(1) << (TAU2_SHIFT - 1))) >>> TAU2_SHIFT;
+    return (longint'($signed(tau1)) == first) && (longint'(tau2) == second);
   endfunction
 
   // ==========================================================================
@@ -270,8 +280,7 @@ module skw_store_checker
   ))
   else report_failure("store: snapshot changed without a load or snapshot");
 
-  // The bank write pass reads a store that only a decision changes, and the
-  // snapshot reads back as a bank takes it
+  // The store only changes at a decision, so the pass can be checked against it.
   a_bank_entry_format :
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_bank_we |->
     store_bank_entry.tau == store_tau_q[store_bank_index[LM-1:0]] && longint'($signed(
@@ -284,6 +293,12 @@ module skw_store_checker
       longint'($signed(store_gain_q[store_bank_index[LM-1:0]])), GAIN_W
   ))
   else report_failure("store: bank skew, offset or gain is not the store value as a bank takes it");
+
+  a_bank_tau_terms :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_bank_we |-> tau_terms_match(
+      store_tau_q[store_bank_index[LM-1:0]], store_bank_entry.tau1, store_bank_entry.tau2
+  ))
+  else report_failure("store: bank tau1 or tau2 is not rounded from the store skew");
 
   for (genvar m = 0; m < M; m++) begin : g_snap_format
     a_snapshot_format :
@@ -302,8 +317,7 @@ module skw_store_checker
   // ==========================================================================
   // Loop updates
   // ==========================================================================
-  // An applied loop moves every entry by exactly its update, a held loop moves
-  // none, so an update is never partly applied and never wraps.
+  // An update is never partly applied and never wraps.
   a_skew_update_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni) verdict_loops |=> (tau_added(
       $past(store_tau_q), $past(solver_store_update_q), store_tau_q
@@ -340,7 +354,7 @@ module skw_store_checker
   )))
   else report_failure("store: gain update not applied whole and exactly as ordered");
 
-  // the loops keep the sums of offsets and of gains, only a load or a rollback moves them
+  // offset and gain sums kept
   a_ofs_sum_kept :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !load_commit && !verdict_rollback |=> ofs_total == $past(
@@ -383,6 +397,30 @@ module skw_store_checker
       solver_sup_done_q && og_sup_done_q
   )}}))
   else report_failure("store: saturation flags differ from the candidates");
+
+  // The store applies a loop by its registered flags, which must still hold
+  // the range of the candidates when the verdict arrives.
+  a_verdict_after_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_store_decision_q.valid |-> $past(
+      sched_store_decide
+  ))
+  else report_failure("store: verdict not in the clock after a decision");
+
+  a_results_held_at_verdict :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_store_decision_q.valid |-> $past(
+      solver_sup_done_q && og_sup_done_q
+  ) && $stable(
+      solver_store_update_q
+  ) && $stable(
+      og_store_ofs_update_q
+  ) && $stable(
+      og_store_gain_update_q
+  ))
+  else report_failure("store: loop results not done and held from the decision to its verdict");
+
+  a_flags_stand_at_verdict :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) verdict |-> store_sup_saturate == outside)
+  else report_failure("store: saturation flags changed between the decision and its verdict");
 
   a_verdict_heeds_flags :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !verdict_held)
@@ -485,8 +523,7 @@ module skw_store_checker
   // ==========================================================================
   // Host load projection
   // ==========================================================================
-  // The staged skews of the decision clock are projected at full width, so
-  // the outcome and the loaded skews are judged on the rule alone.
+  // projection at full width
   logic [M-1:0][63:0] load_expected_q;
   logic               load_in_range_q;
   logic               load_open_q;
