@@ -254,19 +254,21 @@ Name                         A hit shows                                        
 6.4 Results
 -----------
 
-The figures below come from ``make coverage`` over the 32 top-level cases at the six configurations. The figures before
-the three cases ``register_readback``, ``store_limits`` and ``clip_long_window`` were added are given beside them.
+The figures below come from ``make coverage`` over the 33 top-level cases at the six configurations, in the CI run of
+the RTL with the shared datapath modules, before the last store and offset-gain changes.
 
-============  ===========================  ===========================  ===========================
-Figure        Before exclusions            After exclusions             Without the three cases
-============  ===========================  ===========================  ===========================
-Lines         92.5% (1548 of 1673)         99.9% (1549 of 1550)         99.7% (1546 of 1550)
-Branch arms   97.3% (534 of 549)           99.8% (534 of 535)           99.3% (531 of 535)
-Cover points  88 of 88                     88 of 88                     83 of 88
-============  ===========================  ===========================  ===========================
+============  ===========================  ===========================
+Figure        Before exclusions            After exclusions
+============  ===========================  ===========================
+Lines         92.2% (1502 of 1629)         99.8% (1503 of 1506)
+Branch arms   97.0% (516 of 532)           99.6% (516 of 518)
+Cover points  88 of 88                     88 of 88
+============  ===========================  ===========================
 
-The one arm that is not hit is the saturation of the event counters of ``skw_regfile_counters.sv``, which needs 2^32
-events. The register unit testbench presets the counters to reach it, but its coverage is not merged.
+Two places are reported as not hit. The saturation of the event counters of ``skw_regfile_counters.sv`` needs 2^32
+events, and the register unit testbench, which presets the counters to reach it, is not merged. The in-range return of
+the solver's ``saturate`` function (two lines and one if arm) is reported as never taken, although the loop cases
+converge only through unsaturated values, and the cause of that report was not investigated.
 
 7 Not yet covered
 =================

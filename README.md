@@ -56,10 +56,11 @@ and the tests that cover them are in `doc/design_review.rst`, and the test plan 
 The test command is `make -j"$(nproc)" ci`. It runs `make lint` (Verilator `-Wall` and slang at every
 configuration), `make elab` (Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net),
 `make formal` (the SymbiYosys proofs), `make test` (Python checks, unit testbenches and the top-level cases against
-the transaction model at every configuration) and `make mutants` (the planted faults of `dv/mutants/mutants.tsv`).
-`make targets` (loop targets of the floating-point model at full length, about 12 minutes), `make synth`,
-`make unit-cells` and `make filters` run outside CI. Python 3 with NumPy and SciPy is needed. The configurations
-built are (M, N) = (16, 12), (8, 12), (4, 12), (2, 12), (16, 10) and (16, 14).
+the transaction model at every configuration), `make mutants` (the planted faults of `dv/mutants/mutants.tsv`) and
+`make coverage` (line, branch and cover-point coverage of the top-level cases). `make targets` (the loop targets at
+full length, `targets-model` in the floating-point model and `targets-rtl` on the RTL, about 40 minutes on two
+cores), `make synth`, `make pnr`, `make unit-cells` and `make filters` run outside CI. Python 3 with NumPy and SciPy
+is needed. The configurations built are (M, N) = (16, 12), (8, 12), (4, 12), (2, 12), (16, 10) and (16, 14).
 
 ## Results
 
@@ -79,70 +80,87 @@ the true coefficients. Every beat of these runs is bit-exact with the transactio
 | (16, 10) | 19 | 53.9 dB | 53.1 dB | 53.9 dB |
 | (16, 14) | 20 | 67.0 dB | 64.6 dB | 66.9 dB |
 
-The loop targets of the requirements are measured at full length (L = 2^13) in the floating-point model of the same
-rules by `make targets`, and are not yet measured on the RTL at that length. The table below compares them with the
-targets.
+The loop targets of the requirements are measured at full length (L = 2^13, register reset values) by
+`make targets` in two parts. `make targets-rtl` runs a subset on the RTL with every beat, read and skip request
+compared bit for bit with the transaction model: two parts (skews of standard deviation 0.01 Ts, offset and gain
+errors, noise that limits the ENOB to 11 bits) with tones at 0.1467, 0.2444, 0.3422 and 0.44 fs for 100 windows,
+low-passed noise for 600 windows, the three AM carriers at M = 2, and 50 silent and 50 clipped windows. `make
+targets-model` runs the wider Monte Carlo breadth (nine tones, 800 noise windows) in the floating-point model of the
+same rules. The table below compares both with the targets.
 
-| Target | Required | Measured | Source |
+| Target | Required | RTL subset (`make targets-rtl`) | Floating-point model (`make targets-model`) |
 | --- | --- | --- | --- |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | 65.6 dB | `make targets` |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 64.9 dB | `make targets` |
-| Convergence of a sinusoid to within 1 dB | 40 cycles | 71 cycles at M = 8, 44 at M = 16 | `make targets` |
-| Convergence of low-passed noise to within 1 dB | 400 cycles | 250 cycles at M = 8, 500 at M = 16 | `make targets` |
-| Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -64.4 dBc (-39.2 dBc before) | `make test`, `loop_am_carriers` |
-| Coefficient movement under silence and clipping | 1 LSB over 50 windows | within 1 LSB over 8 rejected windows of each | `make test`, `loop_silence_clip` |
-| Pipeline latency, identical through skips | 40 clocks | 19 to 26 clocks | `make test` |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | 65.1 dB | 65.6 dB |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 63.5 dB (missed) | 64.9 dB |
+| Convergence of a sinusoid to within 1 dB, M = 8 | 40 cycles | 62 cycles (missed) | 71 cycles (missed) |
+| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 40 cycles | 44 cycles (missed) |
+| Convergence of low-passed noise to within 1 dB, M = 8 | 400 cycles | 250 cycles | 250 cycles |
+| Convergence of low-passed noise to within 1 dB, M = 16 | 400 cycles | 300 cycles over 600 windows | 500 cycles over 800 windows (missed) |
+| Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -69.5 dBc (-38.7 dBc before) | not run |
+| Coefficient movement under silence and under clipping, M = 8 and 16 | 1 LSB over 50 windows | 0 LSB, every window rejected | not run |
+
+At L = 2^10 `make test` checks the same input classes at every configuration: the AM carriers at M = 2 reach
+-64.4 dBc with intervention on and -10.4 dBc without (`loop_am_carriers`), and no coefficient moves over 50 silent
+and 50 clipped windows (`loop_still_long`). The pipeline latency is 19 to 26 clocks against at most 40, the same
+through skips (`make test`, table above).
+
+`make coverage` merges the line and user coverage of every top-level case at every configuration. On the CI run
+before the last store and offset-gain changes it reported 99.8% of lines (1503 of 1506) and 99.6% of branch arms
+(516 of 518) of `rtl/` after the listed exclusions, against 90%, and all 88 cover points of the test plan hit. The
+method and the exclusions are in `doc/verification.rst`.
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
-named in `SYN_CONFIGS`. The table below gives its figures at 1876 ps, before placement and with ideal clocks. Setup is
-taken at the slow corner and hold at the fast corner.
+named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
+gives its figures at 1876 ps, before placement and with ideal clocks. Setup is taken at the slow corner and hold at
+the fast corner. No path runs from an input port to an output port.
 
-| (M, N) | Cells | Worst setup slack | Worst hold slack |
+| (M, N) | Cells | Setup, register to register | Setup, input to register | Setup, register to output | Hold |
+| --- | --- | --- | --- | --- | --- |
+| (2, 12) | 78,707 | +669 ps | +937 ps | +1283 ps | +10 ps |
+| (16, 12) | 435,710 | +478 ps | +869 ps | +1388 ps | +10 ps |
+| (16, 14) | 520,664 | +462 ps | +903 ps | +1388 ps | +10 ps |
+
+The worst end points at (16, 12) are the old skew values of the store's update candidates, and at (16, 14) the
+offset store. The table below gives the cells of each unit in the same runs.
+
+| Unit | (2, 12) | (16, 12) | (16, 14) |
 | --- | --- | --- | --- |
-| (2, 12) | 73,784 | +210 ps | +10 ps |
-| (16, 12) | 413,872 | +54 ps | +10 ps |
+| `skw_capture` | 536 | 4,636 | 5,290 |
+| `skw_sched` | 1,883 | 1,939 | 1,939 |
+| `skw_og_cal` | 12,195 | 70,035 | 78,245 |
+| `skw_coarse_corr` | 7,278 | 57,606 | 63,984 |
+| `skw_fine_corr` | 22,378 | 169,094 | 233,770 |
+| `skw_output` | 270 | 1,787 | 1,993 |
+| `skw_corr_bank` | 5,553 | 33,048 | 38,012 |
+| `skw_solver` | 8,572 | 24,151 | 25,213 |
+| `skw_supervisor` | 5,604 | 5,943 | 5,997 |
+| `skw_coef_store` | 8,169 | 39,941 | 38,578 |
+| `skw_coef_banks` | 1,524 | 12,118 | 12,118 |
+| `skw_regfile` | 4,731 | 15,342 | 15,487 |
 
-The (2, 12) run is on the RTL as it stands. The (16, 12) run is on the RTL before its last two changes, the gear in
-the offset and gain shifts and the doubling gear run, which add a few narrow adds and a 19-bit counter in units whose
-paths are not the worst ones, and it has not been repeated.
-
-Both sizes exceed the 40,000 cells up to which the whole block is laid out, so place and route is planned unit by unit
-at M = 2 from one configuration and SDC. It has not been run. The table below gives the generic cell count of each unit
-synthesized alone at M = 16 and N = 12 by `make unit-cells`, which shows where the area lies.
-
-| Unit | Generic cells |
-| --- | --- |
-| `skw_capture` | 3,914 |
-| `skw_sched` | 1,134 |
-| `skw_og_cal` | 62,943 |
-| `skw_coarse_corr` | 65,514 |
-| `skw_fine_corr` | 215,610 |
-| `skw_output` | 1,251 |
-| `skw_corr_bank` | 17,099 |
-| `skw_solver` | 15,696 |
-| `skw_supervisor` | 5,120 |
-| `skw_coef_store` | 32,677 |
-| `skw_coef_banks` | 2,842 |
-| `skw_regfile` | 14,294 |
+Keeping the units as modules costs about 5% of cells against a flat run of the same RTL (416,290 cells at (16, 12)
+and 74,351 at (2, 12), run outside `make synth`), where the worst setup slack is +325 ps and +499 ps.
 
 ## Known issues
 
 Every check that fails, every target not yet met and every feature not yet built is listed below. The tests named here
 stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are reported without failing the run.
 
-- The loop targets have not been measured on the RTL at their full length (L = 2^13, 100 cycles). They are measured
-  in the floating-point model by `make targets`, and the RTL is compared bit for bit with the transaction model only
-  in the short loop cases of `make test` (L = 2^10, 8 to 28 windows).
-- Convergence of a sinusoid to within 1 dB of its final SNDR takes up to 71 cycles at M = 8 and 44 at M = 16 in the
-  floating-point model, against 40 cycles, for tones at 0.34 fs and 0.44 fs. The first loop rules and the revised
-  rules (dither, wider offset and gain stores, gear in the offset and gain steps) both miss it, and the revised
-  figure is the best one.
+- The mean SNDR after 100 cycles at M = 16 on the RTL subset of `make targets-rtl` is 63.5 dB against 64.5 dB. The
+  two runs at 0.44 fs end at 56.5 and 58.8 dB. Their SNDR peaks near 61 dB around window 40 and then falls, and the
+  floating-point model gives 59.4 and 60.0 dB on the same parts, so the subset, with a quarter of its runs at the
+  band edge, weighs that tone more heavily than the nine tones of the floating-point model (64.9 dB, met).
+- Convergence of a sinusoid to within 1 dB of its final SNDR takes 62 cycles at M = 8 on the RTL subset (the 0.44 fs
+  runs, the others take 16 to 34) and 71 at M = 8 and 44 at M = 16 in the floating-point model, against 40 cycles.
+  The first loop rules and the revised rules (dither, wider offset and gain stores, gear in the offset and gain
+  steps) both miss it, and the revised figures are the best ones.
 - Low-passed noise at M = 16 comes within 1 dB of its final 55.3 dB only after 500 cycles in the floating-point
-  model, against 400. M = 8 takes 250. The skew spread keeps falling after convergence at both sizes.
+  model over 800 windows, against 400. The RTL run of 600 windows settles at 300 cycles, and M = 8 takes 250 in
+  both. The skew spread keeps falling after convergence at both sizes.
+- `make targets-model` reports its misses as failed checks: the sinusoid and noise settling above, the
+  stationary-tone run at M = 16 and k = 1, and four runs of the C2 sweep (see `loop_stationary` below).
 - A tone stationary at one rate at M = 16 and 0.0625 fs, followed by a sinusoid, converges in 43 cycles in the
   floating-point model against 40, because at low frequency the skew estimate takes up part of the gain residue.
-- The stillness target under silence and clipping (1 LSB over 50 windows) is checked over 8 rejected windows of each
-  in `loop_silence_clip`, not over 50.
 - Tones just off k*fs/(2M) near the band edge under intervention lose SNDR, by more than 10 dB at M = 8 in study runs
   of the floating-point model (`dv/model/loop_study.py`, not part of `make targets`), because the segments between
   skips leave an uncancelled part of the 2-omega term that periodic skips line up. With intervention off such tones
@@ -167,13 +185,18 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   1.7 dB under the mismatch-free figure, where the check allows 1.5 dB. The 64.5 dB target is met there.
 - The capture proof runs at N = 8, because N = 12 did not converge within five minutes. The proof that the solver's
   update sums to zero is bounded (depth 16) at M = 2, because at M = 4 it had not finished after 15 minutes. At other
-  sizes that property is checked by a simulation assertion only.
-- Place and route has not been run, and synthesis has not been run at N = 14. At M = 16 the setup margin before
-  placement is only 54 ps. The worst paths run from the measured-frame flag of the offset and gain statistics through
-  its buffer tree into the 32-bit low part of the per-tag accumulators, and from the offset norm's low add into its
-  carry flop. Both are expected to need a narrower split or a registered copy of the flag once wires are placed.
-- Coverage has not been measured.
-- The bound checkers leave the projected value of each host-load entry to the model comparison, and the capture
-  checker does not see the early-termination error pulse, so that rule is checked through the frame's bad mark.
-- The top-level testbench does not log PRDATA of writes, so PRDATA being zero in the completing clock of a write is
-  checked by the register unit test and the register checker only.
+  sizes that property is checked by a simulation assertion only. The store proofs take the supervisor's verdict one
+  clock after the decision, as the specification times it, and the store checker asserts that timing in simulation.
+- A host load that puts any offset or gain at the edge of its store range holds every later update of that store
+  for as long as an entry wants to move outward, because an update that would saturate is held whole. The loop then
+  stands still and SAT_CNT counts every window (`store_limits`).
+- At N = 10 the offset store's range of 512 LSB equals full scale, so offsets loaded at its edge clip the whole
+  output.
+- Under full-scale clipping with intervention on, early-terminated words at the positive rail arrive below it, so
+  the clip count of a window stays under M * L and a CLIP_MAX near M * L does not reject it.
+- The counter saturation arm of `skw_regfile_counters.sv` needs 2^32 events and is reached only by the register unit
+  test, whose coverage is not merged. The in-range return of the solver's `saturate` function is reported as never
+  taken, although the loop converges only through unsaturated values. The cause of that report was not investigated.
+- The offset and gain loop keeps its own leading-one tree for the power exponent, a second copy of
+  `skw_leading_one`. The capture, correlator and statistics rotators are still written in each unit, and the
+  scheduler routes its sample mark out to the top for the checkers only.
