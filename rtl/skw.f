@@ -11,6 +11,7 @@ rtl/skw_csa_mult.sv
 rtl/skw_frame_delay.sv
 rtl/skw_sample_window.sv
 rtl/skw_product_subtract.sv
+rtl/skw_leading_one.sv
 rtl/skw_capture.sv
 rtl/skw_sched.sv
 rtl/skw_og_stats.sv
@@ -24,7 +25,6 @@ rtl/skw_regfile_decode.sv
 rtl/skw_regfile.sv
 rtl/skw_mitchell_mult.sv
 rtl/skw_corr_bank.sv
-rtl/skw_leading_one.sv
 rtl/skw_split_mac.sv
 rtl/skw_solver.sv
 rtl/skw_supervisor.sv

@@ -63,8 +63,7 @@ module skw_og_loop
   localparam int NG_HIGH_W   = NG_W - LOW_W;
   localparam int PASS_TAIL   = 4;
   localparam int STEP_W      = $clog2(M + PASS_TAIL);
-  localparam int TREE_LEVELS = $clog2(POWER_W);
-  localparam int TREE_LEAVES = 2 ** TREE_LEVELS;
+  localparam int POWER_POS_W = $clog2(POWER_W);
   // verilog_format: on
 
   // Neither norm reaches 2^32 after the shift at any configuration, so their
@@ -315,33 +314,21 @@ module skw_og_loop
   // ==========================================================================
   // Power exponent
   // ==========================================================================
-  // clog2(v) is the position of the leading one, plus one when any lower bit
-  // is set, found by a tree of pairs instead of a priority chain.
-  function automatic logic [LOG_W-1:0] ceil_log2(input logic [POWER_W-1:0] value);
-    logic [TREE_LEAVES-1:0]                  any;
-    logic [TREE_LEAVES-1:0]                  many;
-    logic [TREE_LEAVES-1:0][TREE_LEVELS-1:0] top;
-    logic                                    high_any;
-    logic                                    low_any;
+  // clog2(v) is the leading one plus one when a lower bit is set
+  logic [POWER_POS_W-1:0] power_top;
+  logic                   power_lower;
 
-    any  = TREE_LEAVES'(value);
-    many = '0;
-    top  = '0;
-    for (int level = 0; level < TREE_LEVELS; level++) begin
-      for (int node = 0; node < (TREE_LEAVES >> (level + 1)); node++) begin
-        high_any   = any[2*node+1];
-        low_any    = any[2*node];
-        many[node] = many[2*node+1] || many[2*node] || (high_any && low_any);
-        top[node]  = high_any ? (top[2*node+1] | TREE_LEVELS'(1 << level)) : top[2*node];
-        any[node]  = high_any || low_any;
-      end
-    end
-    return LOG_W'(top[0]) + LOG_W'(many[0]);
-  endfunction
+  skw_leading_one #(
+      .WIDTH(POWER_W)
+  ) u_power_log (
+      .value_i   ({power_high_q, power_low_q}),
+      .position_o(power_top),
+      .lower_o   (power_lower)
+  );
 
   always_ff @(posedge clk_i) begin
     if (pass_end && (pass_q == PASS_SUMS)) begin
-      power_log_q <= ceil_log2({power_high_q, power_low_q});
+      power_log_q <= LOG_W'(power_top) + LOG_W'(power_lower);
     end
   end
 

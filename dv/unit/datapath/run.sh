@@ -22,6 +22,7 @@ sources=(
   rtl/skw_csa_fir.sv
   rtl/skw_coef_rotate.sv
   rtl/skw_frame_delay.sv
+  rtl/skw_leading_one.sv
   rtl/skw_sample_window.sv
   rtl/skw_product_subtract.sv
   rtl/skw_og_stats.sv

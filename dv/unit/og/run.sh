@@ -25,6 +25,7 @@ sources=(
   rtl/skw_csa_mult.sv
   rtl/skw_coef_rotate.sv
   rtl/skw_frame_delay.sv
+  rtl/skw_leading_one.sv
   rtl/skw_og_stats.sv
   rtl/skw_og_loop.sv
   rtl/skw_og_cal.sv

@@ -197,6 +197,5 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
 - The counter saturation arm of `skw_regfile_counters.sv` needs 2^32 events and is reached only by the register unit
   test, whose coverage is not merged. The in-range return of the solver's `saturate` function is reported as never
   taken, although the loop converges only through unsaturated values. The cause of that report was not investigated.
-- The offset and gain loop keeps its own leading-one tree for the power exponent, a second copy of
-  `skw_leading_one`. The capture, correlator and statistics rotators are still written in each unit, and the
-  scheduler routes its sample mark out to the top for the checkers only.
+- The capture, correlator and statistics rotators are still written in each unit, and the scheduler routes its
+  sample mark out to the top for the checkers only.
