@@ -233,3 +233,34 @@ unit-cells:
 	  $(YOSYS) -q -l $(BUILD)/unit_cells/$(UNIT_CELLS_CONFIG).log -c syn/unit_cells.tcl > /dev/null
 	@cat $(BUILD)/unit_cells/$(UNIT_CELLS_CONFIG).txt
 
+# ============================================================================
+# Place and route, unit by unit
+# ============================================================================
+PNR_CONFIG ?= 2_12
+
+# units of skw_top, smallest first
+PNR_UNITS  ?= skw_output skw_coef_banks skw_capture skw_sched skw_corr_bank skw_regfile skw_supervisor \
+              skw_solver skw_coef_store skw_coarse_corr skw_og_cal skw_fine_corr
+PNR_BUILD  := $(BUILD)/pnr_$(PNR_CONFIG)
+PNR_FLOW    = SKW_UNIT=$* SKW_M=$(call m_of,$(PNR_CONFIG)) SKW_N=$(call n_of,$(PNR_CONFIG)) \
+              SKW_PNR_DIR=$(abspath syn/pnr) SKW_RTL_FILES="$(addprefix $(abspath .)/,$(filter %.sv,$(RTL_FILES)))" \
+              $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
+              WORK_HOME=$(abspath $(@D)) NUM_CORES=$(JOBS)
+
+.PHONY: pnr
+.NOTPARALLEL: pnr
+
+# every unit is reported, and any unit without a PASS line fails the target
+pnr: $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/result.txt)
+	@status=0; for f in $^; do cat $$f; grep -q ": PASS" $$f || status=1; done; exit $$status
+
+$(PNR_BUILD)/%/flow.status: $(RTL_FILES) syn/pnr/config.mk syn/pnr/constraint.sdc
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@echo "pnr $*: flow started $$(date +%T)"
+	@cd $(@D) && { $(PNR_FLOW) finish > flow.log 2>&1; echo $$? > flow.status.new; }
+	@mv $@.new $@
+
+$(PNR_BUILD)/%/result.txt: $(PNR_BUILD)/%/flow.status syn/pnr/report.tcl syn/pnr/pnr_report.py
+	@cd $(@D) && if [ "$$(cat flow.status)" = 0 ]; then \
+	  $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/report.tcl) > report.log 2>&1; fi; true
+	@$(PYTHON) syn/pnr/pnr_report.py $(@D) > $@; cat $@

@@ -1,0 +1,22 @@
+# ============================================================================
+# constraint.sdc : clock and port timing of one unit
+# ============================================================================
+set clock_period  1876
+set input_max     375
+set input_min     20
+set output_max    375
+set output_min    20
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+
+set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports rst_ni]]
+
+set_input_delay  -max $input_max  -clock clk $data_inputs
+set_input_delay  -min $input_min  -clock clk $data_inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
+
+# In the block every unit's rst_ni is driven by the reset synchronizer of the
+# top level. Its release is a recovery path of the whole block that a unit
+# run cannot see, so the port is left untimed here.
+set_false_path -from [get_ports rst_ni]

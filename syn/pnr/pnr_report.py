@@ -1,0 +1,95 @@
+#!/usr/bin/env python3
+# ============================================================================
+# pnr_report.py : routing, DRC and slack figures of one unit
+# ============================================================================
+import json
+import pathlib
+import re
+import sys
+
+work = pathlib.Path(sys.argv[1])
+unit = work.name
+checks = {("max", "WC", ""): "setup slow", ("min", "BC", ""): "hold fast",
+          ("max", "BC", ""): "setup fast", ("min", "WC", ""): "hold slow",
+          ("max", "WC", " registers"): "setup slow register to register"}
+
+
+def read(path):
+    return path.read_text(errors="replace") if path.is_file() else ""
+
+
+def flow_failures():
+    status = read(work / "flow.status").strip()
+    if status == "0":
+        return []
+    logs = sorted(work.glob("logs/*/*/*/[0-9]_*.log"))
+    stage = logs[-1].stem if logs else "none"
+    errors = re.findall(r"^\[ERROR .*$", read(logs[-1]) if logs else "", re.MULTILINE)
+    return [f"flow stopped in stage {stage} (exit {status or 'missing'})", *errors[:3],
+            "routing, DRC and timing checks not reached"]
+
+
+def route_figures(figures, failures):
+    drc = None
+    for path in work.glob("logs/*/*/*/5_2_route.json"):
+        drc = json.loads(path.read_text()).get("detailedroute__route__drc_errors")
+    figures["router DRC"] = drc
+    if drc != 0:
+        failures.append("router DRC count missing" if drc is None else f"{drc} router DRC violations")
+
+    report = read(work / "report.log")
+    cells = re.search(r"^pnr cells (\d+)$", report, re.MULTILINE)
+    nets = re.search(r"^pnr nets (\d+) unrouted (\d+) routed_check (\d)$", report, re.MULTILINE)
+    if not (cells and nets and "\npnr end" in report):
+        failures.append("routed design report missing or incomplete")
+        return report
+    figures["cells"] = int(cells.group(1))
+    figures["unrouted nets"] = int(nets.group(2))
+    if nets.group(2) != "0" or nets.group(3) != "1":
+        failures.append(f"{nets.group(2)} of {nets.group(1)} nets unrouted")
+    return report
+
+
+def timing_figures(report, figures, failures):
+    for (delay, scene, scope), name in checks.items():
+        section = re.search(rf"^pnr path {delay} {scene}{scope}\n(.*?)(?=^pnr )", report,
+                            re.MULTILINE | re.DOTALL)
+        paths = re.split(r"^Startpoint: ", section.group(1), flags=re.MULTILINE)[1:] if section else []
+        slacks = [(float(re.search(r"(-?\d+\.\d+)\s+slack \(", path).group(1)), path)
+                  for path in paths if re.search(r"slack \(", path)]
+        # a unit may have no register-to-register path, but never no path at all
+        if not slacks:
+            figures[name] = None
+            if not scope:
+                failures.append(f"{name} slack missing")
+            continue
+        slack, path = min(slacks)
+        figures[name] = slack
+        if slack < 0:
+            start = path.split()[0]
+            end = re.search(r"^Endpoint: (\S+)", path, re.MULTILINE).group(1)
+            arrival = path.split("data arrival time")[0]
+            logic = [cell.removesuffix("_ASAP7_75t_R")
+                     for cell in re.findall(r"\s\S+/\S+ \((\w+)\)$", arrival, re.MULTILINE)]
+            failures.append(f"{name} slack {slack} ps from {start} to {end} through {' '.join(logic)}")
+
+    # rst_ni is false-pathed and carries no input delay
+    section = re.search(r"^pnr unconstrained\n(.*?)^pnr end", report, re.MULTILINE | re.DOTALL)
+    listed = [name for name in re.findall(r"^  (\S+)$", section.group(1), re.MULTILINE) if name != "rst_ni"]
+    if listed:
+        failures.append("ports or endpoints without timing: " + " ".join(listed[:6]))
+
+
+figures = {}
+failures = flow_failures()
+if not failures:
+    report = route_figures(figures, failures)
+    if "\npnr end" in report:
+        timing_figures(report, figures, failures)
+
+names = ["cells", "unrouted nets", "router DRC", *checks.values()]
+values = ", ".join(f"{name} {'n/a' if figures.get(name) is None else figures[name]}" for name in names)
+print(f"pnr {unit}: {'FAIL' if failures else 'PASS'} {values} (slacks in ps)")
+for reason in failures:
+    print(f"pnr {unit}:   {reason}")
+sys.exit(1 if failures else 0)
