@@ -86,20 +86,21 @@ The table below lists the findings of the first review.
      - Medium
      - The skew store has 24 fraction bits, so one unit moves tau by at most 2^-16 Ts (Section 6.1).
      - ``make targets``: mean SNDR after 100 cycles at M = 8 and M = 16 in the floating-point model of the same
-       rules. The RTL runs the same arithmetic bit for bit at L = 2^10 in ``make test`` (``loop_tone``) but has not
-       been run at the full window length.
+       rules (``targets-model``) and on the RTL for two parts and four tones at L = 2^13 (``targets-rtl``), every
+       beat compared with the transaction model.
    * - R9
      - One lane of the main path is about 12,000 cells, so M = 16 is about 200,000 and M = 4 already exceeds the
        40,000-cell layout threshold.
      - High
      - The estimate is restated and layout runs at M = 2 whole if under 40,000 cells, otherwise unit by unit.
      - ``make synth`` at M = 2 and M = 16 and ``make unit-cells`` at M = 16. Both sizes exceed 40,000 cells, so
-       layout is planned unit by unit. It has not been run.
+       layout runs unit by unit at M = 2 in ``make pnr``. Nine units are routed, two fail hold repair in clock
+       tree synthesis and the solver has not been laid out.
    * - R10
      - The 33-tap first-derivative tree at N = 14 plus its final add is about 52 logic levels, beyond one clock.
      - Medium
      - A tree whose final add exceeds one 32-bit add is split over two stages.
-     - ``make synth`` timing at N = 12 (M = 2 and 16). N = 14 has not been synthesized. The latency check of
+     - ``make synth`` timing at M = 2 and 16 with N = 12 and at M = 16 with N = 14. The latency check of
        ``make test`` covers the extra stage.
    * - R11
      - At M = 2 the first measured frame's fine taps reach 6 frames back and their coarse taps 2 more, so frames

@@ -254,14 +254,13 @@ Name                         A hit shows                                        
 6.4 Results
 -----------
 
-The figures below come from ``make coverage`` over the 33 top-level cases at the six configurations, in the CI run of
-the RTL with the shared datapath modules, before the last store and offset-gain changes.
+The figures below come from ``make coverage`` over the 33 top-level cases at the six configurations.
 
 ============  ===========================  ===========================
 Figure        Before exclusions            After exclusions
 ============  ===========================  ===========================
-Lines         92.2% (1502 of 1629)         99.8% (1503 of 1506)
-Branch arms   97.0% (516 of 532)           99.6% (516 of 518)
+Lines         92.1% (1488 of 1615)         99.8% (1489 of 1492)
+Branch arms   97.0% (520 of 536)           99.6% (520 of 522)
 Cover points  88 of 88                     88 of 88
 ============  ===========================  ===========================
 

@@ -47,7 +47,7 @@ and the tests that cover them are in `doc/design_review.rst`, and the test plan 
 | `dv/` | Testbenches, array and divider models, bound checkers, Python models, test cases, planted-fault table |
 | `doc/` | Specification, verification plan and review record |
 | `formal/` | SymbiYosys proofs |
-| `syn/` | Elaboration checks, synthesis configuration and per-unit cell count |
+| `syn/` | Elaboration checks, synthesis configuration and per-unit place and route configuration |
 | `include/` | C register header |
 | `scripts/` | Filter design, test and mutant scripts |
 
@@ -86,7 +86,8 @@ compared bit for bit with the transaction model: two parts (skews of standard de
 errors, noise that limits the ENOB to 11 bits) with tones at 0.1467, 0.2444, 0.3422 and 0.44 fs for 100 windows,
 low-passed noise for 600 windows, the three AM carriers at M = 2, and 50 silent and 50 clipped windows. `make
 targets-model` runs the wider Monte Carlo breadth (nine tones, 800 noise windows) in the floating-point model of the
-same rules. The table below compares both with the targets.
+same rules. The RTL runs were made before the last structural changes of the RTL, each of which left every
+top-level log of `make test` unchanged at (16, 12) and (2, 12). The table below compares both with the targets.
 
 | Target | Required | RTL subset (`make targets-rtl`) | Floating-point model (`make targets-model`) |
 | --- | --- | --- | --- |
@@ -104,42 +105,63 @@ At L = 2^10 `make test` checks the same input classes at every configuration: th
 and 50 clipped windows (`loop_still_long`). The pipeline latency is 19 to 26 clocks against at most 40, the same
 through skips (`make test`, table above).
 
-`make coverage` merges the line and user coverage of every top-level case at every configuration. On the CI run
-before the last store and offset-gain changes it reported 99.8% of lines (1503 of 1506) and 99.6% of branch arms
-(516 of 518) of `rtl/` after the listed exclusions, against 90%, and all 88 cover points of the test plan hit. The
-method and the exclusions are in `doc/verification.rst`.
+`make coverage` merges the line and user coverage of every top-level case at every configuration. It reports 99.8% of
+lines (1489 of 1492) and 99.6% of branch arms (520 of 522) of `rtl/` after the listed exclusions, against 90%, and all
+88 cover points of the test plan hit. The method and the exclusions are in `doc/verification.rst`.
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
 gives its figures at 1876 ps, before placement and with ideal clocks. Setup is taken at the slow corner and hold at
-the fast corner. No path runs from an input port to an output port.
+the fast corner. No path runs from an input port to an output port. The (2, 12) and (16, 12) runs are on the RTL as
+it stands, and the (16, 14) run on the RTL before the last solver, store, correlator and datapath changes.
 
 | (M, N) | Cells | Setup, register to register | Setup, input to register | Setup, register to output | Hold |
 | --- | --- | --- | --- | --- | --- |
-| (2, 12) | 78,707 | +669 ps | +937 ps | +1283 ps | +10 ps |
-| (16, 12) | 435,710 | +478 ps | +869 ps | +1388 ps | +10 ps |
+| (2, 12) | 77,597 | +768 ps | +958 ps | +1330 ps | +10 ps |
+| (16, 12) | 437,334 | +589 ps | +910 ps | +1388 ps | +10 ps |
 | (16, 14) | 520,664 | +462 ps | +903 ps | +1388 ps | +10 ps |
 
-The worst end points at (16, 12) are the old skew values of the store's update candidates, and at (16, 14) the
-offset store. The table below gives the cells of each unit in the same runs.
+The worst end points at (16, 12) are the sample and square sums of the offset and gain statistics, and at (2, 12) the
+low parts of the correlator accumulators. The table below gives the cells of each unit in the same runs.
 
 | Unit | (2, 12) | (16, 12) | (16, 14) |
 | --- | --- | --- | --- |
-| `skw_capture` | 536 | 4,636 | 5,290 |
-| `skw_sched` | 1,883 | 1,939 | 1,939 |
-| `skw_og_cal` | 12,195 | 70,035 | 78,245 |
-| `skw_coarse_corr` | 7,278 | 57,606 | 63,984 |
-| `skw_fine_corr` | 22,378 | 169,094 | 233,770 |
+| `skw_capture` | 537 | 4,660 | 5,290 |
+| `skw_sched` | 1,853 | 1,939 | 1,939 |
+| `skw_og_cal` | 12,560 | 70,350 | 78,245 |
+| `skw_coarse_corr` | 7,129 | 58,438 | 63,984 |
+| `skw_fine_corr` | 21,835 | 168,862 | 233,770 |
 | `skw_output` | 270 | 1,787 | 1,993 |
-| `skw_corr_bank` | 5,553 | 33,048 | 38,012 |
-| `skw_solver` | 8,572 | 24,151 | 25,213 |
-| `skw_supervisor` | 5,604 | 5,943 | 5,997 |
-| `skw_coef_store` | 8,169 | 39,941 | 38,578 |
+| `skw_corr_bank` | 5,291 | 32,158 | 38,012 |
+| `skw_solver` | 8,780 | 24,264 | 25,213 |
+| `skw_supervisor` | 5,884 | 6,091 | 5,997 |
+| `skw_coef_store` | 7,151 | 41,178 | 38,578 |
 | `skw_coef_banks` | 1,524 | 12,118 | 12,118 |
-| `skw_regfile` | 4,731 | 15,342 | 15,487 |
+| `skw_regfile` | 4,769 | 15,419 | 15,487 |
 
-Keeping the units as modules costs about 5% of cells against a flat run of the same RTL (416,290 cells at (16, 12)
-and 74,351 at (2, 12), run outside `make synth`), where the worst setup slack is +325 ps and +499 ps.
+Keeping the units as modules cost about 5% of cells against a flat run of the RTL before the last changes (416,290
+cells at (16, 12) and 74,351 at (2, 12), run outside `make synth`), where the worst setup slack was +325 ps and
++499 ps.
+
+Both sizes exceed the 40,000 cells up to which the whole block is laid out, so `make pnr` places and routes the
+units one at a time at (2, 12), from one flow configuration and SDC in `syn/pnr/`, with separate minimum (20 ps) and
+maximum (375 ps) delays on every port. The table below gives each unit after routing, on the RTL before the last
+solver, store, correlator and offset-gain changes. Setup is taken at the slow corner and hold at the fast corner.
+
+| Unit | Cells | Unrouted nets | Router DRC | Setup | Hold |
+| --- | --- | --- | --- | --- | --- |
+| `skw_coef_banks` | 2,733 | 0 | 0 | +995 ps | +13 ps |
+| `skw_sched` | 2,921 | 0 | 0 | +982 ps | +4 ps |
+| `skw_corr_bank` | 5,775 | 0 | 0 | +905 ps | +15 ps |
+| `skw_regfile` | 6,350 | 0 | 0 | +775 ps | +7 ps |
+| `skw_supervisor` | 8,105 | 0 | 0 | +726 ps | +10 ps |
+| `skw_coarse_corr` | 8,108 | 0 | 0 | +623 ps | +14 ps |
+| `skw_coef_store` | 9,556 | 0 | 0 | +370 ps | +14 ps |
+| `skw_og_cal` | 13,719 | 0 | 0 | +574 ps | +22 ps |
+| `skw_fine_corr` | 24,298 | 0 | 0 | +423 ps | +25 ps |
+| `skw_capture` | failed in clock tree synthesis | | | | |
+| `skw_output` | failed in clock tree synthesis | | | | |
+| `skw_solver` | not run | | | | |
 
 ## Known issues
 
@@ -199,3 +221,10 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   taken, although the loop converges only through unsaturated values. The cause of that report was not investigated.
 - The capture, correlator and statistics rotators are still written in each unit, and the scheduler routes its
   sample mark out to the top for the checkers only.
+- `make pnr` fails. `skw_capture` and `skw_output` stop in clock tree synthesis because hold repair reaches its
+  buffer limit (-2.5 ps and -31.2 ps left). The 20 ps minimum input delay is taken from the ideal clock edge while the
+  flops behind the ports get the clock about 100 ps later, which in the assembled block is mostly an effect of cutting
+  at the unit boundary. The stock repair and repair after global route both miss. `skw_solver` has not been laid out,
+  and the layouts ran on the RTL before the last solver, store, correlator and offset-gain changes. Recovery and
+  removal of the reset tree, antenna, KLayout DRC, LVS and the release checks of the synthesized netlist (one
+  top-level test, leaving reset from X in Icarus) have not been run.
