@@ -34,7 +34,7 @@ module skw_sched_formal
   // ==========================================================================
   logic                    cap_sched_lock;
   logic                    sched_div_skip_q;
-  logic                    sched_reg_sample;
+  logic                    settings_sample;
   logic                    sched_reg_locked;
   logic        [ROT_W-1:0] sched_reg_rot;
   logic                    sched_reg_bank;
@@ -53,7 +53,6 @@ module skw_sched_formal
       .reg_loop_cfg         (reg_loop_cfg),
       .store_sched_swap     (store_sched_swap),
       .sched_div_skip_q     (sched_div_skip_q),
-      .sched_reg_sample     (sched_reg_sample),
       .sched_reg_locked     (sched_reg_locked),
       .sched_reg_rot        (sched_reg_rot),
       .sched_reg_bank       (sched_reg_bank),
@@ -69,6 +68,8 @@ module skw_sched_formal
       .sched_loop_window_q  (sched_loop_window_q)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign settings_sample = u_sched.nominal_event.sample;
 
   // ==========================================================================
   // Reference timeline
@@ -300,7 +301,7 @@ module skw_sched_formal
     if (rst_ni && started_q) begin
       assert (sched_store_swap == nominal.swap);
       assert (sched_store_decide == nominal.decide);
-      assert (sched_reg_sample == nominal.sample);
+      assert (settings_sample == nominal.sample);
       assert ((sched_reg_bank == bank_q) || nominal.swap);
       assert (!nominal.swap || ((sched_reg_bank != bank_q) == store_q));
       assert (!sched_div_skip_q || in_window_q);

@@ -4,6 +4,7 @@
 rtl/skw_pkg.sv
 rtl/skw_filter_pkg.sv
 rtl/skw_reset_sync.sv
+rtl/skw_rotate.sv
 rtl/skw_coef_rotate.sv
 rtl/skw_csa_tree.sv
 rtl/skw_csa_fir.sv

@@ -67,22 +67,12 @@ module skw_capture
 
   typedef struct packed {
     logic [N-1:0] word;
-    logic         early;
-    logic         missing;
-    logic         clip;
+    skw_mark_t    mark;
   } lane_sample_t;
 
   // a received word at either end of the range is a clipped sample
   function automatic logic at_rail(input logic [N-1:0] word);
     return (word == WORD_MIN) || (word == WORD_MAX);
-  endfunction
-
-  // position p carries the sample of sub-ADC (p + rot) mod M
-  function automatic logic [ROT_W-1:0] position_tag(input logic [LM-1:0] position,
-                                                    input logic [LM-1:0] rot);
-    logic [LM-1:0] tag;
-    tag = position + rot;
-    return ROT_W'(tag);
   endfunction
 
   // ==========================================================================
@@ -215,17 +205,18 @@ module skw_capture
   // Fill, marks and rotation
   // ==========================================================================
   lane_sample_t [         M-1:0] lane_sample;
-  lane_sample_t [         M-1:0] position_sample;
+  lane_sample_t [         M-1:0] position_sample_q;
   logic         [         M-1:0] lane_clip;
   logic         [LANE_CNT_W-1:0] missing_count;
   logic         [LANE_CNT_W-1:0] clip_count;
 
   always_comb begin
     for (int s = 0; s < M; s++) begin
-      lane_clip[s]           = align_valid[s] && at_rail(align_word[s]);
-      lane_sample[s].early   = effective_early[s];
-      lane_sample[s].missing = !align_valid[s];
-      lane_sample[s].clip    = lane_clip[s];
+      lane_clip[s]                = align_valid[s] && at_rail(align_word[s]);
+      lane_sample[s].mark.tag     = ROT_W'(s);
+      lane_sample[s].mark.early   = effective_early[s];
+      lane_sample[s].mark.missing = !align_valid[s];
+      lane_sample[s].mark.clip    = lane_clip[s];
       if (!align_valid[s]) begin
         lane_sample[s].word = '0;
       end else if (align_early[s]) begin
@@ -236,20 +227,18 @@ module skw_capture
     end
   end
 
-  // position p takes lane (p + rot) mod M
-  always_comb begin
-    lane_sample_t [M-1:0] stage;
-
-    position_sample = lane_sample;
-    for (int k = 0; k < LM; k++) begin
-      stage = position_sample;
-      if (sched_cap_rot_q[k]) begin
-        for (int p = 0; p < M; p++) begin
-          position_sample[p] = stage[(p+(1<<k))%M];
-        end
-      end
-    end
-  end
+  // position p takes lane (p + rot) mod M and its tag
+  skw_rotate #(
+      .M      (M),
+      .WIDTH  ($bits(lane_sample_t)),
+      .INVERSE(1'b0)
+  ) u_rotate (
+      .clk_i   (clk_i),
+      .enable_i(frame_valid),
+      .rot_i   (sched_cap_rot_q[LM-1:0]),
+      .data_i  (lane_sample),
+      .data_q  (position_sample_q)
+  );
 
   // lanes set, summed as a balanced tree
   function automatic logic [LANE_CNT_W-1:0] popcount(input logic [M-1:0] bits);
@@ -271,16 +260,9 @@ module skw_capture
   // ==========================================================================
   // Frame release
   // ==========================================================================
-  always_ff @(posedge clk_i) begin
-    if (frame_valid) begin
-      for (int p = 0; p < M; p++) begin
-        cap_og_word_q[p]         <= position_sample[p].word;
-        cap_og_mark_q[p].tag     <= position_tag(LM'(p), sched_cap_rot_q[LM-1:0]);
-        cap_og_mark_q[p].early   <= position_sample[p].early;
-        cap_og_mark_q[p].missing <= position_sample[p].missing;
-        cap_og_mark_q[p].clip    <= position_sample[p].clip;
-      end
-    end
+  for (genvar p = 0; p < M; p++) begin : g_release
+    assign cap_og_word_q[p] = position_sample_q[p].word;
+    assign cap_og_mark_q[p] = position_sample_q[p].mark;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

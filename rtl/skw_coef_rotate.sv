@@ -1,5 +1,5 @@
 // ============================================================================
-// skw_coef_rotate.sv : registered tag-to-position coefficient rotator
+// skw_coef_rotate.sv : bank select and tag-to-position coefficient rotator
 // ============================================================================
 module skw_coef_rotate #(
     parameter int M     = 16,
@@ -12,28 +12,17 @@ module skw_coef_rotate #(
     output logic [        M-1:0][WIDTH-1:0]            coef_q
 );
 
-  localparam int LM = $clog2(M);
-
-  // ==========================================================================
-  // Bank select and barrel rotation
-  // ==========================================================================
-  // Step s moves every entry down by 2^s positions, so position p ends up
-  // holding tag (p + rot) mod M.
-  logic [M-1:0][WIDTH-1:0] rotated[LM+1];
-
-  assign rotated[0] = coef_i[bank_i];
-
-  for (genvar s = 0; s < LM; s++) begin : g_step
-    for (genvar p = 0; p < M; p++) begin : g_position
-      assign rotated[s+1][p] = rot_i[s] ? rotated[s][(p+2**s)%M] : rotated[s][p];
-    end
-  end
-
-  // ==========================================================================
-  // Output register
-  // ==========================================================================
-  always_ff @(posedge clk_i) begin
-    coef_q <= rotated[LM];
-  end
+  // position p takes tag (p + rot) mod M
+  skw_rotate #(
+      .M      (M),
+      .WIDTH  (WIDTH),
+      .INVERSE(1'b0)
+  ) u_rotate (
+      .clk_i   (clk_i),
+      .enable_i(1'b1),
+      .rot_i   (rot_i),
+      .data_i  (coef_i[bank_i]),
+      .data_q  (coef_q)
+  );
 
 endmodule

@@ -90,7 +90,6 @@ module skw_corr_bank
   pair_ctrl_t                  pair_ctrl;
   logic       [M-1:0][  N-1:0] second;
   logic       [M-1:0][2*N-1:0] pair;
-  logic       [M-1:0][2*N-1:0] rotated   [LM+1];
 
   // last pair reaches into the next frame, zero when a skip breaks it
   always_comb begin
@@ -106,21 +105,24 @@ module skw_corr_bank
     pair_ctrl.last     = pair_measured_q && !input_measured;
   end
 
-  // position p to tag (p + rot) mod M
-  assign rotated[0] = pair;
-
-  for (genvar s = 0; s < LM; s++) begin : g_rotate
-    for (genvar m = 0; m < M; m++) begin : g_tag
-      assign rotated[s+1][m] = pair_rot_q[s] ? rotated[s][(m+M-2**s)%M] : rotated[s][m];
-    end
-  end
-
   logic [   M-1:0][2*N-1:0] tag_pair_q;
   logic [YD_W-1:0]          tag0_yd_q2;
 
+  // position p to tag (p + rot) mod M
+  skw_rotate #(
+      .M      (M),
+      .WIDTH  (2 * N),
+      .INVERSE(1'b1)
+  ) u_rotate (
+      .clk_i   (clk_i),
+      .enable_i(pair_measured_q),
+      .rot_i   (pair_rot_q),
+      .data_i  (pair),
+      .data_q  (tag_pair_q)
+  );
+
   always_ff @(posedge clk_i) begin
     if (pair_measured_q) begin
-      tag_pair_q <= rotated[LM];
       tag0_yd_q2 <= tag0_yd_q;
     end
   end

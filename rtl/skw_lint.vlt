@@ -6,9 +6,6 @@
 // PPROT carries no meaning for this slave and is ignored by the specification
 lint_off -rule UNUSEDSIGNAL -file "*/skw_top.sv" -match "*apb_skw_pprot_i*"
 
-// The settings sample strobe is a scheduler test point that checkers read
-lint_off -rule UNUSEDSIGNAL -file "*/skw_top.sv" -match "*sched_reg_sample*"
-
 // Package constants describe every configuration and the register map for
 // software and checkers, so one build does not read all of them
 lint_off -rule UNUSEDPARAM -file "*/skw_pkg.sv"

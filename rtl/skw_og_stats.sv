@@ -24,7 +24,6 @@ module skw_og_stats
   // Formats
   // ==========================================================================
   // verilog_format: off
-  localparam int LM     = $clog2(M);
   localparam int YI_W   = MAG_W + 1;
   localparam int SQ_W   = 2 * MAG_W;
   localparam int LOW_W  = SUM2_W / 2 - 1;
@@ -68,29 +67,25 @@ module skw_og_stats
   // ==========================================================================
   // Rounding and rotation to tag order
   // ==========================================================================
-  // Step s moves every entry up by 2^s places, so entry t ends up holding
-  // position (t - rot) mod M, whose tag is t.
   logic [M-1:0][YI_W-1:0] rounded;
-  logic [M-1:0][YI_W-1:0] rotated  [LM+1];
   logic [M-1:0][YI_W-1:0] sample_q;
 
   for (genvar p = 0; p < M; p++) begin : g_round
     assign rounded[p] = YI_W'(($signed(og_stats_y[p]) + (Y_W + 1)'(1 << (Y_FRAC - 1))) >>> Y_FRAC);
   end
 
-  assign rotated[0] = rounded;
-
-  for (genvar s = 0; s < LM; s++) begin : g_rotate
-    for (genvar t = 0; t < M; t++) begin : g_tag
-      assign rotated[s+1][t] = og_stats_rot[s] ? rotated[s][(t+M-2**s)%M] : rotated[s][t];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (mark_in.measured) begin
-      sample_q <= rotated[LM];
-    end
-  end
+  // entry t takes position (t - rot) mod M, whose tag is t
+  skw_rotate #(
+      .M      (M),
+      .WIDTH  (YI_W),
+      .INVERSE(1'b1)
+  ) u_rotate (
+      .clk_i   (clk_i),
+      .enable_i(mark_in.measured),
+      .rot_i   (og_stats_rot),
+      .data_i  (rounded),
+      .data_q  (sample_q)
+  );
 
   // ==========================================================================
   // Per-tag sums

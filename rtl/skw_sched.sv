@@ -13,7 +13,6 @@ module skw_sched
     input  skw_loop_cfg_t               reg_loop_cfg,
     input  logic                        store_sched_swap,
     output logic                        sched_div_skip_q,
-    output logic                        sched_reg_sample,
     output logic                        sched_reg_locked,
     output logic           [ ROT_W-1:0] sched_reg_rot,
     output logic                        sched_reg_bank,
@@ -279,7 +278,6 @@ module skw_sched
   // Outputs
   // ==========================================================================
   assign sched_div_skip_q      = info_q[0].skip;
-  assign sched_reg_sample      = nominal_event.sample;
   assign sched_reg_locked      = (state_q != SCHED_IDLE);
   assign sched_reg_rot         = info_q[SKIP_LEAD].rot;
   assign sched_reg_bank        = bank_q;

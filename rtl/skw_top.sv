@@ -67,7 +67,6 @@ module skw_top
   logic                                              sched_cap_bank_q;
   logic           [      RATE_W-1:0]                 sched_cap_rate_q;
   skw_window_t                                       sched_loop_window_q;
-  logic                                              sched_reg_sample;
   logic                                              sched_reg_locked;
   logic           [       ROT_W-1:0]                 sched_reg_rot;
   logic                                              sched_reg_bank;
@@ -198,7 +197,6 @@ module skw_top
       .reg_loop_cfg         (reg_loop_cfg),
       .store_sched_swap     (store_sched_swap),
       .sched_div_skip_q     (skw_div_skip_o),
-      .sched_reg_sample     (sched_reg_sample),
       .sched_reg_locked     (sched_reg_locked),
       .sched_reg_rot        (sched_reg_rot),
       .sched_reg_bank       (sched_reg_bank),

@@ -34,7 +34,7 @@ bind skw_sched skw_sched_checker #(
     .reg_loop_cfg         (reg_loop_cfg),
     .store_sched_swap     (store_sched_swap),
     .sched_div_skip_q     (sched_div_skip_q),
-    .sched_reg_sample     (sched_reg_sample),
+    .settings_sample      (nominal_event.sample),
     .sched_reg_locked     (sched_reg_locked),
     .sched_reg_rot        (sched_reg_rot),
     .sched_reg_bank       (sched_reg_bank),

@@ -14,7 +14,7 @@ module skw_sched_checker
     input skw_loop_cfg_t               reg_loop_cfg,
     input logic                        store_sched_swap,
     input logic                        sched_div_skip_q,
-    input logic                        sched_reg_sample,
+    input logic                        settings_sample,
     input logic                        sched_reg_locked,
     input logic           [ ROT_W-1:0] sched_reg_rot,
     input logic                        sched_reg_bank,
@@ -175,7 +175,7 @@ module skw_sched_checker
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sched_store_swap |-> (sched_reg_sample && decide_line_q[SWAP_DELAY-1]))
+    sched_store_swap |-> (settings_sample && decide_line_q[SWAP_DELAY-1]))
   else begin
     fail_count++;
     $error("swap frame without its decision or settings sample");
@@ -298,7 +298,7 @@ module skw_sched_checker
       end else if (counting_q) begin
         frame_number_q <= frame_number_q + 32'd1;
       end
-      if (sched_reg_sample) begin
+      if (settings_sample) begin
         pending_q <= '{sched: reg_sched_cfg, loop: reg_loop_cfg};
       end
       if (window_starting) begin
@@ -393,8 +393,8 @@ module skw_sched_checker
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sched_reg_sample |-> (sched_store_swap ||
-                          (nominal_count_q == COUNT_W'(FIRST_WINDOW_FRAME - SWAP_LEAD))))
+    settings_sample |-> (sched_store_swap ||
+                         (nominal_count_q == COUNT_W'(FIRST_WINDOW_FRAME - SWAP_LEAD))))
   else begin
     fail_count++;
     $error("settings sampled outside frame 48 and the swap frames");

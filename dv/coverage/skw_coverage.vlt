@@ -12,6 +12,4 @@ coverage_off -file "*dv/checkers/*"
 // report their stage arrays as circular logic. The build without coverage
 // shows no such loop, and elaboration checks the design for combinational
 // loops, so the warning is waived for this build.
-lint_off -rule UNOPTFLAT -file "*rtl/skw_coef_rotate.sv"
-lint_off -rule UNOPTFLAT -file "*rtl/skw_og_stats.sv"
-lint_off -rule UNOPTFLAT -file "*rtl/skw_corr_bank.sv"
+lint_off -rule UNOPTFLAT -file "*rtl/skw_rotate.sv"

@@ -1,4 +1,5 @@
 ../../../rtl/skw_pkg.sv
+../../../rtl/skw_rotate.sv
 ../../../rtl/skw_capture.sv
 ../../../rtl/skw_sched.sv
 ../../checkers/skw_capture_checker.sv

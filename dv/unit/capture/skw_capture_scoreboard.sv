@@ -27,7 +27,7 @@ module skw_capture_scoreboard
     input logic           [           M-1:0]        cap_sup_stuck,
     input logic                                     cap_sup_bad,
     input logic                                     sched_div_skip_q,
-    input logic                                     sched_reg_sample,
+    input logic                                     settings_sample,
     input logic                                     sched_reg_locked,
     input logic           [       ROT_W-1:0]        sched_reg_rot,
     input logic                                     sched_reg_bank,
@@ -428,7 +428,7 @@ module skw_capture_scoreboard
 
       // scheduler at the nominal frame
       if (lock_clock < 0) begin
-        if (sched_div_skip_q || sched_reg_locked || sched_reg_sample || sched_store_decide ||
+        if (sched_div_skip_q || sched_reg_locked || settings_sample || sched_store_decide ||
             sched_store_swap || sched_reg_bank || sched_reg_rot != '0) begin
           fail($sformatf("scheduler active before lock in clock %0d", clock));
         end
@@ -462,13 +462,13 @@ module skw_capture_scoreboard
         if (sched_store_decide !== frame_event(
                 nominal, DECIDE_OFFSET
             ) || sched_store_swap !== swap_now ||
-                sched_reg_sample !== (swap_now || nominal == FIRST_WINDOW_FRAME - SWAP_LEAD)) begin
+                settings_sample !== (swap_now || nominal == FIRST_WINDOW_FRAME - SWAP_LEAD)) begin
           fail($sformatf(
                "window events in frame %0d: decide %0b swap %0b sample %0b",
                nominal,
                sched_store_decide,
                sched_store_swap,
-               sched_reg_sample
+               settings_sample
                ));
         end
         if (nominal >= latency && !sched_reg_locked) fail("scheduler not locked");

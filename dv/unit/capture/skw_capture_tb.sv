@@ -69,7 +69,6 @@ module skw_capture_tb
   logic        [           M-1:0]        cap_sup_stuck;
   logic                                  cap_sup_bad;
   logic                                  sched_div_skip_q;
-  logic                                  sched_reg_sample;
   logic                                  sched_reg_locked;
   logic        [       ROT_W-1:0]        sched_reg_rot;
   logic                                  sched_reg_bank;
@@ -129,7 +128,6 @@ module skw_capture_tb
       .reg_loop_cfg         (reg_loop_cfg),
       .store_sched_swap     (store_sched_swap),
       .sched_div_skip_q     (sched_div_skip_q),
-      .sched_reg_sample     (sched_reg_sample),
       .sched_reg_locked     (sched_reg_locked),
       .sched_reg_rot        (sched_reg_rot),
       .sched_reg_bank       (sched_reg_bank),
@@ -169,7 +167,7 @@ module skw_capture_tb
       .cap_sup_stuck       (cap_sup_stuck),
       .cap_sup_bad         (cap_sup_bad),
       .sched_div_skip_q    (sched_div_skip_q),
-      .sched_reg_sample    (sched_reg_sample),
+      .settings_sample     (u_sched.nominal_event.sample),
       .sched_reg_locked    (sched_reg_locked),
       .sched_reg_rot       (sched_reg_rot),
       .sched_reg_bank      (sched_reg_bank),

@@ -23,6 +23,7 @@ sources=(
   rtl/skw_filter_pkg.sv
   rtl/skw_csa_tree.sv
   rtl/skw_csa_mult.sv
+  rtl/skw_rotate.sv
   rtl/skw_coef_rotate.sv
   rtl/skw_frame_delay.sv
   rtl/skw_leading_one.sv

@@ -219,8 +219,6 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
 - The counter saturation arm of `skw_regfile_counters.sv` needs 2^32 events and is reached only by the register unit
   test, whose coverage is not merged. The in-range return of the solver's `saturate` function is reported as never
   taken, although the loop converges only through unsaturated values. The cause of that report was not investigated.
-- The capture, correlator and statistics rotators are still written in each unit, and the scheduler routes its
-  sample mark out to the top for the checkers only.
 - `make pnr` fails. `skw_capture` and `skw_output` stop in clock tree synthesis because hold repair reaches its
   buffer limit (-2.5 ps and -31.2 ps left). The 20 ps minimum input delay is taken from the ideal clock edge while the
   flops behind the ports get the clock about 100 ps later, which in the assembled block is mostly an effect of cutting
