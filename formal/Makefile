@@ -7,7 +7,7 @@ SBY     ?= sby
 TIMEOUT ?= 180
 
 PROOFS = capture_prove capture_cover sched_prove sched_cover
-STORE_PROOFS  = store_zero_sum store_whole store_sums store_freeze store_update store_cover
+STORE_PROOFS  = store_zero_sum store_whole store_offset_sum store_gain_sum store_freeze store_update store_cover
 STORE_TIMEOUT ?= 900
 PROOFS += $(STORE_PROOFS)
 
@@ -24,6 +24,6 @@ capture_prove capture_cover: capture_%: capture.sby skw_capture_formal.sv
 sched_prove sched_cover: sched_%: sched.sby skw_sched_formal.sv
 	timeout $(TIMEOUT) $(SBY) -f -d $(BUILD)/$@ sched.sby $*
 
-# the sums induction takes about five minutes, the others one to two each
+# the two sum inductions take the longest, a few minutes each
 $(STORE_PROOFS): store_%: store.sby skw_store_formal.sv
 	timeout $(STORE_TIMEOUT) $(SBY) -f -d $(BUILD)/$@ store.sby $*

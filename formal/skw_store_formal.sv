@@ -56,9 +56,10 @@ module skw_store_formal
   // property groups, one proof task each
   localparam int ZERO_SUM  = 0;
   localparam int WHOLE     = 1;
-  localparam int SUMS      = 2;
+  localparam int OFS_SUM   = 2;
   localparam int FREEZE    = 3;
   localparam int UPDATE    = 4;
+  localparam int GAIN_SUM  = 5;
   // verilog_format: on
 
   // ==========================================================================
@@ -514,9 +515,13 @@ module skw_store_formal
       end
 
       // loop updates keep the offset and gain sums
-      if (GROUP == SUMS && !past_load_commit_q && !past_rollback_q) begin
-        assert (ofs_sum(u_store.store_ofs_q) == ofs_sum(past_ofs_q));
-        assert (gain_sum(u_store.store_gain_q) == gain_sum(past_gain_q));
+      if (!past_load_commit_q && !past_rollback_q) begin
+        if (GROUP == OFS_SUM) begin
+          assert (ofs_sum(u_store.store_ofs_q) == ofs_sum(past_ofs_q));
+        end
+        if (GROUP == GAIN_SUM) begin
+          assert (gain_sum(u_store.store_gain_q) == gain_sum(past_gain_q));
+        end
       end
 
       // a verdict with no action changes nothing and starts no bank write

@@ -7,7 +7,8 @@
 [tasks]
 zero_sum
 whole
-sums
+offset_sum
+gain_sum
 freeze
 update
 cover
@@ -17,8 +18,10 @@ zero_sum: mode prove
 zero_sum: depth 2
 whole: mode prove
 whole: depth 2
-sums: mode prove
-sums: depth 2
+offset_sum: mode prove
+offset_sum: depth 2
+gain_sum: mode prove
+gain_sum: depth 2
 freeze: mode prove
 freeze: depth 2
 update: mode bmc
@@ -32,7 +35,8 @@ smtbmc bitwuzla
 [script]
 zero_sum: read_slang skw_pkg.sv skw_leading_one.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=4 -G N=10 -G SOLVER_FEED=0 -G GROUP=0 --top skw_store_formal
 whole: read_slang skw_pkg.sv skw_leading_one.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=4 -G N=10 -G SOLVER_FEED=0 -G GROUP=1 --top skw_store_formal
-sums: read_slang skw_pkg.sv skw_leading_one.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=4 -G N=10 -G SOLVER_FEED=0 -G GROUP=2 --top skw_store_formal
+offset_sum: read_slang skw_pkg.sv skw_leading_one.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=4 -G N=10 -G SOLVER_FEED=0 -G GROUP=2 --top skw_store_formal
+gain_sum: read_slang skw_pkg.sv skw_leading_one.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=4 -G N=10 -G SOLVER_FEED=0 -G GROUP=5 --top skw_store_formal
 freeze: read_slang skw_pkg.sv skw_leading_one.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=4 -G N=10 -G SOLVER_FEED=0 -G GROUP=3 --top skw_store_formal
 update: read_slang skw_pkg.sv skw_leading_one.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=2 -G N=10 -G SOLVER_FEED=1 -G GROUP=4 --top skw_store_formal
 cover: read_slang skw_pkg.sv skw_leading_one.sv skw_split_mac.sv skw_solver.sv skw_coef_store.sv skw_store_formal.sv -G M=2 -G N=10 -G SOLVER_FEED=1 -G GROUP=4 --top skw_store_formal
