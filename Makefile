@@ -264,3 +264,32 @@ $(PNR_BUILD)/%/result.txt: $(PNR_BUILD)/%/flow.status syn/pnr/report.tcl syn/pnr
 	@cd $(@D) && if [ "$$(cat flow.status)" = 0 ]; then \
 	  $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/report.tcl) > report.log 2>&1; fi; true
 	@$(PYTHON) syn/pnr/pnr_report.py $(@D) > $@; cat $@
+
+# ============================================================================
+# Netlist checks in Icarus (outside CI)
+# ============================================================================
+NETLIST_CONFIG ?= 2_12
+NETLIST_CASE   ?= host_load
+NETLIST_M      := $(call m_of,$(NETLIST_CONFIG))
+NETLIST_N      := $(call n_of,$(NETLIST_CONFIG))
+NETLIST_SYNTH  := $(BUILD)/synth_$(NETLIST_CONFIG)
+NETLIST_FILE   := $(NETLIST_SYNTH)/results/asap7/skw_top_m$(NETLIST_M)_n$(NETLIST_N)/base/1_2_yosys.v
+
+.PHONY: netlist
+
+# reset from unknown state and one top-level case, both run even when one fails
+netlist: $(NETLIST_FILE)
+	@FLOW_HOME=$(FLOW_HOME) PYTHON=$(PYTHON) dv/netlist/run.sh $(NETLIST_FILE) $(BUILD)/netlist_$(NETLIST_CONFIG) \
+	  $(NETLIST_M) $(NETLIST_N) $(NETLIST_CASE)
+
+# the stock synthesis step alone, into the folder that make synth uses, so
+# either target reuses the netlist of the other
+$(NETLIST_FILE): $(RTL_FILES) syn/config.mk syn/constraint.sdc syn/keep_units.tcl
+	@mkdir -p $(NETLIST_SYNTH)
+	@start=$$(date +%s); cd $(NETLIST_SYNTH) && SKW_M=$(NETLIST_M) SKW_N=$(NETLIST_N) SKW_SYN_DIR=$(abspath syn) \
+	  SKW_RTL_FILES="$(addprefix $(abspath .)/,$(filter %.sv,$(RTL_FILES)))" \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+	  WORK_HOME=$(abspath $(NETLIST_SYNTH)) NUM_CORES=$(JOBS) synth > netlist_synth.log 2>&1 \
+	  || { tail -30 netlist_synth.log; echo "FAIL netlist synthesis"; exit 1; }; \
+	  echo "netlist: synthesis $$(($$(date +%s) - start)) s"
+	@test -s $@ || { echo "FAIL netlist $@ not written"; exit 1; }

@@ -42,6 +42,7 @@ Part                           Contents
 ``dv/unit/``                   Unit testbenches of capture with the scheduler, the datapath, the registers, the
                                correlator bank, the solver, the offset and gain loops and the supervisor
 ``formal/``                    SymbiYosys proofs of the re-sequencer, the scheduler and the coefficient store
+``dv/netlist/``                Icarus testbenches of the synthesized netlist, reset from unknown state and case replay
 ``dv/mutants/mutants.tsv``     Planted one-line faults and the test that must catch each
 =============================  =========================================================================================
 
@@ -269,7 +270,43 @@ events, and the register unit testbench, which presets the counters to reach it,
 the solver's ``saturate`` function (two lines and one if arm) is reported as never taken, although the loop cases
 converge only through unsaturated values, and the cause of that report was not investigated.
 
-7 Not yet covered
+7 Netlist checks
+================
+
+``make netlist`` runs two checks on the synthesized netlist outside CI. The netlist of (2, 12) comes from the stock
+synthesis step of the OpenROAD flow, in the folder that ``make synth`` uses, and is simulated in Icarus with the ASAP7
+cell models, whose flip-flops are UDP tables that keep unknown values. The simulation has zero delay and no SDF is
+annotated, so it does not check timing. The top-level testbench uses a parameterized class, which Icarus does not
+compile, so ``dv/netlist/`` holds two testbenches of its own.
+
+The reset testbench holds every input unknown for 8 clocks with the clock running, then holds ``rst_ni`` low for 5
+clocks with the other inputs idle and releases it between edges. PREADY, TVALID, the skip request and the interrupt
+must be low from the clock of the assertion until the first clock out of reset, and these four and PSLVERR must be
+known in every clock after it. A read of ID set up in the first clock out of reset must complete in the next clock with
+the ID value. The lanes then lock, and TVALID must rise at the latency of the interface specification, Section 7.2,
+with TDATA and TUSER known in every beat. A reset in mid-traffic repeats these checks with a read whose setup falls in
+reset. TDATA and TUSER may be unknown while TVALID is low, and PRDATA outside the completing clock of an access, because
+the specification defines them only there.
+
+The replay testbench reads the scenario file of a top-level case, drives the netlist by the array, divider and APB
+rules of the top-level testbench, compares the same lane checksum in every clock and writes the same log, which
+``check.py`` compares with the transaction model. Scenarios with lane or divider faults are refused. The case is
+``host_load``, which has host-loaded skews, no skips and no loop adaptation, so the skip request path is not exercised
+on the netlist.
+
+The table below gives the results at (2, 12), on two cores of a shared machine.
+
+=================  ==============  ==========================================================================
+Step               Time            Result
+=================  ==============  ==========================================================================
+Synthesis          5 minutes       77,597 cells
+Reset              15 to 30 s      Pass
+``host_load``      3 to 4.5 min    Pass, 2,432 beats, 19 APB accesses and the interrupt equal to the model
+=================  ==============  ==========================================================================
+
+The checks were run at (2, 12) only, with one top-level case.
+
+8 Not yet covered
 =================
 
 The loop targets are measured on the RTL for the parts and tones of Section 5 only, and the wider Monte Carlo breadth

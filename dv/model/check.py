@@ -445,6 +445,8 @@ class Checker:
             self.failures["log"] = len(log.unparsed)
         if log.end is None:
             self.fail("log", "no end record, the run did not finish")
+        elif log.end < self.model.scenario.clocks - 1:
+            self.fail("log", f"the run ended at clock {log.end} of {self.model.scenario.clocks}")
         for clock, text in log.errors:
             self.fail("testbench", f"clock {clock}: {text}")
         if meta:

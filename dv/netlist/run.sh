@@ -1,0 +1,106 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : netlist reset and replay checks in Icarus
+# ============================================================================
+set -u
+
+if [ $# -ne 5 ]; then
+  echo "usage: $0 netlist build_dir M N case" >&2
+  exit 2
+fi
+
+netlist=$1
+work=$2
+m=$3
+n=$4
+case_name=$5
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+python=${PYTHON:-python3}
+cells_dir=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog/stdcell
+results=$work/results
+mkdir -p "$work" "$results"
+rm -f "$results"/*.res
+
+# ASAP7 cell models with their UDP tables, not the flip-flop rewrite
+# meant for Verilator, so that unknown state propagates as in the library.
+# A compiled netlist takes about 80 MB, so it is removed after its run.
+cells=()
+for group in AO INVBUF OA SEQ SIMPLE; do
+  cells+=("$cells_dir"/asap7sc7p5t_${group}_RVT_*.v)
+done
+
+check_inputs() {
+  local file
+  command -v iverilog > /dev/null && command -v vvp > /dev/null || { echo "FAIL iverilog or vvp not found"; return 1; }
+  [ -s "$netlist" ] || { echo "FAIL netlist $netlist missing"; return 1; }
+  for file in "${cells[@]}"; do
+    [ -s "$file" ] || { echo "FAIL cell model $file missing"; return 1; }
+  done
+}
+
+# ============================================================================
+# Reset from unknown state
+# ============================================================================
+run_reset() {
+  check_inputs || return 1
+  iverilog -g2012 -o "$work/reset.vvp" -s skw_netlist_reset_tb \
+    -P skw_netlist_reset_tb.M="$m" -P skw_netlist_reset_tb.N="$n" \
+    "${cells[@]}" "$netlist" "$here/skw_netlist_reset_tb.sv" > "$work/reset_build.log" 2>&1 \
+    || { grep -i error "$work/reset_build.log" | head -20; echo "FAIL reset testbench does not build"; return 1; }
+  timeout 1200 vvp -n "$work/reset.vvp" > "$work/reset_sim.txt" 2>&1
+  local status=$?
+  rm -f "$work/reset.vvp"
+  cat "$work/reset_sim.txt"
+  [ "$status" -eq 0 ] || { echo "FAIL simulator exit status $status"; return 1; }
+  grep -q '^PASS' "$work/reset_sim.txt" && ! grep -q '^FAIL' "$work/reset_sim.txt"
+}
+
+# ============================================================================
+# Top-level case replayed into the netlist
+# ============================================================================
+run_replay() {
+  local scenario=$work/$case_name.scn
+  local log=$work/$case_name.log
+  local clocks last
+
+  check_inputs || return 1
+  rm -f "$log"
+  (cd "$root" && $python dv/model/gen.py --case "$case_name" --m "$m" --n "$n" --out "$work") || return 1
+  iverilog -g2012 -o "$work/replay.vvp" -s skw_netlist_replay_tb \
+    -P skw_netlist_replay_tb.M="$m" -P skw_netlist_replay_tb.N="$n" \
+    "${cells[@]}" "$netlist" "$here/skw_netlist_replay_tb.sv" > "$work/replay_build.log" 2>&1 \
+    || { grep -i error "$work/replay_build.log" | head -20; echo "FAIL replay testbench does not build"; return 1; }
+  timeout 3600 vvp -n "$work/replay.vvp" +scenario="$scenario" +log="$log" > "$work/replay_sim.txt" 2>&1
+  local status=$?
+  rm -f "$work/replay.vvp"
+  tail -n 5 "$work/replay_sim.txt"
+  [ "$status" -eq 0 ] || echo "FAIL simulator exit status $status"
+
+  # check.py compares up to the end record only, so a short log fails here
+  clocks=$(grep -c '^c ' "$scenario")
+  last=$(awk '$1 == "end" { print $2 }' "$log" 2> /dev/null)
+  if [ -z "$last" ] || [ $((last + 1)) -lt "$clocks" ]; then
+    echo "FAIL log ends at clock ${last:-none} of $clocks scenario clocks"
+    return 1
+  fi
+  (cd "$root" && $python dv/model/check.py --scenario "$scenario" --log "$log" --meta "$work/$case_name.json" \
+    --name "netlist_${m}_${n}_$case_name") || return 1
+  [ "$status" -eq 0 ]
+}
+
+# ============================================================================
+# Both checks, each timed
+# ============================================================================
+overall=0
+for step in reset replay; do
+  name=netlist_${m}_${n}_$step
+  start=$(date +%s)
+  "run_$step" > "$work/$step.txt" 2>&1
+  status=$?
+  "$root/scripts/result.sh" $status "$name" "$work/$step.txt" > "$results/$name.res"
+  grep -E "^(PASS|FAIL|note)" "$work/$step.txt" | head -n 12
+  echo "$(cat "$results/$name.res") ($(($(date +%s) - start)) s)"
+  [ "$status" -eq 0 ] || overall=1
+done
+exit $overall

@@ -59,7 +59,7 @@ configuration), `make elab` (Yosys reads the whole design and finds no latch, lo
 the transaction model at every configuration), `make mutants` (the planted faults of `dv/mutants/mutants.tsv`) and
 `make coverage` (line, branch and cover-point coverage of the top-level cases). `make targets` (the loop targets at
 full length, `targets-model` in the floating-point model and `targets-rtl` on the RTL, about 40 minutes on two
-cores), `make synth`, `make pnr`, `make unit-cells` and `make filters` run outside CI. Python 3 with NumPy and SciPy
+cores), `make synth`, `make pnr`, `make netlist`, `make unit-cells` and `make filters` run outside CI. Python 3 with NumPy and SciPy
 is needed. The configurations built are (M, N) = (16, 12), (8, 12), (4, 12), (2, 12), (16, 10) and (16, 14).
 
 ## Results
@@ -163,6 +163,11 @@ solver, store, correlator and offset-gain changes. Setup is taken at the slow co
 | `skw_output` | failed in clock tree synthesis | | | | |
 | `skw_solver` | not run | | | | |
 
+`make netlist` synthesizes (2, 12) with the stock flow's synthesis step and simulates the netlist in Icarus Verilog
+with the ASAP7 cell models, in about 8 minutes on two cores. Started from unknown state, the netlist leaves reset with
+every control output known, and the `host_load` case replayed into it matches the transaction model in all 2,432
+beats, 19 APB accesses and the interrupt. The simulation has zero delay, and only that one case was replayed.
+
 ## Known issues
 
 Every check that fails, every target not yet met and every feature not yet built is listed below. The tests named here
@@ -224,5 +229,4 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   flops behind the ports get the clock about 100 ps later, which in the assembled block is mostly an effect of cutting
   at the unit boundary. The stock repair and repair after global route both miss. `skw_solver` has not been laid out,
   and the layouts ran on the RTL before the last solver, store, correlator and offset-gain changes. Recovery and
-  removal of the reset tree, antenna, KLayout DRC, LVS and the release checks of the synthesized netlist (one
-  top-level test, leaving reset from X in Icarus) have not been run.
+  removal of the reset tree, antenna, KLayout DRC and LVS have not been run.
