@@ -84,6 +84,8 @@ Case                      Purpose
 ``loop_sums``             Offset and gain mismatch on a steady tone, sums of offsets and gains never change
 ``loop_freeze``           Snapshot, freeze, residue rise and a host load under freeze
 ``loop_rollback``         A drifting input whose residue grows, rolled back to the snapshot
+``loop_growth_gradual``   Input skews that run away by 1.2 per window with the supervisor fields at reset, a rollback
+                          required
 ``loop_snapshots``        Tone, a 20 dB level drop, back, then low-passed noise, snapshots in every phase
 ``loop_step_range``       Convergence at both ends of the legal SKEW_SHIFT range and a write of 0 refused
 ``loop_noise_spread``     Low-passed noise after a tone, skew spread and gear

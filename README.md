@@ -205,7 +205,7 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   SKEW_SHIFT 6 points away from the true skews.
 - With intervention on and the reset values, a residue that grows gradually cannot order a rollback. The agreement
   check lets the residue at most double every two windows, and with REF_SHIFT 2 REF then trails it by less than the
-  growth factor of 4.
+  growth factor of 4. `loop_growth_gradual` shows it at L = 2^10 in every configuration.
 - A tone that is stationary at one rate and gives S <= 0 there rejects every window of that rate, so its history entry
   never becomes valid and every loop holds for as long as the tone plays.
 - `py_float_package` fails. Genie correction with the package filters at M = 16, N = 12 and 0.44 fs reaches 65.3 dB,
