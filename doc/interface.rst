@@ -748,10 +748,13 @@ it is asserted and until the second rising edge at which ``rst_ni`` is sampled h
 and the interrupt are low and the lane inputs are ignored. The first clock after that edge is the first clock out of
 reset. An APB access whose setup phase falls in reset is extended with wait states. Its response is sampled at the end
 of the first clock out of reset and it completes in the clock after, with the response of a block out of reset. An
-access whose setup clock is the first clock out of reset completes without a wait state. Reset returns every register to its reset value, both
-banks, the store and the snapshot to zero, the bank bit and the rotation to 0, the counters to zero and the supervisor
-to its initial state, and capture relocks as in Section 4.2. Frame numbers, windows and the stream restart from frame
-0 of the new lock.
+access whose setup clock is the first clock out of reset completes without a wait state. Reset returns every register
+to its reset value, both banks, the store and the snapshot to zero, the bank bit and the rotation to 0, the counters
+to zero and the supervisor to its initial state, and capture relocks as in Section 4.2. Frame numbers, windows and the
+stream restart from frame 0 of the new lock.
+
+TDATA and TUSER are defined only while TVALID is high, and PRDATA and PSLVERR only in the clock in which an access
+completes. Elsewhere they may carry any value, unknown values after power-up included.
 
 15 Requests that meet
 =====================
