@@ -147,12 +147,15 @@ mutants-draw:
 COVERAGE     := $(BUILD)/coverage
 COV_MEASURES := lines branches points
 
+COV_UNITS    := $(foreach c,$(UNIT_REGS_CONFIGS),regs_$(c))
+
 # line, branch and cover-point figures merged over every top-level case at
-# every configuration, from the data files that the test runs leave
-coverage: $(foreach c,$(CONFIGS),$(RESULTS)/top_$(c).done)
+# every configuration and over the register unit test, from the data files
+# that the test runs leave
+coverage: $(foreach c,$(CONFIGS),$(RESULTS)/top_$(c).done) $(foreach u,$(COV_UNITS),$(RESULTS)/$(u).res)
 	@rm -rf $(COVERAGE) && mkdir -p $(COVERAGE)/results
 	@$(PYTHON) scripts/coverage.py merge --build $(BUILD) --configs "$(CONFIGS)" --cases "$(TOP_CASES)" \
-	  --out $(COVERAGE) > $(COVERAGE)/merge.txt 2>&1; cat $(COVERAGE)/merge.txt
+	  --units "$(COV_UNITS)" --out $(COVERAGE) > $(COVERAGE)/merge.txt 2>&1; cat $(COVERAGE)/merge.txt
 	@for measure in $(COV_MEASURES); do \
 	  $(PYTHON) scripts/coverage.py check $$measure --out $(COVERAGE) --exclusions dv/coverage/exclusions.txt \
 	    > $(COVERAGE)/$$measure.txt 2>&1; \

@@ -83,12 +83,15 @@ module skw_solver
                                                         input int width);
     logic signed [WIDE_W-1:0] high;
     logic signed [WIDE_W-1:0] limit;
+    logic signed [WIDE_W-1:0] result;
     high  = value >>> (width - 1);
     limit = (WIDE_W'(1) <<< (width - 1)) - WIDE_W'(1);
     if ((high == '0) || (high == '1)) begin
-      return value;
+      result = value;
+    end else begin
+      result = value[WIDE_W-1] ? ~limit : limit;
     end
-    return value[WIDE_W-1] ? ~limit : limit;
+    return result;
   endfunction
 
   // ==========================================================================

@@ -82,6 +82,12 @@ def merge(arguments):
                 inputs.append(path)
             else:
                 problems.append(f"no coverage data from top_{config}_{case}")
+    for unit in arguments.units.split():
+        path = arguments.build / f"unit_{unit}" / "coverage.dat"
+        if path.is_file():
+            inputs.append(path)
+        else:
+            problems.append(f"no coverage data from unit_{unit}")
     for path in inputs:
         try:
             read_data(path)
@@ -284,12 +290,13 @@ def check_points(data):
 
 
 def main():
-    parser = argparse.ArgumentParser(description="Merge and check the coverage of the top-level cases.")
+    parser = argparse.ArgumentParser(description="Merge and check the coverage of the top-level cases and unit tests.")
     commands = parser.add_subparsers(dest="command", required=True)
     merge_parser = commands.add_parser("merge")
     merge_parser.add_argument("--build", type=pathlib.Path, required=True)
     merge_parser.add_argument("--configs", required=True)
     merge_parser.add_argument("--cases", required=True)
+    merge_parser.add_argument("--units", default="", help="unit test runs whose data is merged, as name_M_N")
     merge_parser.add_argument("--out", type=pathlib.Path, required=True)
     check_parser = commands.add_parser("check")
     check_parser.add_argument("measure", choices=("lines", "branches", "points"))

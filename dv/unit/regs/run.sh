@@ -29,16 +29,19 @@ sources=(
 )
 
 cd "$root" || exit 1
+# built with the coverage options of the top-level testbench, because only
+# this test reaches the saturation of the event counters
 if ! verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps --x-initial unique --x-assign unique \
-    -CFLAGS -O0 -j 2 --top-module skw_regs_tb -GM="$m" -GN="$n" \
-    -Mdir "$build/obj" -o Vskw_regs_tb "${sources[@]}" > "$build/build.log" 2>&1; then
+    -CFLAGS -O0 -j 2 --coverage-line --coverage-user dv/coverage/skw_coverage.vlt --top-module skw_regs_tb \
+    -GM="$m" -GN="$n" -Mdir "$build/obj" -o Vskw_regs_tb "${sources[@]}" > "$build/build.log" 2>&1; then
   tail -40 "$build/build.log"
   echo "regs: build failed"
   exit 1
 fi
 
+rm -f "$build/coverage.dat"
 timeout 600 "$build/obj/Vskw_regs_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-  > "$build/run.log" 2>&1
+  +verilator+coverage+file+"$build/coverage.dat" > "$build/run.log" 2>&1
 status=$?
 grep -E '^(FAIL|regs:)' "$build/run.log" | tail -40
 summary=$(grep -E '^regs: [0-9]+ passed, [0-9]+ failed' "$build/run.log" | tail -1)
