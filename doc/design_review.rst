@@ -10,10 +10,10 @@ Design review record
 =======
 
 The architecture was reviewed before design work, independently of its writing and from the requirements and the plan
-alone. Each finding below was shown with a concrete failing case, and the plan was changed as stated. A second
-review of the plan added the cases of Section 3, and the review of the decisions taken after the main path was
-built added those of Section 4. The covering test or run is named by its make target and case. A
-finding whose covering test does not exist yet says so.
+alone. Each finding below was shown with a concrete failing case, and the plan was changed as stated. A second review
+of the plan added the cases of Section 3, the review of the decisions taken after the main path was built added those
+of Section 4, and the review of the rise run added those of Section 5. The covering test or run is named by its make
+target and case. A finding whose covering test does not exist yet says so.
 
 2 First review
 ==============
@@ -218,3 +218,53 @@ The table below lists the cases of the review of the gear rule, the periodic-ski
        low and the block out of reset, and PREADY rises in the next clock (Sections 12.1 and 14).
      - ``make test``: the top case ``reset_apb`` and the register unit test (accesses held through reset and set up
        in the first clock after reset).
+
+5 Review of the rise run
+========================
+
+A residue that grew gradually through accepted windows never ordered a rollback, so the residue watch of Section 10.2
+gained a rise run. The change was then reviewed in the same way. The table below lists the case that led to it and
+the cases of its review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - G1
+     - Reset values, a tone at 0.27 fs, input skews that run away by 1.2 per window. Every window is accepted, REF
+       follows at about half the residue, no window is a jump, the residue grows about 100-fold without a rollback,
+       and snapshots keep following the growth.
+     - High
+     - A window with ``RES > REF + (REF >> 1)`` and a positive direction product is a rise window. It takes no
+       snapshot, and ``ROLL_RUN << 1`` of them in a row order a rollback (Section 10.2).
+     - ``make test``: the top case ``loop_growth_gradual`` at every configuration.
+   * - G2
+     - Reset values, skews that run away by 1.1 or 1.12 per window. RES settles at 1.4 times REF, so no window is a
+       rise window, no rollback is ordered and snapshots follow the growth.
+     - Medium
+     - None. A lower threshold removed the snapshots of the noise phase of ``loop_snapshots`` at M = 4. The limit of
+       ``1 + a/2`` per window is stated in Section 10.2 and listed among the known issues.
+     - Floating-point study runs only.
+   * - G3
+     - Reset values, growth of 1.13 per window. RES/REF climbs slowly, a good run completes at window 14 after the
+       growth began, and the rollback at window 33 restores that snapshot.
+     - Medium
+     - None, for the reason of G2. Stated in Section 10.2 and listed among the known issues.
+     - Floating-point study runs only.
+   * - G4
+     - REF of 2 at REF_SHIFT 2 and residues of 4 and 5 with positive direction. The REF update rounds to zero, every
+       window is a rise window and a rollback follows at the sixth.
+     - Low
+     - None. Residues below 2^(REF_SHIFT+1) were not seen through the ports, where the smallest was about 50 at M = 2.
+       Listed among the known issues.
+     - A direct call of the transaction model only.
+   * - G5
+     - Rise windows count toward the gear run, so the gear can rise during growth and slow the loop.
+     - Low
+     - None. The rollback that the rise run orders returns the gear to zero.
+     - ``make test``: ``loop_growth_gradual``.

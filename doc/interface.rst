@@ -541,23 +541,26 @@ coefficient moves.
 10.2 Residue watch
 ------------------
 
-The supervisor keeps a reference residue REF with a valid flag, a good run, a growth run, a gear run, a gear and the
-residue vector of the last applied window. After reset they are zero and REF is invalid. The skew update of a window
-is applied when the window is accepted, no host load is pending, FREEZE is clear, SKEW_EN is set, the skew loop agrees
-(Section 9.7) and the skew update does not saturate (Section 9.4). Only applied windows change these values. Each of
-them goes through the steps below in order, and every comparison uses REF as it stood before the window.
+The supervisor keeps a reference residue REF with a valid flag, a good run, a growth run, a rise run, a gear run, a
+gear and the residue vector of the last applied window. After reset they are zero and REF is invalid. The skew update
+of a window is applied when the window is accepted, no host load is pending, FREEZE is clear, SKEW_EN is set, the skew
+loop agrees (Section 9.7) and the skew update does not saturate (Section 9.4). Only applied windows change these
+values. Each of them goes through the steps below in order, and every comparison uses REF as it stood before the
+window.
 
 1. If REF is invalid, REF is set to RES and made valid, and the remaining steps are skipped.
 2. The window is a jump when ``RES > REF << GROWTH_SHIFT``. It is a growth window when it is a jump, the direction
    product D of its residue vector with that of the last applied window is positive (Section 9.3), and, with
    intervention enabled, the skew norm of each other rate's history entry is at most ``RES << AGREE_SHIFT``.
-3. A jump that is not a growth window sets REF to RES, clears the good run and the growth run, and skips the
-   remaining steps. The gear and the gear run are left alone.
-4. A window with ``RES <= 2*REF`` adds one to the good run, and any other clears it. When the good run reaches
-   SNAP_RUN, the store values in effect during the window are copied into the snapshot, SNAPSHOT is set and the good
-   run restarts from zero.
-5. A growth window adds one to the growth run, and any other window clears it. When the growth run reaches ROLL_RUN,
-   a rollback is ordered and the growth run restarts from zero. A growth window leaves the gear and the gear run alone.
+3. A jump that is not a growth window sets REF to RES, clears the good run, the growth run and the rise run, and
+   skips the remaining steps. The gear and the gear run are left alone.
+4. The window is a rise window when ``RES > REF + (REF >> 1)`` and D is positive. A window with ``RES <= 2*REF`` that
+   is not a rise window adds one to the good run, and any other clears it. When the good run reaches SNAP_RUN, the
+   store values in effect during the window are copied into the snapshot, SNAPSHOT is set and the good run restarts
+   from zero.
+5. A growth window adds one to the growth run, and any other window clears it. A rise window adds one to the rise run,
+   and any other window clears it. When the growth run reaches ROLL_RUN or the rise run reaches ``ROLL_RUN << 1``, a
+   rollback is ordered and both runs restart from zero. A growth window leaves the gear and the gear run alone.
 6. A window that is not a growth window and has ``RES >= REF`` adds one to the gear run. Other windows leave the gear
    run as it is, so the run counts such windows whether they are consecutive or not. When the gear run reaches
    ``GEAR_RUN << gear``, it restarts from zero, and the gear grows by one if ``SKEW_SHIFT + gear < SKEW_SHIFT_MAX``.
@@ -567,13 +570,20 @@ them goes through the steps below in order, and every comparison uses REF as it 
 Every applied window keeps its residue vector as the last applied one, including a window that stops at step 1 or 3.
 A run reaches its limit when its count, after the window's own increment, is at least the limit, so lowering a limit
 below a running count fires at the next counting window. After a rollback and a carried-out host load REF is
-invalid and the good run, the growth run, the gear run and the gear are zero. The gear and the gear run also return to
-zero after reset and at a change of any STEP field (Section 8.1). The solver of a window uses
-the gear left by the previous decision, after any such return to zero.
+invalid and the good run, the growth run, the rise run, the gear run and the gear are zero. The gear and the gear
+run also return to zero after reset and at a change of any STEP field (Section 8.1). The solver of a window uses the
+gear left by the previous decision, after any such return to zero.
 
 A window whose skew update is not applied changes none of these values, because its residue did not fall only
 because nothing moved. A residue jump without a consistent direction, such as a change from a clean tone to wideband
 input, therefore restarts REF without dropping the gear.
+
+A residue that grows by a steady factor r per applied window settles at ``(r - 1 + a) / a`` times REF, with
+``a = 2^-REF_SHIFT``. At the reset values that stays below the growth factor for every r that the agreement check lets
+through, so while every window is applied such growth makes no jump. It keeps RES above 1.5 times REF when r exceeds
+``1 + a/2`` (1.125 at the reset values), so the rise run orders the rollback, and the rise windows take no snapshot.
+Slower growth orders no rollback, and growth just above that rate can complete a good run, and so a snapshot, before
+its windows become rise windows.
 
 11 Decision order
 =================

@@ -65,6 +65,7 @@ module skw_supervisor
   localparam int BOUND_W       = NORM_W + AGREE_MAX;
   localparam int GROWN_W       = RES_W + GROWTH_MAX;
   localparam int DIFF_W        = RES_W + 1;
+  localparam int RISE_RUN_W    = RUN_LEN_W + 1;
   localparam int POWER_EXP_MAX = 2 * N + 2;
   localparam int POWER_EXP_MIN = -(LOG2_L_MAX + $clog2(M));
   // verilog_format: on
@@ -206,30 +207,35 @@ module skw_supervisor
   logic signed [ DIFF_W-1:0] ref_diff_q;
   logic        [  RES_W-1:0] ref_step_q;
   logic        [  RES_W-1:0] ref_average_q;
+  logic        [    RES_W:0] ref_rise_q;
   logic                      res_jump_q;
   logic                      res_good_q;
   logic                      res_not_below_q;
+  logic                      res_rise_q;
 
   assign residue   = solver_sup_residue_q;
   assign ref_grown = GROWN_W'(ref_q) << cfg.growth_shift;
 
-  // REF << GROWTH_SHIFT and RES - REF
+  // REF << GROWTH_SHIFT, RES - REF and REF + (REF >> 1)
   always_ff @(posedge clk_i) begin
     ref_grown_over_q <= |ref_grown[GROWN_W-1:RES_W];
     ref_grown_low_q  <= ref_grown[RES_W-1:0];
     ref_diff_q       <= $signed({1'b0, residue}) - $signed({1'b0, ref_q});
+    ref_rise_q       <= {1'b0, ref_q} + {2'b00, ref_q[RES_W-1:1]};
   end
 
-  // jump, good and not-below flags
+  // jump, good, not-below and rise flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       res_jump_q      <= 1'b0;
       res_good_q      <= 1'b0;
       res_not_below_q <= 1'b0;
+      res_rise_q      <= 1'b0;
     end else begin
       res_jump_q      <= !ref_grown_over_q && (residue > ref_grown_low_q);
       res_good_q      <= ({1'b0, residue} <= {ref_q, 1'b0});
       res_not_below_q <= !ref_diff_q[DIFF_W-1];
+      res_rise_q      <= !ref_rise_q[RES_W] && (residue > ref_rise_q[RES_W-1:0]);
     end
   end
 
@@ -348,18 +354,32 @@ module skw_supervisor
   logic [ RUN_LEN_W-1:0] good_run_next;
   logic [ RUN_LEN_W-1:0] growth_run_q;
   logic [ RUN_LEN_W-1:0] growth_run_next;
+  logic [RISE_RUN_W-1:0] rise_run_q;
+  logic [RISE_RUN_W-1:0] rise_run_next;
   logic [GEAR_RUN_W-1:0] gear_run_next;
   logic [    GEAR_W-1:0] gear_next;
   logic [   RUN_LEN_W:0] good_count;
   logic [   RUN_LEN_W:0] growth_count;
+  logic [  RISE_RUN_W:0] rise_count;
+  logic [  RISE_RUN_W:0] rise_limit;
   logic [      GEAR_W:0] shift_sum;
   logic                  growth;
+  logic                  rise;
+  logic                  good;
+  logic                  growth_reach;
+  logic                  rise_reach;
   logic                  snapshot;
   logic                  rollback;
 
   assign growth       = res_jump_q && solver_sup_dir_pos_q && res_steady_q;
-  assign good_count   = res_good_q ? ({1'b0, good_run_q} + 1'b1) : '0;
+  assign rise         = res_rise_q && solver_sup_dir_pos_q;
+  assign good         = res_good_q && !rise;
+  assign good_count   = good ? ({1'b0, good_run_q} + 1'b1) : '0;
   assign growth_count = growth ? ({1'b0, growth_run_q} + 1'b1) : '0;
+  assign rise_count   = rise ? ({1'b0, rise_run_q} + 1'b1) : '0;
+  assign rise_limit   = {1'b0, cfg.roll_run, 1'b0};
+  assign growth_reach = growth && (growth_count >= {1'b0, cfg.roll_run});
+  assign rise_reach   = rise && (rise_count >= rise_limit);
   assign shift_sum    = {1'b0, cfg.skew_shift} + {1'b0, gear_base};
 
   always_comb begin
@@ -367,6 +387,7 @@ module skw_supervisor
     ref_valid_next  = ref_valid_q;
     good_run_next   = good_run_q;
     growth_run_next = growth_run_q;
+    rise_run_next   = rise_run_q;
     gear_run_next   = gear_run_base;
     gear_next       = gear_base;
     snapshot        = 1'b0;
@@ -380,14 +401,16 @@ module skw_supervisor
         ref_next        = residue;
         good_run_next   = '0;
         growth_run_next = '0;
+        rise_run_next   = '0;
       end else begin
         // good run and snapshot
-        snapshot        = res_good_q && (good_count >= {1'b0, cfg.snap_run});
+        snapshot        = good && (good_count >= {1'b0, cfg.snap_run});
         good_run_next   = snapshot ? '0 : good_count[RUN_LEN_W-1:0];
 
-        // growth run and rollback
-        rollback        = growth && (growth_count >= {1'b0, cfg.roll_run});
+        // growth and rise runs and rollback
+        rollback        = growth_reach || rise_reach;
         growth_run_next = rollback ? '0 : growth_count[RUN_LEN_W-1:0];
+        rise_run_next   = rollback ? '0 : rise_count[RISE_RUN_W-1:0];
 
         // gear run and gear
         if (!growth && res_not_below_q) begin
@@ -409,6 +432,7 @@ module skw_supervisor
       ref_valid_next  = 1'b0;
       good_run_next   = '0;
       growth_run_next = '0;
+      rise_run_next   = '0;
       gear_next       = '0;
       gear_run_next   = '0;
     end
@@ -420,6 +444,7 @@ module skw_supervisor
       ref_valid_q  <= 1'b0;
       good_run_q   <= '0;
       growth_run_q <= '0;
+      rise_run_q   <= '0;
       gear_run_q   <= '0;
       gear_q       <= '0;
     end else if (sched_store_decide) begin
@@ -427,12 +452,14 @@ module skw_supervisor
       ref_valid_q  <= ref_valid_next;
       good_run_q   <= good_run_next;
       growth_run_q <= growth_run_next;
+      rise_run_q   <= rise_run_next;
       gear_run_q   <= gear_run_next;
       gear_q       <= gear_next;
     end else if (store_reg_load_done) begin
       ref_valid_q  <= 1'b0;
       good_run_q   <= '0;
       growth_run_q <= '0;
+      rise_run_q   <= '0;
       gear_run_q   <= '0;
       gear_q       <= '0;
     end

@@ -4,7 +4,8 @@
 module skw_supervisor_checker
   import skw_pkg::*;
 #(
-    parameter int GEAR_RUN_W = 19
+    parameter int GEAR_RUN_W = 19,
+    parameter int RISE_RUN_W = 5
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
@@ -19,6 +20,7 @@ module skw_supervisor_checker
     input logic                           solver_sup_done_q,
     input logic                           og_sup_done_q,
     input logic          [  LOOP_NUM-1:0] store_sup_saturate,
+    input logic          [     RES_W-1:0] solver_sup_residue_q,
     input skw_decision_t                  sup_store_decision_q,
     input logic          [    GEAR_W-1:0] sup_solver_gear,
     input logic                           sup_solver_applied,
@@ -30,7 +32,11 @@ module skw_supervisor_checker
     input logic                           sup_reg_snapshot,
     // gear run and its registered comparison inside the supervisor
     input logic          [GEAR_RUN_W-1:0] gear_run_q,
-    input logic                           gear_reach_q
+    input logic                           gear_reach_q,
+    // reference, rise flag and rise run inside the supervisor
+    input logic          [     RES_W-1:0] ref_q,
+    input logic                           res_rise_q,
+    input logic          [RISE_RUN_W-1:0] rise_run_q
 );
   import skw_tb_report_pkg::report_failure;
 
@@ -40,6 +46,7 @@ module skw_supervisor_checker
   localparam int SINCE_W      = 8;
   localparam int GEAR_RUN_MAX = 15;
   localparam int GEAR_TOP     = 14;
+  localparam int ROLL_RUN_MAX = 15;
   // verilog_format: on
 
   // verilator lint_off UNUSEDSIGNAL
@@ -282,10 +289,44 @@ module skw_supervisor_checker
   ) && (gear_run_q == '0)))
   else report_failure("supervisor: gear run changed outside a decision or carried-out load");
 
+  // ==========================================================================
+  // Rise run
+  // ==========================================================================
+  longint ref_rise_now;
+  logic   res_rise_now;
+
+  assign ref_rise_now = longint'(ref_q) + (longint'(ref_q) >> 1);
+  assign res_rise_now = longint'(solver_sup_residue_q) > ref_rise_now;
+
+  a_rise_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide |-> res_rise_q == res_rise_now)
+  else report_failure("supervisor: registered rise comparison stale at the decision");
+
+  // A lowered ROLL_RUN fires at the next rise window, so the run stays below
+  // the largest limit 15 << 1.
+  a_rise_run_below_top :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(rise_run_q) < (ROLL_RUN_MAX << 1))
+  else report_failure("supervisor: rise run at or above ROLL_RUN_MAX << 1");
+
+  a_rise_run_clear_at_rollback :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_store_decision_q.rollback |-> rise_run_q == '0)
+  else report_failure("supervisor: rise run not restarted by a rollback");
+
+  a_rise_run_moves_at_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      rise_run_q
+  ) |-> sup_reg_window_done || ($past(
+      store_reg_load_done
+  ) && (rise_run_q == '0)))
+  else report_failure("supervisor: rise run changed outside a decision or carried-out load");
+
 endmodule
 
 bind skw_supervisor skw_supervisor_checker #(
-    .GEAR_RUN_W(GEAR_RUN_W)
+    .GEAR_RUN_W(GEAR_RUN_W),
+    .RISE_RUN_W(RISE_RUN_W)
 ) u_supervisor_checker (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
@@ -297,6 +338,7 @@ bind skw_supervisor skw_supervisor_checker #(
     .solver_sup_done_q     (solver_sup_done_q),
     .og_sup_done_q         (og_sup_done_q),
     .store_sup_saturate    (store_sup_saturate),
+    .solver_sup_residue_q  (solver_sup_residue_q),
     .sup_store_decision_q  (sup_store_decision_q),
     .sup_solver_gear       (sup_solver_gear),
     .sup_solver_applied    (sup_solver_applied),
@@ -307,5 +349,8 @@ bind skw_supervisor skw_supervisor_checker #(
     .sup_reg_gear          (sup_reg_gear),
     .sup_reg_snapshot      (sup_reg_snapshot),
     .gear_run_q            (gear_run_q),
-    .gear_reach_q          (gear_reach_q)
+    .gear_reach_q          (gear_reach_q),
+    .ref_q                 (ref_q),
+    .res_rise_q            (res_rise_q),
+    .rise_run_q            (rise_run_q)
 );

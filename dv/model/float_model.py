@@ -301,7 +301,7 @@ class LoopSettings:
 
     With every switch at False or 0 the offset and gain stores have no extra fraction bits, their shifts ignore the
     gear, the gear steps every GEAR_RUN counted windows, growth needs no two-sided residue agreement, every growth
-    window clears the gear, and the skip phase is PHASE in every window.
+    window clears the gear, no rise run orders a rollback, and the skip phase is PHASE in every window.
     """
 
     log2_l:              int  = 13
@@ -331,6 +331,7 @@ class LoopSettings:
     consistent_growth:   bool = True
     rollback_drops_gear: bool = True
     phase_dither:        bool = True
+    rise_rollback:       bool = True
 
 
 class SkipSchedule:
@@ -437,7 +438,7 @@ class CalibrationLoop:
 
     def restart_supervisor(self):
         self.reference, self.reference_valid = 0, False
-        self.good_run = self.growth_run = self.gear_run = self.gear = 0
+        self.good_run = self.growth_run = self.rise_run = self.gear_run = self.gear = 0
 
     # ------------------------------------------------------------------------
     # Measurement
@@ -560,16 +561,18 @@ class CalibrationLoop:
         direction = int(np.sum(saturate16(rho) * saturate16(previous))) > 0
         growth = jump and direction and (consistent or not s.consistent_growth)
         if jump and not growth:
-            self.reference, self.good_run, self.growth_run = residue, 0, 0
+            self.reference, self.good_run, self.growth_run, self.rise_run = residue, 0, 0, 0
             return False, False, False
 
+        rise = s.rise_rollback and residue > reference + (reference >> 1) and direction
         snapshot = rollback = False
-        self.good_run = self.good_run + 1 if residue <= 2 * reference else 0
+        self.good_run = self.good_run + 1 if residue <= 2 * reference and not rise else 0
         if self.good_run >= s.snap_run:
             snapshot, self.good_run = True, 0
         self.growth_run = self.growth_run + 1 if growth else 0
-        if self.growth_run >= s.roll_run:
-            rollback, self.growth_run = True, 0
+        self.rise_run = self.rise_run + 1 if rise else 0
+        if self.growth_run >= s.roll_run or self.rise_run >= s.roll_run << 1:
+            rollback, self.growth_run, self.rise_run = True, 0, 0
         if growth:
             if not s.rollback_drops_gear:
                 self.gear = self.gear_run = 0

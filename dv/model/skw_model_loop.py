@@ -107,6 +107,7 @@ class Supervisor:
     valid:       bool = False
     good_run:    int = 0
     growth_run:  int = 0
+    rise_run:    int = 0
     gear_run:    int = 0
     gear:        int = 0
     vector:      list = None
@@ -198,20 +199,24 @@ class Loop:
         jump = residue > reference << settings.growth_shift
         consistent = not settings.intervention or all(
             entry is not None and entry[0] <= residue << settings.agree_shift for entry in others)
-        growth = jump and direction(vector, previous) > 0 and consistent
+        positive = direction(vector, previous) > 0
+        growth = jump and positive and consistent
         if jump and not growth:
             state.reference = residue
-            state.good_run = state.growth_run = 0
+            state.good_run = state.growth_run = state.rise_run = 0
             return False, False
 
+        # a steady rise holds RES at a fixed multiple of REF below the growth factor, so it is counted apart
+        rise = residue > reference + (reference >> 1) and positive
         snapshot = rollback = False
-        state.good_run = state.good_run + 1 if residue <= 2 * reference else 0
+        state.good_run = state.good_run + 1 if residue <= 2 * reference and not rise else 0
         if state.good_run >= settings.snap_run:
             snapshot, state.good_run = True, 0
 
         state.growth_run = state.growth_run + 1 if growth else 0
-        if state.growth_run >= settings.roll_run:
-            rollback, state.growth_run = True, 0
+        state.rise_run = state.rise_run + 1 if rise else 0
+        if state.growth_run >= settings.roll_run or state.rise_run >= settings.roll_run << 1:
+            rollback, state.growth_run, state.rise_run = True, 0, 0
 
         # each gear needs twice the counted windows of the one below
         if not growth and residue >= reference:
@@ -227,7 +232,7 @@ class Loop:
     def restart_supervisor(self):
         state = self.supervisor
         state.valid = False
-        state.good_run = state.growth_run = state.gear_run = state.gear = 0
+        state.good_run = state.growth_run = state.rise_run = state.gear_run = state.gear = 0
         self.clear_history()
 
     # ------------------------------------------------------------------------

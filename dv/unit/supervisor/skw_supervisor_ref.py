@@ -23,6 +23,7 @@ CAUSE_DERIVATIVE = 5
 CAUSE_HOLD = 6
 GEAR_TOP = 14
 GEAR_RUN_MAX = 15
+ROLL_RUN_MAX = 15
 
 
 # ============================================================================
@@ -112,8 +113,15 @@ class Supervisor:
         self.reference_valid = False
         self.good_run = 0
         self.growth_run = 0
+        self.rise_run = 0
         self.gear_run = 0
         self.gear = 0
+        self.history = [None] * RATES
+
+    def restart_watch(self):
+        self.reference_valid = False
+        self.good_run, self.growth_run, self.rise_run = 0, 0, 0
+        self.gear, self.gear_run = 0, 0
         self.history = [None] * RATES
 
     def cover(self, name):
@@ -174,6 +182,19 @@ class Supervisor:
         else:
             self.cover("growth_history_over_one" if over == 1 else "growth_history_over_both")
 
+    def cover_rise(self, window, rise, rise_bound):
+        residue = window.residue
+        if rise and residue <= 2 * self.reference:
+            self.cover("rise_blocks_good")
+        if residue == rise_bound and window.dir_pos:
+            self.cover("rise_bound_met")
+        if residue > rise_bound and not window.dir_pos:
+            self.cover("rise_without_direction")
+        if rise_bound > WORD_MAX and window.dir_pos:
+            self.cover("rise_bound_over_word")
+        if rise and self.growth_run and residue <= self.reference << window.settings.growth_shift:
+            self.cover("rise_breaks_growth_run")
+
     def watch(self, window):
         s = window.settings
         residue = window.residue
@@ -187,26 +208,50 @@ class Supervisor:
         growth = jump and bool(window.dir_pos) and self.steady(window)
         self.cover_steady(window, jump)
         if jump and not growth:
-            self.reference, self.good_run, self.growth_run = residue, 0, 0
+            if self.rise_run:
+                self.cover("rise_run_cleared_by_jump")
+            self.reference, self.good_run, self.growth_run, self.rise_run = residue, 0, 0, 0
             self.cover("jump_without_direction" if self.gear == 0 else "jump_without_direction_gear_kept")
             return False, False
 
+        # a rise window is above REF + (REF >> 1) with a positive direction
+        rise_bound = reference + (reference >> 1)
+        rise = residue > rise_bound and bool(window.dir_pos)
+        self.cover_rise(window, rise, rise_bound)
+        good = residue <= 2 * reference and not rise
+
         snapshot = rollback = False
-        self.good_run = self.good_run + 1 if residue <= 2 * reference else 0
-        if residue <= 2 * reference and self.good_run >= s.snap_run:
+        self.good_run = self.good_run + 1 if good else 0
+        if good and self.good_run >= s.snap_run:
             snapshot, self.good_run = True, 0
 
+        growth_reached = rise_reached = False
         if growth:
             self.cover("growth")
             self.growth_run += 1
-            if self.growth_run >= s.roll_run:
-                rollback, self.growth_run = True, 0
-            if not rollback and self.gear:
-                self.cover("growth_keeps_gear")
-            if not rollback and self.gear_run:
-                self.cover("growth_keeps_gear_run")
+            growth_reached = self.growth_run >= s.roll_run
         else:
             self.growth_run = 0
+        if rise:
+            self.cover("rise")
+            self.rise_run += 1
+            rise_reached = self.rise_run >= s.roll_run << 1
+            if rise_reached and self.rise_run > s.roll_run << 1:
+                self.cover("rise_limit_lowered")
+            if rise_reached and s.roll_run == ROLL_RUN_MAX:
+                self.cover("rise_longest")
+            if rise_reached and not growth_reached:
+                self.cover("rise_rollback")
+        else:
+            if self.rise_run:
+                self.cover("rise_run_broken")
+            self.rise_run = 0
+        if growth_reached or rise_reached:
+            rollback, self.growth_run, self.rise_run = True, 0, 0
+        if growth and not rollback and self.gear:
+            self.cover("growth_keeps_gear")
+        if growth and not rollback and self.gear_run:
+            self.cover("growth_keeps_gear_run")
 
         # each gear needs GEAR_RUN << gear counted windows
         if not growth and residue >= reference:
@@ -292,10 +337,7 @@ class Supervisor:
         if accepted:
             self.history[window.rate] = (window.residue, window.norm_ofs, window.norm_gain)
         if rollback:
-            self.reference_valid = False
-            self.good_run, self.growth_run = 0, 0
-            self.gear, self.gear_run = 0, 0
-            self.history = [None] * RATES
+            self.restart_watch()
 
         expected.update({
             "exp_valid": int(not window.load_pending),
@@ -320,10 +362,9 @@ class Supervisor:
         if window.load_pending and window.load_carried:
             if self.gear or self.reference_valid or any(entry is not None for entry in self.history):
                 self.cover("load_resets_state")
-            self.reference_valid = False
-            self.good_run, self.growth_run = 0, 0
-            self.gear, self.gear_run = 0, 0
-            self.history = [None] * RATES
+            if self.rise_run:
+                self.cover("load_clears_rise_run")
+            self.restart_watch()
         window.expected = expected
 
 
@@ -525,6 +566,107 @@ class Sequence:
         self.settings.intv_en = 0
         self.settings.ref_shift = RESET.ref_shift
         self.expect("case_rollback", before)
+
+    # above REF + (REF >> 1) by at least one and below a jump
+    def rise_window(self, direction=1, **changes):
+        reference = self.supervisor.reference
+        low = reference + (reference >> 1) + 1
+        high = max(low, min(2 * reference, reference << self.settings.growth_shift))
+        return self.window(residue=min(WORD_MAX, self.rng.randint(low, high)), dir_pos=direction, **changes)
+
+    def rise_run_to(self, count):
+        for _ in range(count):
+            self.emit(self.rise_window())
+            if self.records[-1].expected["exp_applied"] != 1:
+                raise SystemExit("FAIL supervisor vectors: rise window not applied")
+
+    def expect_rollback(self, wanted, what):
+        if self.records[-1].expected["exp_rollback"] != int(wanted):
+            raise SystemExit(f"FAIL supervisor vectors: {what}")
+
+    def rises(self):
+        # from reset with intervention off, so that the skew loop agrees in every window
+        self.reset()
+        before = self.mark()
+        self.settings.intv_en = 0
+        self.run(6)
+
+        # ROLL_RUN << 1 rise windows order a rollback, one fewer does not
+        self.rise_run_to(2 * self.settings.roll_run - 1)
+        self.expect_rollback(False, "rise run rolled back early")
+        self.rise_run_to(1)
+        self.expect_rollback(True, "rise run did not roll back at ROLL_RUN << 1")
+        self.run(4)
+
+        # bound exactly met, no direction and a good window each break the run
+        self.rise_run_to(3)
+        reference = self.supervisor.reference
+        self.emit(self.window(residue=reference + (reference >> 1), dir_pos=1))
+        self.rise_run_to(3)
+        self.emit(self.rise_window(direction=0))
+        self.rise_run_to(3)
+        self.run(1)
+        self.rise_run_to(5)
+        self.expect_rollback(False, "broken rise run rolled back")
+
+        # a jump without direction clears the rise run
+        self.emit(self.growth_window(0))
+        self.rise_run_to(5)
+        self.expect_rollback(False, "rise run not cleared by a jump")
+        self.rise_run_to(1)
+        self.expect_rollback(True, "rise run did not roll back after the jump")
+        self.run(4)
+
+        # growth windows count in the rise run, and a rise window breaks the growth run
+        self.settings.roll_run = 3
+        for _ in range(2):
+            self.emit(self.growth_window(1))
+            self.emit(self.rise_window())
+        self.expect_rollback(False, "mixed growth and rise rolled back early")
+        self.emit(self.growth_window(1))
+        self.rise_run_to(1)
+        self.expect_rollback(True, "mixed growth and rise run did not roll back")
+        self.run(4)
+
+        # a carried-out load clears the rise run
+        self.rise_run_to(5)
+        self.emit(self.window(load_pending=1, load_carried=1))
+        self.run(4)
+        self.rise_run_to(5)
+        self.expect_rollback(False, "rise run not cleared by a carried-out load")
+        self.run(2)
+
+        # a lowered ROLL_RUN below the current rise run
+        self.settings.roll_run = ROLL_RUN_MAX
+        self.rise_run_to(9)
+        self.settings.roll_run = 2
+        self.rise_run_to(1)
+        self.expect_rollback(True, "lowered ROLL_RUN did not fire at the next rise window")
+        self.run(4)
+
+        # the longest rise run at ROLL_RUN 15
+        self.settings.roll_run = ROLL_RUN_MAX
+        self.rise_run_to(2 * ROLL_RUN_MAX - 1)
+        self.expect_rollback(False, "longest rise run rolled back early")
+        self.rise_run_to(1)
+        self.expect_rollback(True, "longest rise run did not roll back")
+        self.settings.roll_run = RESET.roll_run
+        self.run(4)
+
+        # REF + (REF >> 1) beyond 32 bits leaves no rise window
+        self.settings.ref_shift = 0
+        self.settings.growth_shift = 7
+        self.emit(self.window(residue=WORD_MAX - 5))
+        self.emit(self.window(residue=WORD_MAX, dir_pos=1))
+        self.settings.ref_shift = RESET.ref_shift
+        self.settings.growth_shift = RESET.growth_shift
+        self.run(3)
+        self.settings.intv_en = 1
+        for name in ("rise", "rise_rollback", "rise_blocks_good", "rise_bound_met", "rise_without_direction",
+                     "rise_bound_over_word", "rise_breaks_growth_run", "rise_run_broken", "rise_run_cleared_by_jump",
+                     "rise_limit_lowered", "rise_longest", "load_clears_rise_run"):
+            self.expect(name, before)
+        self.reset()
 
     # a jump with a positive direction after two windows whose skew is not
     # applied, so their residues reach the history but not REF
@@ -848,7 +990,10 @@ COVERAGE = ["cause_alone_%d" % bit for bit in range(6)] + [
     "jump_without_direction", "jump_without_direction_gear_kept", "gear_up", "gear_up_doubled", "gear_at_limit",
     "gear_up_longest", "gear_limit_lowered",
     "gear_reset_on_step", "history_restart", "hold_skew", "hold_ofs", "hold_gain", "intervention_off",
-    "saturation_held", "rollback_over_saturation", "load_resets_state", "reset", "reference_set"]
+    "saturation_held", "rollback_over_saturation", "load_resets_state", "reset", "reference_set",
+    "rise", "rise_rollback", "rise_blocks_good", "rise_bound_met", "rise_without_direction", "rise_bound_over_word",
+    "rise_breaks_growth_run", "rise_run_broken", "rise_run_cleared_by_jump", "rise_limit_lowered", "rise_longest",
+    "load_clears_rise_run"]
 
 
 def build(m, n, seed, windows):
@@ -857,6 +1002,7 @@ def build(m, n, seed, windows):
     sequence.decision_order()
     sequence.snapshots()
     sequence.rollbacks()
+    sequence.rises()
     sequence.growth_history()
     sequence.jumps()
     sequence.gears()

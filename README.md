@@ -32,7 +32,7 @@ The table below lists what the repository holds today.
 | Correlator bank: M adjacent-pair correlators with Mitchell's multiplier and the derivative correlator, every pair of every measured frame | Built |
 | Skew solver: differences, power-of-two normalization, serial circulant U-pseudo-inverse product, residue and direction | Built |
 | Offset and gain loops: per-tag sums at full rate, exactly zero-sum updates on stores with 16 extra fraction bits | Built |
-| Loop supervisor: reject causes, three-rate agreement check, residue watch with snapshot, rollback and gear | Built |
+| Loop supervisor: reject causes, three-rate agreement check, residue watch with snapshot, rollback on jumps and on steady rise, and gear | Built |
 | Coefficient store: zero-sum LMS update, whole-or-nothing saturation, snapshot, rollback, host load with zero-mean projection | Built |
 | APB4 register file with registered responses, status, interrupt, counters, staging bank, two coefficient banks | Built |
 
@@ -203,9 +203,12 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
 - `loop_freeze` and `loop_step_range` fail at (2, 12). The dithered rate-1 windows change the sign of the tone bias
   from window to window, so the residue under freeze rises 3.7 times where the case needs 4, and one move at
   SKEW_SHIFT 6 points away from the true skews.
-- With intervention on and the reset values, a residue that grows gradually cannot order a rollback. The agreement
-  check lets the residue at most double every two windows, and with REF_SHIFT 2 REF then trails it by less than the
-  growth factor of 4. `loop_growth_gradual` shows it at L = 2^10 in every configuration.
+- A residue that grows by less than 1 + 2^-(REF_SHIFT+1) per window (1.125 at the reset values) orders no rollback,
+  because RES then stays below 1.5 times REF, and snapshots follow the growth. Growth just above that rate can
+  complete a good run, and so a snapshot, before its windows count as rise windows, and the rollback then restores
+  that snapshot.
+- With REF below 2^(REF_SHIFT+1) the REF update rounds to zero, so residues of 4 and 5 over a REF of 2 count as rise
+  windows and order a rollback. Such residues were not seen through the ports (the smallest was about 50 at M = 2).
 - A tone that is stationary at one rate and gives S <= 0 there rejects every window of that rate, so its history entry
   never becomes valid and every loop holds for as long as the tone plays.
 - `py_float_package` fails. Genie correction with the package filters at M = 16, N = 12 and 0.44 fs reaches 65.3 dB,
