@@ -171,8 +171,10 @@ serves both ``make test`` and ``make coverage``. Every case writes its own cover
 ``verilator_coverage`` and judges three figures, each reported as a result line (``coverage_lines``,
 ``coverage_branches`` and ``coverage_points``). A data file that is missing or cannot be read fails all three.
 
-Only the files in ``rtl/`` are measured. The testbench and the checkers are built without line coverage, and the unit
-testbenches are built without coverage, so they add nothing to the figures. Verilator places a point on each
+Only the files in ``rtl/`` are measured. The testbench and the checkers are built without line coverage. The register
+unit testbench is built with the coverage options of the top level and its data is merged with the top-level data,
+because only it presets the event counters near their saturation. The other unit testbenches are built without
+coverage and add nothing to the figures. Verilator places a point on each
 procedural block, on each arm of an if, else-if or case statement and on each arm of a conditional operator, and every
 point lists the source lines that it covers. A continuous assignment without a conditional operator carries no point,
 so its line is in neither figure. Points of every instance and configuration are merged by their source position, and
@@ -257,20 +259,20 @@ Name                         A hit shows                                        
 6.4 Results
 -----------
 
-The figures below come from ``make coverage`` over the 33 top-level cases at the six configurations.
+The figures below come from ``make coverage`` over the 33 top-level cases at the six configurations and the register
+unit test at three.
 
 ============  ===========================  ===========================
 Figure        Before exclusions            After exclusions
 ============  ===========================  ===========================
-Lines         92.1% (1488 of 1615)         99.8% (1489 of 1492)
-Branch arms   97.0% (520 of 536)           99.6% (520 of 522)
+Lines         92.3% (1477 of 1601)         100.0% (1478 of 1478)
+Branch arms   97.4% (518 of 532)           100.0% (518 of 518)
 Cover points  88 of 88                     88 of 88
 ============  ===========================  ===========================
 
-Two places are reported as not hit. The saturation of the event counters of ``skw_regfile_counters.sv`` needs 2^32
-events, and the register unit testbench, which presets the counters to reach it, is not merged. The in-range return of
-the solver's ``saturate`` function (two lines and one if arm) is reported as never taken, although the loop cases
-converge only through unsaturated values, and the cause of that report was not investigated.
+No line or branch arm is left unhit after the exclusions. The saturation of the event counters is reached only by the
+register unit test, from counters that it presets to just below 2^32 - 1. Verilator does not count an if arm that
+ends in a ``return`` inside a function, so the solver's ``saturate`` function returns once, at its end.
 
 7 Netlist checks
 ================

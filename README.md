@@ -105,9 +105,9 @@ At L = 2^10 `make test` checks the same input classes at every configuration: th
 and 50 clipped windows (`loop_still_long`). The pipeline latency is 19 to 26 clocks against at most 40, the same
 through skips (`make test`, table above).
 
-`make coverage` merges the line and user coverage of every top-level case at every configuration. It reports 99.8% of
-lines (1489 of 1492) and 99.6% of branch arms (520 of 522) of `rtl/` after the listed exclusions, against 90%, and all
-88 cover points of the test plan hit. The method and the exclusions are in `doc/verification.rst`.
+`make coverage` merges the line and user coverage of every top-level case at every configuration and of the register
+unit test. It reports 100.0% of lines (1478 of 1478) and 100.0% of branch arms (518 of 518) of `rtl/` after the listed
+exclusions, against 90%, and all 88 cover points of the test plan hit. The method and the exclusions are in `doc/verification.rst`.
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
@@ -224,9 +224,6 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   output.
 - Under full-scale clipping with intervention on, early-terminated words at the positive rail arrive below it, so
   the clip count of a window stays under M * L and a CLIP_MAX near M * L does not reject it.
-- The counter saturation arm of `skw_regfile_counters.sv` needs 2^32 events and is reached only by the register unit
-  test, whose coverage is not merged. The in-range return of the solver's `saturate` function is reported as never
-  taken, although the loop converges only through unsaturated values. The cause of that report was not investigated.
 - `make pnr` fails. `skw_capture` and `skw_output` stop in clock tree synthesis because hold repair reaches its
   buffer limit (-2.5 ps and -31.2 ps left). The 20 ps minimum input delay is taken from the ideal clock edge while the
   flops behind the ports get the clock about 100 ps later, which in the assembled block is mostly an effect of cutting
