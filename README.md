@@ -86,8 +86,8 @@ compared bit for bit with the transaction model: two parts (skews of standard de
 errors, noise that limits the ENOB to 11 bits) with tones at 0.1467, 0.2444, 0.3422 and 0.44 fs for 100 windows,
 low-passed noise for 600 windows, the three AM carriers at M = 2, and 50 silent and 50 clipped windows. `make
 targets-model` runs the wider Monte Carlo breadth (nine tones, 800 noise windows) in the floating-point model of the
-same rules. The RTL runs were made before the last structural changes of the RTL, each of which left every
-top-level log of `make test` unchanged at (16, 12) and (2, 12). The table below compares both with the targets.
+same rules. Both parts were run on the RTL and models as they stand, in about 27 minutes for `targets-rtl` on two
+cores. The table below compares both with the targets.
 
 | Target | Required | RTL subset (`make targets-rtl`) | Floating-point model (`make targets-model`) |
 | --- | --- | --- | --- |
@@ -174,9 +174,17 @@ Every check that fails, every target not yet met and every feature not yet built
 stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are reported without failing the run.
 
 - The mean SNDR after 100 cycles at M = 16 on the RTL subset of `make targets-rtl` is 63.5 dB against 64.5 dB. The
-  two runs at 0.44 fs end at 56.5 and 58.8 dB. Their SNDR peaks near 61 dB around window 40 and then falls, and the
-  floating-point model gives 59.4 and 60.0 dB on the same parts, so the subset, with a quarter of its runs at the
-  band edge, weighs that tone more heavily than the nine tones of the floating-point model (64.9 dB, met).
+  two runs at 0.44 fs end at 56.5 and 58.8 dB. Their SNDR peaks near 61 dB around window 40 and then falls as the
+  skews walk to about 5e-4 Ts from the truth, and the floating-point model gives 59.4 and 60.0 dB on the same parts.
+  The subset, with a quarter of its runs at the band edge, weighs that tone more heavily than the nine tones of the
+  floating-point model (64.9 dB, met). Study runs of the transaction model found two causes. The skips cut the part
+  of the pair products and squares at twice the input frequency, which drifts slowly on each sub-ADC near 0.44 fs,
+  so its residue keeps its phase for tens of windows instead of averaging out (floating-point model with ideal
+  filters, 59.4 and 60.0 dB with intervention on against 65.2 and 64.3 dB with it off). The 9-tap coarse
+  differentiator is 33% in error at 0.44 fs (intervention off, 60.1 and 62.3 dB against 65.2 and 64.3 dB with an
+  ideal one). A 13-tap coarse differentiator raised the subset mean to 64.1 dB in the transaction model, and frame
+  weights tapered over 32 frames from each skip met 64.5 dB but broke the stationary-tone protection of the skip
+  periods. Neither is in the design.
 - Convergence of a sinusoid to within 1 dB of its final SNDR takes 62 cycles at M = 8 on the RTL subset (the 0.44 fs
   runs, the others take 16 to 34) and 71 at M = 8 and 44 at M = 16 in the floating-point model, against 40 cycles.
   The first loop rules and the revised rules (dither, wider offset and gain stores, gear in the offset and gain
