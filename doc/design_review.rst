@@ -94,8 +94,8 @@ The table below lists the findings of the first review.
      - High
      - The estimate is restated and layout runs at M = 2 whole if under 40,000 cells, otherwise unit by unit.
      - ``make synth`` at M = 2 and M = 16 and ``make unit-cells`` at M = 16. Both sizes exceed 40,000 cells, so
-       layout runs unit by unit at M = 2 in ``make pnr``. Nine units are routed, two fail hold repair in clock
-       tree synthesis and the solver has not been laid out.
+       layout runs unit by unit at M = 2 in ``make pnr``, where all twelve units route with positive setup and
+       hold slack at both corners.
    * - R10
      - The 33-tap first-derivative tree at N = 14 plus its final add is about 52 logic levels, beyond one clock.
      - Medium

@@ -36,6 +36,15 @@ puts "pnr cells $cells"
 puts "pnr nets $nets unrouted $unrouted routed_check [design_is_routed]"
 
 # ============================================================================
+# Clock tree
+# ============================================================================
+# insertion delay, to compare with the port clock latency
+foreach scene {WC BC} {
+  puts "pnr clock latency $scene"
+  report_clock_latency -clocks clk -scenes $scene -digits 1
+}
+
+# ============================================================================
 # Worst paths
 # ============================================================================
 # setup and hold at both corners

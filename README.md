@@ -145,23 +145,29 @@ cells at (16, 12) and 74,351 at (2, 12), run outside `make synth`), where the wo
 
 Both sizes exceed the 40,000 cells up to which the whole block is laid out, so `make pnr` places and routes the
 units one at a time at (2, 12), from one flow configuration and SDC in `syn/pnr/`, with separate minimum (20 ps) and
-maximum (375 ps) delays on every port. The table below gives each unit after routing, on the RTL before the last
-solver, store, correlator and offset-gain changes. Setup is taken at the slow corner and hold at the fast corner.
+maximum (375 ps) delays on every port at the 1876 ps clock. The port delays are referenced to a virtual clock of the
+same period with a source latency of 100 ps, because in the assembled block the flops on the far side of every port
+sit on the same clock tree as the unit's own flops. After routing, the clock insertion delay of the units is 80 to
+183 ps at the slow corner and 37 to 108 ps at the fast corner. The table below gives each unit after routing, with
+setup at the slow corner and hold at the fast corner. Every unit also meets setup at the fast corner and hold at the
+slow corner (+6 ps at least), and the router's antenna check finds no violation. `skw_fine_corr` and `skw_solver`
+were laid out on the RTL before the shared rotator and the solver's one-return `saturate` function, and the other
+units on the RTL as it stands.
 
 | Unit | Cells | Unrouted nets | Router DRC | Setup | Hold |
 | --- | --- | --- | --- | --- | --- |
-| `skw_coef_banks` | 2,733 | 0 | 0 | +995 ps | +13 ps |
-| `skw_sched` | 2,921 | 0 | 0 | +982 ps | +4 ps |
-| `skw_corr_bank` | 5,775 | 0 | 0 | +905 ps | +15 ps |
-| `skw_regfile` | 6,350 | 0 | 0 | +775 ps | +7 ps |
-| `skw_supervisor` | 8,105 | 0 | 0 | +726 ps | +10 ps |
-| `skw_coarse_corr` | 8,108 | 0 | 0 | +623 ps | +14 ps |
-| `skw_coef_store` | 9,556 | 0 | 0 | +370 ps | +14 ps |
-| `skw_og_cal` | 13,719 | 0 | 0 | +574 ps | +22 ps |
-| `skw_fine_corr` | 24,298 | 0 | 0 | +423 ps | +25 ps |
-| `skw_capture` | failed in clock tree synthesis | | | | |
-| `skw_output` | failed in clock tree synthesis | | | | |
-| `skw_solver` | not run | | | | |
+| `skw_output` | 396 | 0 | 0 | +1105 ps | +14 ps |
+| `skw_capture` | 795 | 0 | 0 | +1172 ps | +24 ps |
+| `skw_coef_banks` | 2,300 | 0 | 0 | +896 ps | +45 ps |
+| `skw_sched` | 2,488 | 0 | 0 | +942 ps | +26 ps |
+| `skw_corr_bank` | 5,425 | 0 | 0 | +757 ps | +28 ps |
+| `skw_regfile` | 5,919 | 0 | 0 | +726 ps | +37 ps |
+| `skw_supervisor` | 7,311 | 0 | 0 | +618 ps | +36 ps |
+| `skw_coarse_corr` | 7,528 | 0 | 0 | +568 ps | +25 ps |
+| `skw_coef_store` | 7,932 | 0 | 0 | +528 ps | +33 ps |
+| `skw_solver` | 8,450 | 0 | 0 | +522 ps | +36 ps |
+| `skw_og_cal` | 12,371 | 0 | 0 | +531 ps | +28 ps |
+| `skw_fine_corr` | 23,017 | 0 | 0 | +555 ps | +25 ps |
 
 `make netlist` synthesizes (2, 12) with the stock flow's synthesis step and simulates the netlist in Icarus Verilog
 with the ASAP7 cell models, in about 8 minutes on two cores. Started from unknown state, the netlist leaves reset with
@@ -232,9 +238,6 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   output.
 - Under full-scale clipping with intervention on, early-terminated words at the positive rail arrive below it, so
   the clip count of a window stays under M * L and a CLIP_MAX near M * L does not reject it.
-- `make pnr` fails. `skw_capture` and `skw_output` stop in clock tree synthesis because hold repair reaches its
-  buffer limit (-2.5 ps and -31.2 ps left). The 20 ps minimum input delay is taken from the ideal clock edge while the
-  flops behind the ports get the clock about 100 ps later, which in the assembled block is mostly an effect of cutting
-  at the unit boundary. The stock repair and repair after global route both miss. `skw_solver` has not been laid out,
-  and the layouts ran on the RTL before the last solver, store, correlator and offset-gain changes. Recovery and
-  removal of the reset tree, antenna, KLayout DRC and LVS have not been run.
+- The layouts of `skw_fine_corr` and `skw_solver` ran on the RTL before the shared rotator and the solver's
+  one-return `saturate` function. Both changes keep behaviour, but these two layouts have not been repeated.
+  Recovery and removal of the reset tree, KLayout DRC and LVS have not been run on the layouts.
