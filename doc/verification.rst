@@ -303,9 +303,9 @@ The table below gives the results at (2, 12), on two cores of a shared machine.
 =================  ==============  ==========================================================================
 Step               Time            Result
 =================  ==============  ==========================================================================
-Synthesis          5 minutes       77,597 cells
-Reset              15 to 30 s      Pass
-``host_load``      3 to 4.5 min    Pass, 2,432 beats, 19 APB accesses and the interrupt equal to the model
+Synthesis          5 to 6 min      77,597 cells
+Reset              15 to 50 s      Pass
+``host_load``      3 to 5 min      Pass, 2,432 beats, 19 APB accesses and the interrupt equal to the model
 =================  ==============  ==========================================================================
 
 The checks were run at (2, 12) only, with one top-level case.

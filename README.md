@@ -170,7 +170,7 @@ units on the RTL as it stands.
 | `skw_fine_corr` | 23,017 | 0 | 0 | +555 ps | +25 ps |
 
 `make netlist` synthesizes (2, 12) with the stock flow's synthesis step and simulates the netlist in Icarus Verilog
-with the ASAP7 cell models, in about 8 minutes on two cores. Started from unknown state, the netlist leaves reset with
+with the ASAP7 cell models, in 8 to 12 minutes on two cores. Started from unknown state, the netlist leaves reset with
 every control output known, and the `host_load` case replayed into it matches the transaction model in all 2,432
 beats, 19 APB accesses and the interrupt. The simulation has zero delay, and only that one case was replayed.
 
