@@ -150,9 +150,8 @@ same period with a source latency of 100 ps, because in the assembled block the 
 sit on the same clock tree as the unit's own flops. After routing, the clock insertion delay of the units is 80 to
 183 ps at the slow corner and 37 to 108 ps at the fast corner. The table below gives each unit after routing, with
 setup at the slow corner and hold at the fast corner. Every unit also meets setup at the fast corner and hold at the
-slow corner (+6 ps at least), and the router's antenna check finds no violation. `skw_fine_corr` and `skw_solver`
-were laid out on the RTL before the shared rotator and the solver's one-return `saturate` function, and the other
-units on the RTL as it stands.
+slow corner (+6 ps at least), and the router's antenna check finds no violation. Every unit was laid out on the RTL
+as it stands.
 
 | Unit | Cells | Unrouted nets | Router DRC | Setup | Hold |
 | --- | --- | --- | --- | --- | --- |
@@ -165,9 +164,9 @@ units on the RTL as it stands.
 | `skw_supervisor` | 7,311 | 0 | 0 | +618 ps | +36 ps |
 | `skw_coarse_corr` | 7,528 | 0 | 0 | +568 ps | +25 ps |
 | `skw_coef_store` | 7,932 | 0 | 0 | +528 ps | +33 ps |
-| `skw_solver` | 8,450 | 0 | 0 | +522 ps | +36 ps |
+| `skw_solver` | 8,596 | 0 | 0 | +583 ps | +34 ps |
 | `skw_og_cal` | 12,371 | 0 | 0 | +531 ps | +28 ps |
-| `skw_fine_corr` | 23,017 | 0 | 0 | +555 ps | +25 ps |
+| `skw_fine_corr` | 23,030 | 0 | 0 | +554 ps | +21 ps |
 
 `make netlist` synthesizes (2, 12) with the stock flow's synthesis step and simulates the netlist in Icarus Verilog
 with the ASAP7 cell models, in 8 to 12 minutes on two cores. Started from unknown state, the netlist leaves reset with
@@ -238,6 +237,5 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   output.
 - Under full-scale clipping with intervention on, early-terminated words at the positive rail arrive below it, so
   the clip count of a window stays under M * L and a CLIP_MAX near M * L does not reject it.
-- The layouts of `skw_fine_corr` and `skw_solver` ran on the RTL before the shared rotator and the solver's
-  one-return `saturate` function. Both changes keep behaviour, but these two layouts have not been repeated.
-  Recovery and removal of the reset tree, KLayout DRC and LVS have not been run on the layouts.
+- Recovery and removal of the reset tree, KLayout DRC and LVS have not been run on the unit layouts, and the whole
+  block has not been laid out.
