@@ -303,7 +303,7 @@ The table below gives the results at (2, 12), on two cores of a shared machine.
 =================  ==============  ==========================================================================
 Step               Time            Result
 =================  ==============  ==========================================================================
-Synthesis          5 to 6 min      77,597 cells
+Synthesis          5 to 6 min      78,467 cells
 Reset              15 to 50 s      Pass
 ``host_load``      3 to 5 min      Pass, 2,432 beats, 19 APB accesses and the interrupt equal to the model
 =================  ==============  ==========================================================================

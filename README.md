@@ -113,31 +113,32 @@ Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
 gives its figures at 1876 ps, before placement and with ideal clocks. Setup is taken at the slow corner and hold at
 the fast corner. No path runs from an input port to an output port. The (2, 12) and (16, 12) runs are on the RTL as
-it stands, and the (16, 14) run on the RTL before the last solver, store, correlator and datapath changes.
+it stands, and the (16, 14) run on an earlier RTL, before the last solver, store, correlator, datapath, rotator
+and supervisor changes.
 
 | (M, N) | Cells | Setup, register to register | Setup, input to register | Setup, register to output | Hold |
 | --- | --- | --- | --- | --- | --- |
-| (2, 12) | 77,597 | +768 ps | +958 ps | +1330 ps | +10 ps |
-| (16, 12) | 437,334 | +589 ps | +910 ps | +1388 ps | +10 ps |
+| (2, 12) | 78,467 | +730 ps | +890 ps | +1335 ps | +10 ps |
+| (16, 12) | 437,321 | +493 ps | +908 ps | +1382 ps | +10 ps |
 | (16, 14) | 520,664 | +462 ps | +903 ps | +1388 ps | +10 ps |
 
-The worst end points at (16, 12) are the sample and square sums of the offset and gain statistics, and at (2, 12) the
-low parts of the correlator accumulators. The table below gives the cells of each unit in the same runs.
+The worst end points at (16, 12) are the low parts of the correlator accumulators, and at (2, 12) the normalized gain
+update and the square sums of the offset and gain loops. The table below gives the cells of each unit in the same runs.
 
 | Unit | (2, 12) | (16, 12) | (16, 14) |
 | --- | --- | --- | --- |
-| `skw_capture` | 537 | 4,660 | 5,290 |
-| `skw_sched` | 1,853 | 1,939 | 1,939 |
-| `skw_og_cal` | 12,560 | 70,350 | 78,245 |
+| `skw_capture` | 548 | 4,681 | 5,290 |
+| `skw_sched` | 1,846 | 1,929 | 1,939 |
+| `skw_og_cal` | 12,490 | 70,426 | 78,245 |
 | `skw_coarse_corr` | 7,129 | 58,438 | 63,984 |
-| `skw_fine_corr` | 21,835 | 168,862 | 233,770 |
+| `skw_fine_corr` | 21,835 | 169,045 | 233,770 |
 | `skw_output` | 270 | 1,787 | 1,993 |
-| `skw_corr_bank` | 5,291 | 32,158 | 38,012 |
-| `skw_solver` | 8,780 | 24,264 | 25,213 |
-| `skw_supervisor` | 5,884 | 6,091 | 5,997 |
-| `skw_coef_store` | 7,151 | 41,178 | 38,578 |
+| `skw_corr_bank` | 5,579 | 31,854 | 38,012 |
+| `skw_solver` | 8,715 | 23,821 | 25,213 |
+| `skw_supervisor` | 6,370 | 6,551 | 5,997 |
+| `skw_coef_store` | 7,423 | 41,178 | 38,578 |
 | `skw_coef_banks` | 1,524 | 12,118 | 12,118 |
-| `skw_regfile` | 4,769 | 15,419 | 15,487 |
+| `skw_regfile` | 4,724 | 15,423 | 15,487 |
 
 Keeping the units as modules cost about 5% of cells against a flat run of the RTL before the last changes (416,290
 cells at (16, 12) and 74,351 at (2, 12), run outside `make synth`), where the worst setup slack was +325 ps and
