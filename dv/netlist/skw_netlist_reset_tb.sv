@@ -220,14 +220,39 @@ module skw_netlist_reset_tb #(
     #1;
   endtask
 
-  // Inputs change at 10c+1, an asynchronous reset at 10c+2, outputs are
-  // sampled at 10c+4 and edge c, which ends clock c, falls at 10c+5.
-  initial begin : sequence_run
-    int unsigned release_clock;
+  // Release away from the edge. The block stays in reset until the second
+  // edge at which rst_ni is high, so the first clock out of reset is two
+  // clocks on. A read set up in that clock, or held from reset, completes in
+  // the clock after it.
+  task automatic release_and_run(input bit read_held, input int latency);
     int unsigned first_out;
     int unsigned lock_clock;
     int unsigned first_beat;
     int unsigned stop_clock;
+
+    rst_ni     = 1'b1;
+    first_out  = clock + 2;
+    lock_clock = first_out + LaneDelay;
+    first_beat = lock_clock + FirstFrame + latency;
+    stop_clock = first_beat + BeatClocks;
+    while (clock < stop_clock) begin
+      #3;
+      if (clock < first_out) check_low_in_reset(clock);
+      else check_known(clock);
+      if ((read_held || clock >= first_out) && clock <= first_out + 1)
+        check_read(clock, clock == first_out + 1);
+      if (clock >= first_out) check_stream(clock, first_beat);
+      next_clock();
+      if (read_held) drive_read(1'b0, clock <= first_out + 1);
+      else drive_read(clock == first_out, clock == first_out + 1);
+      if (clock >= lock_clock) drive_lanes(clock);
+    end
+  endtask
+
+  // Inputs change at 10c+1, an asynchronous reset at 10c+2, outputs are
+  // sampled at 10c+4 and edge c, which ends clock c, falls at 10c+5.
+  initial begin : sequence_run
+    int unsigned release_clock;
     int          latency;
 
     failures             = 0;
@@ -270,24 +295,7 @@ module skw_netlist_reset_tb #(
       next_clock();
     end
 
-    // Release away from the edge. The block stays in reset until the second
-    // edge at which rst_ni is high, so the first clock out of reset is two
-    // clocks on, and a read set up in it completes in the clock after.
-    rst_ni     = 1'b1;
-    first_out  = clock + 2;
-    lock_clock = first_out + LaneDelay;
-    first_beat = lock_clock + FirstFrame + latency;
-    stop_clock = first_beat + BeatClocks;
-    while (clock < stop_clock) begin
-      #3;
-      if (clock < first_out) check_low_in_reset(clock);
-      else check_known(clock);
-      if (clock >= first_out && clock <= first_out + 1) check_read(clock, clock == first_out + 1);
-      if (clock >= first_out) check_stream(clock, first_beat);
-      next_clock();
-      drive_read(clock == first_out, clock == first_out + 1);
-      if (clock >= lock_clock) drive_lanes(clock);
-    end
+    release_and_run(1'b0, latency);
 
     // Reset in mid-traffic with a read set up under reset, which waits until
     // the clock after the first clock out of reset
@@ -305,21 +313,7 @@ module skw_netlist_reset_tb #(
       drive_read(1'b0, 1'b1);
     end
 
-    rst_ni     = 1'b1;
-    first_out  = clock + 2;
-    lock_clock = first_out + LaneDelay;
-    first_beat = lock_clock + FirstFrame + latency;
-    stop_clock = first_beat + BeatClocks;
-    while (clock < stop_clock) begin
-      #3;
-      if (clock < first_out) check_low_in_reset(clock);
-      else check_known(clock);
-      if (clock <= first_out + 1) check_read(clock, clock == first_out + 1);
-      if (clock >= first_out) check_stream(clock, first_beat);
-      next_clock();
-      drive_read(1'b0, clock <= first_out + 1);
-      if (clock >= lock_clock) drive_lanes(clock);
-    end
+    release_and_run(1'b1, latency);
 
     if (data_unknown_idle != 0)
       $display("note: TDATA or TUSER unknown in %0d clocks with TVALID low", data_unknown_idle);
