@@ -189,7 +189,10 @@ therefore a rotation error.
 
 Capture places the word of sub-ADC ``(p + rot_f) mod M`` at position p of frame f. A word received with its flag set
 has its U least significant bits replaced by the mid-code of that range, binary 10...0, whatever their received value.
-A word equal to -2^(N-1) or 2^(N-1)-1 as received is a clipped sample. The word after fill is the capture value x of
+A sample is clipped when every bit that its conversion resolved sits at one rail. For a full conversion that is a
+word equal to -2^(N-1) or 2^(N-1)-1 as received. For an early-terminated conversion it is a word whose upper N-U bits
+equal the upper N-U bits of either value, whatever its U unresolved bits hold, because a conversion cut short at the
+rail never resolves the low bits that would make it equal to the rail. The word after fill is the capture value x of
 the sample.
 
 5 Divider interface and skip schedule
@@ -468,10 +471,17 @@ sub-ADC's mean.
 The staging registers hold a skew, an offset and a gain per sub-ADC. A host load takes the staged values at the decision
 frame. The skews are projected to zero mean exactly, with ``T`` the sum of the staged skews,
 ``q = T >>> clog2(M)`` and ``R = T - q*M``. Entries 0 to R-1 become ``stage_m - q - 1`` and the others
-``stage_m - q``. If every projected skew is inside the store's range, the projected skews, the staged offsets and the
-staged gains are written into the store, the snapshot and the shadow bank. A staged offset or gain s enters its store as
-``s << 16``. Otherwise the load is refused whole and
-nothing changes.
+``stage_m - q``. The load is carried out when every projected skew is inside the store's range and every staged offset
+and gain s lies in the inner half of its field, ``-2^14 <= s < 2^14`` (offsets within 256 LSB, gains within 0.25). The
+projected skews, the staged offsets and the staged gains are then written into the store, the snapshot and the shadow
+bank, and a staged offset or gain s enters its store as ``s << 16``. Otherwise the load is refused whole and nothing
+changes.
+
+The offset and gain updates sum to zero, so the stores keep the sums of the loaded values. A load with entries at the
+edge of the range would pin the mean there and leave some entry no room to move in any direction that keeps the sum,
+and every later update of that store would then be held by saturation. Loads in the inner half leave every entry at
+least half the range for its own deviation from the mean, so only a sub-ADC whose true deviation exceeds that can hold
+its loop.
 
 9.7 Agreement check
 -------------------
@@ -737,7 +747,7 @@ Bit  Name          Set by                                                 Action
 6    WIN_REJECT    A rejected window                                      No loop moves, REJECT_CNT
 7    SATURATE      An update held by saturation                           Store unchanged, SAT_CNT
 8    LOAD_DONE     A host load carried out                                Store, snapshot and shadow bank loaded
-9    LOAD_REFUSED  A host load with a projected skew out of range         Nothing changes, REFUSED_CNT
+9    LOAD_REFUSED  A host load refused by the rules of Section 9.6        Nothing changes, REFUSED_CNT
 10   ROLLBACK      A rollback                                             Snapshot restored, ROLLBACK_CNT
 11   SNAPSHOT      A snapshot taken                                       Snapshot updated
 12   HOLD          A loop held by the agreement check                     That loop keeps its coefficients
