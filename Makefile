@@ -212,7 +212,7 @@ FLOW_HOME   ?= /opt/orfs/flow
 
 synth: $(foreach c,$(SYN_CONFIGS),$(BUILD)/synth_$(c)/done)
 
-$(BUILD)/synth_%/flow.done: $(RTL_FILES) syn/config.mk syn/constraint.sdc syn/keep_units.tcl
+$(BUILD)/synth_%/flow.done: $(RTL_FILES) syn/flow.mk syn/config.mk syn/constraint.sdc syn/keep_units.tcl
 	@mkdir -p $(@D)
 	cd $(@D) && SKW_M=$(call m_of,$*) SKW_N=$(call n_of,$*) SKW_SYN_DIR=$(abspath syn) \
 	  SKW_RTL_FILES="$(addprefix $(abspath .)/,$(filter %.sv,$(RTL_FILES)))" \
@@ -257,7 +257,7 @@ PNR_FLOW    = SKW_UNIT=$* SKW_M=$(call m_of,$(PNR_CONFIG)) SKW_N=$(call n_of,$(P
 pnr: $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/result.txt)
 	@status=0; for f in $^; do cat $$f; grep -q ": PASS" $$f || status=1; done; exit $$status
 
-$(PNR_BUILD)/%/flow.status: $(RTL_FILES) syn/pnr/config.mk syn/pnr/constraint.sdc
+$(PNR_BUILD)/%/flow.status: $(RTL_FILES) syn/flow.mk syn/pnr/config.mk syn/pnr/constraint.sdc
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@echo "pnr $*: flow started $$(date +%T)"
 	@cd $(@D) && { $(PNR_FLOW) finish > flow.log 2>&1; echo $$? > flow.status.new; }
@@ -287,7 +287,7 @@ netlist: $(NETLIST_FILE)
 
 # the stock synthesis step alone, into the folder that make synth uses, so
 # either target reuses the netlist of the other
-$(NETLIST_FILE): $(RTL_FILES) syn/config.mk syn/constraint.sdc syn/keep_units.tcl
+$(NETLIST_FILE): $(RTL_FILES) syn/flow.mk syn/config.mk syn/constraint.sdc syn/keep_units.tcl
 	@mkdir -p $(NETLIST_SYNTH)
 	@start=$$(date +%s); cd $(NETLIST_SYNTH) && SKW_M=$(NETLIST_M) SKW_N=$(NETLIST_N) SKW_SYN_DIR=$(abspath syn) \
 	  SKW_RTL_FILES="$(addprefix $(abspath .)/,$(filter %.sv,$(RTL_FILES)))" \

@@ -1,28 +1,8 @@
 # ============================================================================
 # config.mk : OpenROAD flow configuration for one unit
 # ============================================================================
-export PLATFORM            = asap7
-export DESIGN_NAME         = $(SKW_UNIT)
-export DESIGN_NICKNAME     = $(SKW_UNIT)_m$(SKW_M)_n$(SKW_N)
+include $(dir $(lastword $(MAKEFILE_LIST)))../flow.mk
 
-export VERILOG_FILES       = $(SKW_RTL_FILES)
-
-# the units with only an M parameter ignore N
-export VERILOG_TOP_PARAMS  = M $(SKW_M) N $(SKW_N)
-export SDC_FILE            = $(SKW_PNR_DIR)/constraint.sdc
-
-export SYNTH_HDL_FRONTEND  = slang
-export SYNTH_ARGS          = -noabc
-export ADDER_MAP_FILE      =
-
-export CORNER              = WC
-export CORNERS             = WC BC
-export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export MACRO_PLACE_HALO    = 2 2
-export GDS_ALLOW_EMPTY     = fake.*
-
-export CORE_UTILIZATION    = 55
-export CORE_ASPECT_RATIO   = 1
-export CORE_MARGIN         = 2
-export PLACE_DENSITY       = 0.60
+export DESIGN_NAME            = $(SKW_UNIT)
+export DESIGN_NICKNAME        = $(SKW_UNIT)_m$(SKW_M)_n$(SKW_N)
+export SDC_FILE               = $(SKW_PNR_DIR)/constraint.sdc

@@ -1,0 +1,25 @@
+# ============================================================================
+# flow.mk : ASAP7 flow settings shared by synthesis and layout
+# ============================================================================
+export PLATFORM               = asap7
+
+export VERILOG_FILES          = $(SKW_RTL_FILES)
+
+# a unit with only an M parameter ignores N
+export VERILOG_TOP_PARAMS     = M $(SKW_M) N $(SKW_N)
+
+export SYNTH_HDL_FRONTEND     = slang
+export SYNTH_ARGS             = -noabc
+export ADDER_MAP_FILE         =
+
+export CORNER                 = WC
+export CORNERS                = WC BC
+export WC_LIB_FILES           = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES           = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export MACRO_PLACE_HALO       = 2 2
+export GDS_ALLOW_EMPTY        = fake.*
+
+export CORE_UTILIZATION       = 55
+export CORE_ASPECT_RATIO      = 1
+export CORE_MARGIN            = 2
+export PLACE_DENSITY          = 0.60
