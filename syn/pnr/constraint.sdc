@@ -23,7 +23,9 @@ set_input_delay  -min $input_min  -clock clk_port $data_inputs
 set_output_delay -max $output_max -clock clk_port [all_outputs]
 set_output_delay -min $output_min -clock clk_port [all_outputs]
 
-# In the block every unit's rst_ni is driven by the reset synchronizer of the
-# top level. Its release is a recovery path of the whole block that a unit
-# run cannot see, so the port is left untimed here.
-set_false_path -from [get_ports rst_ni]
+# In the block every unit's rst_ni is driven by the last flop of the top
+# level's reset synchronizer, on the same clock tree as the unit, so its
+# release is a synchronous edge. The port gets the delays of a data input,
+# which times recovery and removal on every asynchronous reset pin.
+set_input_delay  -max $input_max  -clock clk_port [get_ports rst_ni]
+set_input_delay  -min $input_min  -clock clk_port [get_ports rst_ni]

@@ -11,7 +11,9 @@ work = pathlib.Path(sys.argv[1])
 unit = work.name
 checks = {("max", "WC", ""): "setup slow", ("min", "BC", ""): "hold fast",
           ("max", "BC", ""): "setup fast", ("min", "WC", ""): "hold slow",
-          ("max", "WC", " registers"): "setup slow register to register"}
+          ("max", "WC", " registers"): "setup slow register to register",
+          ("max", "WC", " async"): "recovery slow", ("min", "BC", " async"): "removal fast",
+          ("max", "BC", " async"): "recovery fast", ("min", "WC", " async"): "removal slow"}
 
 
 def read(path):
@@ -54,17 +56,30 @@ def timing_figures(report, figures, failures):
     for (delay, scene, scope), name in checks.items():
         section = re.search(rf"^pnr path {delay} {scene}{scope}\n(.*?)(?=^pnr )", report,
                             re.MULTILINE | re.DOTALL)
-        paths = re.split(r"^Startpoint: ", section.group(1), flags=re.MULTILINE)[1:] if section else []
-        slacks = [(float(re.search(r"(-?\d+\.\d+)\s+slack \(", path).group(1)), path)
-                  for path in paths if re.search(r"slack \(", path)]
+        if not section:
+            figures[name] = None
+            failures.append(f"{name} section missing")
+            continue
+        paths = re.split(r"^Startpoint: ", section.group(1), flags=re.MULTILINE)[1:]
+        slacks = []
+        for path in paths:
+            slack = re.search(r"(-?\d+\.\d+)\s+slack \((?:MET|VIOLATED)\)", path)
+            if not slack:
+                failures.append(f"{name} path from {path.split()[0]} without a slack")
+                continue
+            slacks.append((float(slack.group(1)), path))
+
         # a unit may have no register-to-register path, but never no path at all
         if not slacks:
             figures[name] = None
-            if not scope:
+            if scope != " registers":
                 failures.append(f"{name} slack missing")
             continue
         slack, path = min(slacks)
         figures[name] = slack
+        kind = {"max": "recovery", "min": "removal"}[delay] if scope == " async" else None
+        if kind and f"({kind} check against" not in path:
+            failures.append(f"{name} path is not a {kind} check")
         if slack < 0:
             start = path.split()[0]
             end = re.search(r"^Endpoint: (\S+)", path, re.MULTILINE).group(1)
@@ -73,9 +88,25 @@ def timing_figures(report, figures, failures):
                      for cell in re.findall(r"\s\S+/\S+ \((\w+)\)$", arrival, re.MULTILINE)]
             failures.append(f"{name} slack {slack} ps from {start} to {end} through {' '.join(logic)}")
 
-    # rst_ni is false-pathed and carries no input delay
+    # every asynchronous pin that is not tied off has both checks at both corners
+    pins = re.search(r"^pnr async pins (\d+) tied (\d+)$", report, re.MULTILINE)
+    figures["reset pins"] = int(pins.group(1)) if pins else None
+    if not pins:
+        failures.append("asynchronous pin count missing")
+    elif pins.group(1) == "0":
+        failures.append("no asynchronous reset pin found")
+    for (delay, scene, scope), name in checks.items():
+        if scope != " async":
+            continue
+        count = re.search(rf"^pnr async {delay} {scene} checked (\d+) untimed (\d+)\n((?:  \S+\n)*)", report,
+                          re.MULTILINE)
+        if not count:
+            failures.append(f"{name} endpoint count missing")
+        elif count.group(2) != "0":
+            failures.append(f"{name}: {count.group(2)} reset pins without a check: {' '.join(count.group(3).split())}")
+
     section = re.search(r"^pnr unconstrained\n(.*?)^pnr end", report, re.MULTILINE | re.DOTALL)
-    listed = [name for name in re.findall(r"^  (\S+)$", section.group(1), re.MULTILINE) if name != "rst_ni"]
+    listed = re.findall(r"^  (\S+)$", section.group(1), re.MULTILINE)
     if listed:
         failures.append("ports or endpoints without timing: " + " ".join(listed[:6]))
 
@@ -87,7 +118,7 @@ if not failures:
     if "\npnr end" in report:
         timing_figures(report, figures, failures)
 
-names = ["cells", "unrouted nets", "router DRC", *checks.values()]
+names = ["cells", "reset pins", "unrouted nets", "router DRC", *checks.values()]
 values = ", ".join(f"{name} {'n/a' if figures.get(name) is None else figures[name]}" for name in names)
 print(f"pnr {unit}: {'FAIL' if failures else 'PASS'} {values} (slacks in ps)")
 for reason in failures:

@@ -47,14 +47,51 @@ foreach scene {WC BC} {
 # ============================================================================
 # Worst paths
 # ============================================================================
-# setup and hold at both corners
+# setup and hold at both corners, on the data pins of the two clocks
 foreach {delay scene} {max WC min BC max BC min WC} {
   puts "pnr path $delay $scene"
-  report_checks -path_delay $delay -scenes $scene -format full -digits 1
+  report_checks -path_delay $delay -scenes $scene -path_group {clk clk_port} -format full -digits 1
 }
 
 puts "pnr path max WC registers"
 report_checks -path_delay max -scenes WC -from [all_registers] -to [all_registers] -format full -digits 1
+
+# ============================================================================
+# Recovery and removal
+# ============================================================================
+# asynchronous pins of the flops, less those tied to a constant
+set reset_pins {}
+set tied 0
+foreach pin [all_registers -async_pins] {
+  set drivers [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"]
+  if {[llength $drivers] == 1 && [string match TIE* [get_property [get_cells -of_objects $drivers] ref_name]]} {
+    incr tied
+  } else {
+    lappend reset_pins [get_full_name $pin]
+  }
+}
+puts "pnr async pins [llength $reset_pins] tied $tied"
+
+# recovery at max and removal at min, each with the pins it does not reach
+foreach {delay scene} {max WC min BC max BC min WC} {
+  set checked {}
+  foreach end [find_timing_paths -path_delay $delay -scenes $scene -path_group asynchronous \
+                 -group_path_count 1000000 -endpoint_path_count 1] {
+    dict set checked [get_full_name [get_property $end endpoint]] 1
+  }
+  set untimed {}
+  foreach pin $reset_pins {
+    if {![dict exists $checked $pin]} {
+      lappend untimed $pin
+    }
+  }
+  puts "pnr async $delay $scene checked [dict size $checked] untimed [llength $untimed]"
+  foreach pin [lrange $untimed 0 5] {
+    puts "  $pin"
+  }
+  puts "pnr path $delay $scene async"
+  report_checks -path_delay $delay -scenes $scene -path_group asynchronous -format full -digits 1
+}
 
 # ports without a delay and endpoints without a check
 puts "pnr unconstrained"

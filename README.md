@@ -144,15 +144,19 @@ Keeping the units as modules cost about 5% of cells against a flat run of the RT
 cells at (16, 12) and 74,351 at (2, 12), run outside `make synth`), where the worst setup slack was +325 ps and
 +499 ps.
 
-Both sizes exceed the 40,000 cells up to which the whole block is laid out, so `make pnr` places and routes the
-units one at a time at (2, 12), from one flow configuration and SDC in `syn/pnr/`, with separate minimum (20 ps) and
-maximum (375 ps) delays on every port at the 1876 ps clock. The port delays are referenced to a virtual clock of the
-same period with a source latency of 100 ps, because in the assembled block the flops on the far side of every port
-sit on the same clock tree as the unit's own flops. After routing, the clock insertion delay of the units is 80 to
+Both sizes exceed the 40,000 cells up to which the whole block is laid out, so `make pnr` places and routes the units
+one at a time at (2, 12), from one flow configuration and SDC in `syn/pnr/`, with separate minimum (20 ps) and maximum
+(375 ps) delays on every port at the 1876 ps clock. The settings that synthesis and layout share (front end, corners
+and libraries) are kept in `syn/flow.mk`, which both flow configurations include. The port delays are referenced to a
+virtual clock of the same period with a source latency of 100 ps, because in the assembled block the flops on the far
+side of every port sit on the same clock tree as the unit's own flops. The reset input of a unit is driven in the
+block by the last flop of the reset synchronizer, so it takes the delays of a data port, and recovery and removal are
+checked on every asynchronous reset pin at both corners. A unit passes only when every such pin that is not tied off
+has both checks at both corners with no negative slack. After routing, the clock insertion delay of the units is 80 to
 183 ps at the slow corner and 37 to 108 ps at the fast corner. The table below gives each unit after routing, with
 setup at the slow corner and hold at the fast corner. Every unit also meets setup at the fast corner and hold at the
-slow corner (+6 ps at least), and the router's antenna check finds no violation. Every unit was laid out on the RTL
-as it stands.
+slow corner (+6 ps at least), and the router's antenna check finds no violation. Every unit was laid out on the RTL as
+it stands, in runs made before the reset input was timed, so the table has no recovery or removal figure.
 
 | Unit | Cells | Unrouted nets | Router DRC | Setup | Hold |
 | --- | --- | --- | --- | --- | --- |
