@@ -281,7 +281,8 @@ ends in a ``return`` inside a function, so the solver's ``saturate`` function re
 synthesis step of the OpenROAD flow, in the folder that ``make synth`` uses, and is simulated in Icarus with the ASAP7
 cell models, whose flip-flops are UDP tables that keep unknown values. The simulation has zero delay and no SDF is
 annotated, so it does not check timing. The top-level testbench uses a parameterized class, which Icarus does not
-compile, so ``dv/netlist/`` holds two testbenches of its own.
+compile, so ``dv/netlist/`` holds two testbenches of its own. They share one include file with the block pins and the
+netlist instance, and each holds only its stimulus and checks.
 
 The reset testbench holds every input unknown for 8 clocks with the clock running, then holds ``rst_ni`` low for 5
 clocks with the other inputs idle and releases it between edges. PREADY, TVALID, the skip request and the interrupt

@@ -44,7 +44,7 @@ check_inputs() {
 # ============================================================================
 run_reset() {
   check_inputs || return 1
-  iverilog -g2012 -o "$work/reset.vvp" -s skw_netlist_reset_tb \
+  iverilog -g2012 -I "$here" -o "$work/reset.vvp" -s skw_netlist_reset_tb \
     -P skw_netlist_reset_tb.M="$m" -P skw_netlist_reset_tb.N="$n" \
     "${cells[@]}" "$netlist" "$here/skw_netlist_reset_tb.sv" > "$work/reset_build.log" 2>&1 \
     || { grep -i error "$work/reset_build.log" | head -20; echo "FAIL reset testbench does not build"; return 1; }
@@ -67,7 +67,7 @@ run_replay() {
   check_inputs || return 1
   rm -f "$log"
   (cd "$root" && $python dv/model/gen.py --case "$case_name" --m "$m" --n "$n" --out "$work") || return 1
-  iverilog -g2012 -o "$work/replay.vvp" -s skw_netlist_replay_tb \
+  iverilog -g2012 -I "$here" -o "$work/replay.vvp" -s skw_netlist_replay_tb \
     -P skw_netlist_replay_tb.M="$m" -P skw_netlist_replay_tb.N="$n" \
     "${cells[@]}" "$netlist" "$here/skw_netlist_replay_tb.sv" > "$work/replay_build.log" 2>&1 \
     || { grep -i error "$work/replay_build.log" | head -20; echo "FAIL replay testbench does not build"; return 1; }
