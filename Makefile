@@ -272,7 +272,7 @@ $(PNR_BUILD)/%/result.txt: $(PNR_BUILD)/%/flow.status syn/pnr/report.tcl syn/pnr
 # Netlist checks in Icarus (outside CI)
 # ============================================================================
 NETLIST_CONFIG ?= 2_12
-NETLIST_CASE   ?= host_load
+NETLIST_CASES  ?= host_load latency_skips
 NETLIST_M      := $(call m_of,$(NETLIST_CONFIG))
 NETLIST_N      := $(call n_of,$(NETLIST_CONFIG))
 NETLIST_SYNTH  := $(BUILD)/synth_$(NETLIST_CONFIG)
@@ -280,10 +280,10 @@ NETLIST_FILE   := $(NETLIST_SYNTH)/results/asap7/skw_top_m$(NETLIST_M)_n$(NETLIS
 
 .PHONY: netlist
 
-# reset from unknown state and one top-level case, both run even when one fails
+# reset from unknown state, then each top-level case, all run even when one fails
 netlist: $(NETLIST_FILE)
 	@FLOW_HOME=$(FLOW_HOME) PYTHON=$(PYTHON) dv/netlist/run.sh $(NETLIST_FILE) $(BUILD)/netlist_$(NETLIST_CONFIG) \
-	  $(NETLIST_M) $(NETLIST_N) $(NETLIST_CASE)
+	  $(NETLIST_M) $(NETLIST_N) $(NETLIST_CASES)
 
 # the stock synthesis step alone, into the folder that make synth uses, so
 # either target reuses the netlist of the other

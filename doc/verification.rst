@@ -277,7 +277,7 @@ ends in a ``return`` inside a function, so the solver's ``saturate`` function re
 7 Netlist checks
 ================
 
-``make netlist`` runs two checks on the synthesized netlist outside CI. The netlist of (2, 12) comes from the stock
+``make netlist`` checks the synthesized netlist outside CI. The netlist of (2, 12) comes from the stock
 synthesis step of the OpenROAD flow, in the folder that ``make synth`` uses, and is simulated in Icarus with the ASAP7
 cell models, whose flip-flops are UDP tables that keep unknown values. The simulation has zero delay and no SDF is
 annotated, so it does not check timing. The top-level testbench uses a parameterized class, which Icarus does not
@@ -295,11 +295,13 @@ the specification defines them only there.
 
 The replay testbench reads the scenario file of a top-level case, drives the netlist by the array, divider and APB
 rules of the top-level testbench, compares the same lane checksum in every clock and writes the same log, which
-``check.py`` compares with the transaction model. Scenarios with lane or divider faults are refused. The case is
-``host_load``, which has host-loaded skews, no skips and no loop adaptation, so the skip request path is not exercised
-on the netlist.
+``check.py`` compares with the transaction model. Scenarios with lane or divider faults are refused. One build of the
+testbench replays every case named in ``NETLIST_CASES``. The default cases are ``host_load``, which has host-loaded
+skews, no skips and no loop adaptation, and ``latency_skips``, whose skips, down to one in every frame, exercise the
+skip request, the rotation and the early-terminated words on the netlist.
 
-The table below gives the results at (2, 12), on two cores of a shared machine.
+The table below gives the results at (2, 12), on two cores of a shared machine, from a run that replayed
+``host_load`` alone.
 
 =================  ==============  ==========================================================================
 Step               Time            Result

@@ -4,8 +4,8 @@
 # ============================================================================
 set -u
 
-if [ $# -ne 5 ]; then
-  echo "usage: $0 netlist build_dir M N case" >&2
+if [ $# -lt 5 ]; then
+  echo "usage: $0 netlist build_dir M N case..." >&2
   exit 2
 fi
 
@@ -13,7 +13,8 @@ netlist=$1
 work=$2
 m=$3
 n=$4
-case_name=$5
+shift 4
+cases=("$@")
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 python=${PYTHON:-python3}
@@ -24,7 +25,7 @@ rm -f "$results"/*.res
 
 # ASAP7 cell models with their UDP tables, not the flip-flop rewrite
 # meant for Verilator, so that unknown state propagates as in the library.
-# A compiled netlist takes about 80 MB, so it is removed after its run.
+# A compiled netlist takes about 80 MB, so it is removed after its last run.
 cells=()
 for group in AO INVBUF OA SEQ SIMPLE; do
   cells+=("$cells_dir"/asap7sc7p5t_${group}_RVT_*.v)
@@ -57,24 +58,30 @@ run_reset() {
 }
 
 # ============================================================================
-# Top-level case replayed into the netlist
+# Top-level cases replayed into the netlist
 # ============================================================================
-run_replay() {
-  local scenario=$work/$case_name.scn
-  local log=$work/$case_name.log
-  local clocks last
-
+# One build serves every case, since the scenario is a run-time argument.
+build_replay() {
   check_inputs || return 1
-  rm -f "$log"
-  (cd "$root" && $python dv/model/gen.py --case "$case_name" --m "$m" --n "$n" --out "$work") || return 1
   iverilog -g2012 -I "$here" -o "$work/replay.vvp" -s skw_netlist_replay_tb \
     -P skw_netlist_replay_tb.M="$m" -P skw_netlist_replay_tb.N="$n" \
     "${cells[@]}" "$netlist" "$here/skw_netlist_replay_tb.sv" > "$work/replay_build.log" 2>&1 \
     || { grep -i error "$work/replay_build.log" | head -20; echo "FAIL replay testbench does not build"; return 1; }
-  timeout 3600 vvp -n "$work/replay.vvp" +scenario="$scenario" +log="$log" > "$work/replay_sim.txt" 2>&1
+}
+
+run_replay() {
+  local case_name=$1
+  local scenario=$work/$case_name.scn
+  local log=$work/$case_name.log
+  local clocks last
+
+  [ -s "$work/replay.vvp" ] || { echo "FAIL replay testbench not built"; return 1; }
+  rm -f "$log"
+  (cd "$root" && $python dv/model/gen.py --case "$case_name" --m "$m" --n "$n" --out "$work") \
+    || { echo "FAIL scenario of $case_name not generated"; return 1; }
+  timeout 3600 vvp -n "$work/replay.vvp" +scenario="$scenario" +log="$log" > "$work/${case_name}_sim.txt" 2>&1
   local status=$?
-  rm -f "$work/replay.vvp"
-  tail -n 5 "$work/replay_sim.txt"
+  tail -n 5 "$work/${case_name}_sim.txt"
   [ "$status" -eq 0 ] || echo "FAIL simulator exit status $status"
 
   # check.py compares up to the end record only, so a short log fails here
@@ -90,17 +97,31 @@ run_replay() {
 }
 
 # ============================================================================
-# Both checks, each timed
+# Reset, then every case, each timed
 # ============================================================================
 overall=0
-for step in reset replay; do
-  name=netlist_${m}_${n}_$step
+
+# one check: its name, then the command that runs it
+run_step() {
+  local name=netlist_${m}_${n}_$1
+  local start status
+  shift
   start=$(date +%s)
-  "run_$step" > "$work/$step.txt" 2>&1
+  "$@" > "$work/$name.txt" 2>&1
   status=$?
-  "$root/scripts/result.sh" $status "$name" "$work/$step.txt" > "$results/$name.res"
-  grep -E "^(PASS|FAIL|note)" "$work/$step.txt" | head -n 12
+  "$root/scripts/result.sh" $status "$name" "$work/$name.txt" > "$results/$name.res"
+  grep -E "^(PASS|FAIL|note)" "$work/$name.txt" | head -n 12
   echo "$(cat "$results/$name.res") ($(($(date +%s) - start)) s)"
   [ "$status" -eq 0 ] || overall=1
+}
+
+run_step reset run_reset
+
+start=$(date +%s)
+build_replay > "$work/replay_build.txt" 2>&1 || { cat "$work/replay_build.txt"; overall=1; }
+echo "netlist: replay testbench built in $(($(date +%s) - start)) s"
+for case_name in "${cases[@]}"; do
+  run_step "$case_name" run_replay "$case_name"
 done
+rm -f "$work/replay.vvp"
 exit $overall

@@ -174,9 +174,12 @@ it stands, in runs made before the reset input was timed, so the table has no re
 | `skw_fine_corr` | 23,030 | 0 | 0 | +554 ps | +21 ps |
 
 `make netlist` synthesizes (2, 12) with the stock flow's synthesis step and simulates the netlist in Icarus Verilog
-with the ASAP7 cell models, in 8 to 12 minutes on two cores. Started from unknown state, the netlist leaves reset with
-every control output known, and the `host_load` case replayed into it matches the transaction model in all 2,432
-beats, 19 APB accesses and the interrupt. The simulation has zero delay, and only that one case was replayed.
+with the ASAP7 cell models. The netlist is reset from unknown state, and then each top-level case named in
+`NETLIST_CASES` is replayed into it and compared with the transaction model. The default cases are `host_load`, with
+host-loaded skews and no skips, and `latency_skips`, with skips down to every frame and the early-terminated words
+that follow each skip. The simulation has zero delay. In the last recorded run, which replayed `host_load` alone in 8
+to 12 minutes on two cores, the netlist left reset with every control output known, and `host_load` matched the
+transaction model in all 2,432 beats, 19 APB accesses and the interrupt.
 
 ## Known issues
 
