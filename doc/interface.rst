@@ -361,7 +361,7 @@ L+256                     Next window start
 The settings of window 0 are sampled at frame 48. A value is sampled in the nominal clock of the frame named, and an
 APB write whose access phase ends before that clock is seen. A write whose access phase ends in that clock or later is
 seen at the next sampling. The settings sampled for a window are LOG2_L, LOG2_PERIOD, PHASE, all CTRL bits, all STEP
-fields, all REJECT fields, CLIP_MAX, all SUPV fields and AGREE_SHIFT. They apply to the measurement of that window and to its
+fields, all REJECT fields, CLIP_MAX, all SUPV fields, AGREE_SHIFT and HOLD_LIMIT. They apply to the measurement of that window and to its
 decision.
 
 The swap frame lies 16 frames before the next window start, more than the combined look-back of the coarse and fine
@@ -509,6 +509,16 @@ holds until it has seen a window at each rate again.
 A loop that does not agree is held for the window and its hold bit in DIAG_CAUSE is set (Section 10.1). With
 intervention disabled for the window every loop agrees and no hold bit is set.
 
+An input can starve a rate. A tone stationary at one rate with S <= 0 there rejects every window of that rate, so the
+entry of that rate would never become valid and every loop would hold for as long as the tone plays. The supervisor
+therefore keeps a miss count per rate, 4 bits wide and saturating at 15. Every rejected window adds one to the count of
+its rate and every accepted window clears it. Reset clears all three counts, and nothing else changes them, because the
+input, not the loop, starves a rate. When HOLD_LIMIT is not zero, an invalid entry of a rate whose miss count is at
+least HOLD_LIMIT is left out of the check, and the loop agrees when every entry that is not left out passes. With
+HOLD_LIMIT zero an invalid entry always holds the loop. A starved rate is left out after HOLD_LIMIT of its windows, so
+at the reset value a loop holds for at most 3 * HOLD_LIMIT windows because of it, while the rates that do measure still
+check each other.
+
 Static mismatch gives the same estimate at every rate, and an estimate that shrinks while a loop converges stays
 inside the check. A tone stationary at one rate gives a large estimate at that rate and a small one at a rate where it
 drifts by whole cycles, so the loop is held in the window of the biased rate.
@@ -556,26 +566,29 @@ gear and the residue vector of the last applied window. After reset they are zer
 of a window is applied when the window is accepted, no host load is pending, FREEZE is clear, SKEW_EN is set, the skew
 loop agrees (Section 9.7) and the skew update does not saturate (Section 9.4). Only applied windows change these
 values. Each of them goes through the steps below in order, and every comparison uses REF as it stood before the
-window.
+window. REF is unsigned with REF_FRAC = 15 fraction bits, and in the steps below ``R = RES << REF_FRAC`` stands for the
+residue at that scale. REF_FRAC equals the largest REF_SHIFT, so a residue that differs from REF by one unit always
+moves it.
 
-1. If REF is invalid, REF is set to RES and made valid, and the remaining steps are skipped.
-2. The window is a jump when ``RES > REF << GROWTH_SHIFT``. It is a growth window when it is a jump, the direction
+1. If REF is invalid, REF is set to R and made valid, and the remaining steps are skipped.
+2. The window is a jump when ``R > REF << GROWTH_SHIFT``. It is a growth window when it is a jump, the direction
    product D of its residue vector with that of the last applied window is positive (Section 9.3), and, with
-   intervention enabled, the skew norm of each other rate's history entry is at most ``RES << AGREE_SHIFT``.
-3. A jump that is not a growth window sets REF to RES, clears the good run, the growth run and the rise run, and
+   intervention enabled, the skew norm of each other rate's valid history entry is at most ``RES << AGREE_SHIFT``.
+3. A jump that is not a growth window sets REF to R, clears the good run, the growth run and the rise run, and
    skips the remaining steps. The gear and the gear run are left alone.
-4. The window is a rise window when ``RES > REF + (REF >> 1)`` and D is positive. A window with ``RES <= 2*REF`` that
-   is not a rise window adds one to the good run, and any other clears it. When the good run reaches SNAP_RUN, the
+4. The window is a climb window when ``R > REF`` and D is positive, and a rise window when it is a climb window with
+   ``R > REF + (REF >> 1)``. A window with ``R <= REF << 1`` that is not a climb window adds one to the good run, and
+   any other clears it. When the good run reaches SNAP_RUN, the
    store values in effect during the window are copied into the snapshot, SNAPSHOT is set and the good run restarts
    from zero.
 5. A growth window adds one to the growth run, and any other window clears it. A rise window adds one to the rise run,
    and any other window clears it. When the growth run reaches ROLL_RUN or the rise run reaches ``ROLL_RUN << 1``, a
    rollback is ordered and both runs restart from zero. A growth window leaves the gear and the gear run alone.
-6. A window that is not a growth window and has ``RES >= REF`` adds one to the gear run. Other windows leave the gear
+6. A window that is not a growth window and has ``R >= REF`` adds one to the gear run. Other windows leave the gear
    run as it is, so the run counts such windows whether they are consecutive or not. When the gear run reaches
    ``GEAR_RUN << gear``, it restarts from zero, and the gear grows by one if ``SKEW_SHIFT + gear < SKEW_SHIFT_MAX``.
    Each gear therefore needs twice as many counted windows as the one below it.
-7. REF is updated as ``REF = REF + ((RES - REF) >>> REF_SHIFT)``.
+7. REF is updated as ``REF = REF + ((R - REF) >>> REF_SHIFT)``, at full width.
 
 Every applied window keeps its residue vector as the last applied one, including a window that stops at step 1 or 3.
 A run reaches its limit when its count, after the window's own increment, is at least the limit, so lowering a limit
@@ -591,9 +604,12 @@ input, therefore restarts REF without dropping the gear.
 A residue that grows by a steady factor r per applied window settles at ``(r - 1 + a) / a`` times REF, with
 ``a = 2^-REF_SHIFT``. At the reset values that stays below the growth factor for every r that the agreement check lets
 through, so while every window is applied such growth makes no jump. It keeps RES above 1.5 times REF when r exceeds
-``1 + a/2`` (1.125 at the reset values), so the rise run orders the rollback, and the rise windows take no snapshot.
-Slower growth orders no rollback, and growth just above that rate can complete a good run, and so a snapshot, before
-its windows become rise windows.
+``1 + a/2`` (1.125 at the reset values), so the rise run orders the rollback. Slower growth is treated as drift of the
+part and followed, with no rollback. It cannot be told apart from the slow residue creep of a tone near an interleaving
+spur by RES and D alone, and a rollback on such a tone would return the gear to zero and move the coefficients more
+than the tone does. Every window of a steady growth by any r > 1 settles above REF and, with a consistent direction,
+is a climb window, so it completes no good run. The snapshot therefore stays at the last coefficients before the
+growth began, whether the growth is later rolled back or not.
 
 11 Decision order
 =================
@@ -652,7 +668,7 @@ Offset  Name              Access  Fields
 0x01C   CLIP_MAX          RW      [16:0] CLIP_MAX
 0x020   SUPV              RW      [3:0] REF_SHIFT, [11:8] SNAP_RUN, [19:16] ROLL_RUN, [26:24] GROWTH_SHIFT,
                                   [31:28] GEAR_RUN
-0x024   AGREE             RW      [3:0] AGREE_SHIFT
+0x024   AGREE             RW      [3:0] AGREE_SHIFT, [7:4] HOLD_LIMIT
 0x040   STATUS            RW1C    Sticky event bits, Section 13
 0x044   IRQ_EN            RW      Interrupt enables, same bit positions as STATUS
 0x048   STATE             RO      [0] LOCKED, [1] LOAD_PENDING, [2] BANK, [3] ROT_FAULT, [7:4] ROT,
@@ -713,6 +729,7 @@ ROLL_RUN        3              1 to 15
 GROWTH_SHIFT    2              1 to 7
 GEAR_RUN        1              1 to 15
 AGREE_SHIFT     1              0 to 15
+HOLD_LIMIT      2              0 to 15
 IRQ_EN bits     0              0, 1
 ==============  =============  ===========================================================
 
