@@ -473,6 +473,19 @@ def coherent_frequency(target, fft_size):
     return Fraction(bin_index, fft_size)
 
 
+def skip_aligned_frequency(target, spacing=256):
+    """Odd multiple of fs/(2*spacing) nearest target (in fs), spacing being the shortest skip period in samples.
+
+    Each skip breaks one pair, and the pair's product carries the tone's term at twice its frequency. Skips a
+    multiple of spacing apart then break their pairs at one phase of that term, so every correlator loses the same
+    products and the broken pairs leave no bias in the skew estimate, whatever the skip dither.
+    """
+    units = int(round(target * 2 * spacing))
+    if units % 2 == 0:
+        units += 1 if target * 2 * spacing >= units else -1
+    return Fraction(units, 2 * spacing)
+
+
 # ============================================================================
 # Sub-ADC array
 # ============================================================================

@@ -4,17 +4,22 @@
 
 import numpy as np
 
-from stimulus import SkewDrift, Scenario, Tone, coherent_frequency, loop_clocks, project_skews
+from stimulus import SkewDrift, Scenario, Tone, loop_clocks, project_skews, skip_aligned_frequency
 
 WINDOWS = 14
 FROZEN  = 8
 STEP    = 9
 LOAD    = 11
+STEP_TS = 0.008
 
 
 def build(m, n, seed):
     scenario = Scenario(m, n, seed, clocks=loop_clocks(WINDOWS))
-    tone = Tone(coherent_frequency(0.33, 1024 * m), amplitude=0.891, phase=0.4)
+
+    # The tone sits on a skip-aligned frequency, so the broken pairs leave no bias and the residue before freeze falls
+    # to the convergence error. A step of 0.008 Ts then raises the residue 25 to 90 times, and still about 7 times with
+    # the window-to-window bias of a tone that the skips do not line up with.
+    tone = Tone(skip_aligned_frequency(0.33), amplitude=0.891, phase=0.4)
     scenario.configure(log2_l=10, intervention=True, loops=True)
     scenario.write("SUPV", SNAP_RUN=2)
 
@@ -24,7 +29,7 @@ def build(m, n, seed):
 
     # the input skews step away while the loop is frozen
     pattern = np.where(np.arange(m) % 2 == 0, 1.0, -1.0)
-    scenario.play(SkewDrift(tone, m, scenario.frame_clock(plan[STEP]["start"] - 128), pattern, 0.004))
+    scenario.play(SkewDrift(tone, m, scenario.frame_clock(plan[STEP]["start"] - 128), pattern, STEP_TS))
 
     # FREEZE written while window FROZEN - 1 measures is sampled for window FROZEN
     names = ("ACT_SKEW", "ACT_OFS", "ACT_GAIN", "SNAP_SKEW", "SNAP_OFS", "SNAP_GAIN")

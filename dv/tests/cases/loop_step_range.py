@@ -2,13 +2,15 @@
 # loop_step_range.py : skew convergence at both ends of the step range
 # ============================================================================
 
-from stimulus import REGISTERS, Scenario, Tone, coherent_frequency, loop_clocks
+from stimulus import REGISTERS, Scenario, Tone, loop_clocks, skip_aligned_frequency
 
 MEASURED = 1024
 
 # SKEW_SHIFT 6 moves the skews by about a sixty-fourth of their error a window, so CI checks only the direction of
 # every move over SLOW windows; SKEW_SHIFT 1, the smallest legal shift, then converges over FAST windows. Each end
-# has SKEW_SHIFT_MAX equal to SKEW_SHIFT, so the gear cannot change the step.
+# has SKEW_SHIFT_MAX equal to SKEW_SHIFT, so the gear cannot change the step. The tone sits on a skip-aligned
+# frequency, which is also coherent over MEASURED frames, because the bias that the broken pairs of other tones
+# leave in a window reaches the whole skew error at M = 2 and can turn a small move around.
 SLOW    = 12
 FAST    = 12
 LARGE   = 6
@@ -19,7 +21,7 @@ ILLEGAL = 4
 def build(m, n, seed):
     windows = SLOW + FAST
     scenario = Scenario(m, n, seed, clocks=loop_clocks(windows))
-    tone = Tone(coherent_frequency(0.23, MEASURED * m), amplitude=0.891, phase=1.9)
+    tone = Tone(skip_aligned_frequency(0.23), amplitude=0.891, phase=1.9)
     scenario.play(tone)
     scenario.configure(log2_l=10, intervention=True, loops=True)
     scenario.write("STEP", SKEW_SHIFT=LARGE, SKEW_SHIFT_MAX=LARGE)
@@ -41,8 +43,8 @@ def build(m, n, seed):
                            SKEW_SHIFT_MAX=SMALL)
         scenario.read_window(window, names=("ACT_SKEW",), status=("STATE", "DIAG_CAUSE", "DIAG_RESIDUE"))
 
-    # the large shift moves toward the array's skews every time it moves; the agreement check holds some windows,
-    # at M = 2 nearly half of them, so five moves are required
+    # the large shift moves toward the array's skews every time it moves; the agreement check holds the windows
+    # before its history is full, so five moves are required
     slow_from = scenario.frame_clock(plan[0]["swap"])
     slow_to = scenario.frame_clock(plan[SLOW]["swap"]) - 1
     scenario.expect_property("toward", "every move at SKEW_SHIFT 6 points toward the skews", register="ACT_SKEW",
