@@ -184,8 +184,8 @@ The table below lists the cases of the review of the gear rule, the periodic-ski
      - A growth window needs its residue vector to point the same way as the last applied one and, with intervention
        on, residues that agree across the rates. A growth window no longer changes the gear, which only a rollback,
        a host load, a STEP change and reset return to zero (Section 10.2).
-     - ``make targets`` (burst check, floating-point model) and ``make test``: the top case ``loop_burst``, which
-       passes at M = 8 and 16 and fails its jump premise at M = 4 and 2 (listed among the known issues).
+     - ``make targets`` (burst check, floating-point model) and ``make test``: the top case ``loop_burst`` at every
+       configuration.
    * - C2
      - M = 16, PERIOD 512, L = 2^13: a tone at fs/M + 1.5 fs/(M^2 PERIOD) at -20 dBFS passes a two-rate agreement check,
        and the offset loop cancels it.

@@ -89,7 +89,8 @@ Case                      Purpose
 ``loop_snapshots``        Tone, a 20 dB level drop, back, then low-passed noise, snapshots in every phase
 ``loop_step_range``       Convergence at both ends of the legal SKEW_SHIFT range and a write of 0 refused
 ``loop_noise_spread``     Low-passed noise after a tone, skew spread and gear
-``loop_burst``            Wideband input, a tone burst and wideband again, gear and rollbacks
+``loop_burst``            Wideband input, a tone burst and wideband again with the steps of gear 8, gear and
+                          rollbacks
 ``loop_stationary``       A tone near k*fs/M that drifts by half a cycle per window, then a sinusoid
 ``loop_rates``            PHASE at or above the shorter periods and a LOG2_PERIOD write during the run
 ``loop_deriv``            A tone at fs/8 at several phases, the derivative sum positive in every window
@@ -102,6 +103,13 @@ Case                      Purpose
                           small steps that carry a bank value into its saturation
 ``clip_long_window``      Every sample clipped through a window of 2^14 frames with CLIP_MAX at its largest value
 ========================  ===========================================================================================
+
+Each skip breaks one pair, and the product of a broken pair carries the term of a tone at twice its frequency. A tone
+therefore biases the skew estimate of a window by an amount that changes with the skip dither, and at M = 2 the bias
+can reach the whole skew error. Cases whose premise is a small skew residue on a tone (``loop_freeze``,
+``loop_step_range`` and ``loop_burst``) use a tone at an odd multiple of fs/512. With M*PERIOD = L = 2^10 the skips
+of every rate lie a multiple of 256 samples apart, so every broken pair meets that term at one phase, every
+correlator loses the same products and the tone leaves no bias.
 
 4 Unit tests and proofs
 =======================

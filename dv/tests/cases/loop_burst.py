@@ -2,30 +2,37 @@
 # loop_burst.py : a tone burst inside wideband input keeps the gear
 # ============================================================================
 
-from stimulus import LowpassNoise, Scenario, Sequence, Tone, loop_clocks
+from stimulus import LowpassNoise, Scenario, Sequence, Tone, loop_clocks, skip_aligned_frequency
 
 # The review's case is 15 burst windows after about 128 on noise at gear 8, where REF decays far enough that the
-# return to noise is a jump. CI starts from a load of the array's coefficients and runs 10, 4 and 6 windows with
-# GEAR_RUN 1 and REF_SHIFT 1, so the gear rises and REF follows the burst within CI length. At L = 2^10 the tone
-# residue is only about a fifth of the noise residue, so GROWTH_SHIFT 1 makes the return to noise a jump as in the
-# review's case. AGREE_SHIFT 3 lets the residue watch see most noise windows at M = 2 too.
-NOISE  = 10
+# return to noise is a jump. CI starts from a load of the array's coefficients and runs 14, 4 and 6 windows with
+# GEAR_RUN 1 and REF_SHIFT 1, so the gear rises and REF follows the burst within CI length. The three step shifts are
+# written 8 above their reset values, the steps of gear 8, so the noise windows leave the coefficients near the
+# loaded ones. The burst tone sits on a skip-aligned frequency, so its residue is the floor of a few hundred, against
+# tens of thousands on noise at L = 2^10, and the return to noise is a jump over four times REF at the reset
+# GROWTH_SHIFT. At M = 2 the noise residue of a window is the magnitude of a single estimate, so the first window that
+# counts toward the gear comes late, up to the tenth in the model's draws, and NOISE leaves room for it. AGREE_SHIFT 3
+# lets the residue watch see most noise windows at M = 2 too. It holds the first two noise windows after the burst,
+# and the watch sees the jump in the third.
+NOISE  = 14
 BURST  = 4
 AFTER  = 6
 CHANGE = 128
+STEP_SHIFTS = {"SKEW_SHIFT": 9, "OFS_SHIFT": 10, "GAIN_SHIFT": 10}
 
 
 def build(m, n, seed):
     windows = NOISE + BURST + AFTER
     scenario = Scenario(m, n, seed, clocks=loop_clocks(windows))
     scenario.configure(log2_l=10, intervention=True, loops=True)
-    scenario.write("SUPV", GEAR_RUN=1, REF_SHIFT=1, GROWTH_SHIFT=1)
+    scenario.write("STEP", **STEP_SHIFTS)
+    scenario.write("SUPV", GEAR_RUN=1, REF_SHIFT=1)
     scenario.write("AGREE", AGREE_SHIFT=3)
     scenario.host_load(clock=scenario.frame_clock(100))
     plan = scenario.windows()[:windows]
 
     noise = LowpassNoise(rms=0.22, band=0.88, seed=seed + 17)
-    burst = Tone(0.4137, amplitude=0.891, phase=0.9)
+    burst = Tone(skip_aligned_frequency(0.4137), amplitude=0.891, phase=0.9)
     scenario.play(Sequence(m, [(0, noise), (scenario.frame_clock(plan[NOISE]["start"] - CHANGE), burst),
                                (scenario.frame_clock(plan[NOISE + BURST]["start"] - CHANGE), noise)]))
     for window in plan:

@@ -212,8 +212,6 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   shows skew errors above the converged spread and spur rises of 3 to 15 dB.
 - `loop_noise_spread` fails at every configuration. At L = 2^10 a tone leaves the gear at zero, and the first
   wideband window moves the skews by the estimator noise of about 0.015 Ts at a step of 1/2.
-- `loop_burst` fails at (4, 12) and (2, 12), where the return to noise is not a jump over the tone's reference at
-  L = 2^10, so the case's premise does not hold. It passes at M = 8 and 16.
 - A residue that grows by less than 1 + 2^-(REF_SHIFT+1) per window (1.125 at the reset values) orders no rollback,
   because RES then stays below 1.5 times REF, and snapshots follow the growth. Growth just above that rate can
   complete a good run, and so a snapshot, before its windows count as rise windows, and the rollback then restores
