@@ -12,7 +12,8 @@ Design review record
 The architecture was reviewed before design work, independently of its writing and from the requirements and the plan
 alone. Each finding below was shown with a concrete failing case, and the plan was changed as stated. A second review
 of the plan added the cases of Section 3, the review of the decisions taken after the main path was built added those
-of Section 4, and the review of the rise run added those of Section 5. The covering test or run is named by its make
+of Section 4, the review of the rise run added those of Section 5, and the review of the starved-rate, REF, snapshot,
+clip and load rules added those of Section 6. The covering test or run is named by its make
 target and case. A finding whose covering test does not exist yet says so.
 
 2 First review
@@ -268,3 +269,75 @@ the cases of its review.
      - Low
      - None. The rollback that the rise run orders returns the gear to zero.
      - ``make test``: ``loop_growth_gradual``.
+
+6 Review of the hold-still rules
+================================
+
+A tone that starves one rate, residues below 2^(REF_SHIFT+1), snapshots taken during slow growth, early-terminated
+words at the rail and loads at the edge of the offset and gain ranges led to the per-rate miss count with HOLD_LIMIT,
+the REF fraction bits, the climb window, the clip rule for flagged words and the load limit. The change was reviewed
+in the same way before the RTL followed it. The table below lists its cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - H1
+     - Silence for six windows after reset, then a tone stationary at rate 0. Both other rates are left out, so the
+       first rate-0 window is applied with nothing compared.
+     - High
+     - Kept as the rule, because a loop must not wait on windows that cannot come. The lapse lasts until a window of
+       another rate is accepted, and Section 9.7 states it.
+     - ``make test``: the supervisor unit test (both other rates left out) and the top case ``loop_starved_rate``.
+   * - H2
+     - A rate starved mid-run keeps its valid entry from before, which holds the skew loop against a new residue
+       for good.
+     - High
+     - A rate whose miss count reaches HOLD_LIMIT is left out whether its entry is valid or not (Section 9.7).
+     - ``make test``: ``loop_starved_rate`` (starvation after convergence) and the supervisor unit test.
+   * - H3
+     - RES of 100, then 120 in every window with positive direction. The floored REF update stops short of R, every
+       window is a climb window and no snapshot is taken again.
+     - Medium
+     - Step 7 rounds toward R, and a climb needs ``R > REF + (REF >> 3)`` (Section 10.2).
+     - ``make test``: the supervisor unit test with steady and small residues.
+   * - H4
+     - Growth of 1.08 per window is followed until a skew update saturates. SATURATE is set at every decision and
+       the loop stands still with no rollback.
+     - Medium
+     - A saturation run of ROLL_RUN decisions orders a rollback (Sections 10.2 and 11).
+     - ``make test``: the supervisor unit test and ``loop_growth_slow``.
+   * - H5
+     - M = 2, N = 12, U = 6, a sine with a peak of 2016 LSB. Flagged words within 64 codes of a rail count as
+       clipped, 58 to 230 per window, and the reset CLIP_MAX of 64 rejects windows of the faster rates.
+     - Medium
+     - None. A word whose retained bits are at the rail cannot be told from a clipped one. The rejected rates are
+       left out after HOLD_LIMIT windows (H1), so the loops keep adapting. Listed among the known issues.
+     - ``make test``: ``clip_early_rail``.
+   * - H6
+     - A flagged word outside the schedule at 0x7FE. The clip rule could be read by the received flag or by the
+       schedule.
+     - Low
+     - The rule names the received flag (Section 4.5).
+     - ``make test``: the capture unit test and ``lane_errors``.
+   * - H7
+     - An offset converged to 300 LSB is read back and loaded again, and the per-entry limit refuses it.
+     - Medium
+     - The limit applies to the sum of the staged offsets and of the staged gains, not to each entry (Section 9.6).
+     - ``make test``: ``store_limits`` and the register unit test.
+   * - H8
+     - Section 15 said a load under FREEZE is carried out, while Section 9.6 could refuse it.
+     - Low
+     - The row now refers to Section 9.6.
+     - ``make test``: ``loop_freeze`` (host load under freeze).
+   * - H9
+     - A window that carries out a load or orders a rollback also writes its own history entry. The order was not
+       stated.
+     - Low
+     - The load or rollback invalidates the entries after the window's own write (Section 9.7).
+     - ``make test``: the supervisor unit test and ``loop_rollback``.

@@ -190,7 +190,7 @@ therefore a rotation error.
 Capture places the word of sub-ADC ``(p + rot_f) mod M`` at position p of frame f. A word received with its flag set
 has its U least significant bits replaced by the mid-code of that range, binary 10...0, whatever their received value.
 A sample is clipped when every bit that its conversion resolved sits at one rail. For a full conversion that is a
-word equal to -2^(N-1) or 2^(N-1)-1 as received. For an early-terminated conversion it is a word whose upper N-U bits
+word equal to -2^(N-1) or 2^(N-1)-1 as received. For a word received with its flag set it is a word whose upper N-U bits
 equal the upper N-U bits of either value, whatever its U unresolved bits hold, because a conversion cut short at the
 rail never resolves the low bits that would make it equal to the rail. The word after fill is the capture value x of
 the sample.
@@ -471,17 +471,18 @@ sub-ADC's mean.
 The staging registers hold a skew, an offset and a gain per sub-ADC. A host load takes the staged values at the decision
 frame. The skews are projected to zero mean exactly, with ``T`` the sum of the staged skews,
 ``q = T >>> clog2(M)`` and ``R = T - q*M``. Entries 0 to R-1 become ``stage_m - q - 1`` and the others
-``stage_m - q``. The load is carried out when every projected skew is inside the store's range and every staged offset
-and gain s lies in the inner half of its field, ``-2^14 <= s < 2^14`` (offsets within 256 LSB, gains within 0.25). The
-projected skews, the staged offsets and the staged gains are then written into the store, the snapshot and the shadow
-bank, and a staged offset or gain s enters its store as ``s << 16``. Otherwise the load is refused whole and nothing
-changes.
+``stage_m - q``. The load is carried out when every projected skew is inside the store's range and the sums of the
+staged offsets and of the staged gains each lie in the inner half of the range of M entries,
+``-M * 2^14 <= sum over m of s_m < M * 2^14`` (a mean within 256 LSB for offsets and within 0.25 for gains). Each
+entry is limited only by its field. The projected skews, the staged offsets and the staged gains are then written into
+the store, the snapshot and the shadow bank, and a staged offset or gain s enters its store as ``s << 16``. Otherwise
+the load is refused whole and nothing changes. The same rules apply while FREEZE is set or the loops are disabled.
 
-The offset and gain updates sum to zero, so the stores keep the sums of the loaded values. A load with entries at the
-edge of the range would pin the mean there and leave some entry no room to move in any direction that keeps the sum,
-and every later update of that store would then be held by saturation. Loads in the inner half leave every entry at
-least half the range for its own deviation from the mean, so only a sub-ADC whose true deviation exceeds that can hold
-its loop.
+The offset and gain updates sum to zero, so the stores keep the sums of the loaded values. A load whose mean sat at the
+edge of the range would leave some entry no room to move in any direction that keeps the sum, and every later update
+of that store would then be held by saturation. A mean in the inner half leaves the entries at least half the range
+around it, so only a sub-ADC whose true deviation from the mean exceeds that can hold its loop. Values read back from
+the active bank can always be loaded again, because the loops never move the sums.
 
 9.7 Agreement check
 -------------------
@@ -504,7 +505,8 @@ in that entry shifted left by AGREE_SHIFT, compared at full width. The history i
 own entry. Every accepted window writes its three norms into the entry of its rate and makes it valid, whatever the
 outcome of the check, the loop enables and FREEZE. A rejected window leaves the history alone. All three entries
 become invalid after reset, a carried-out host load, a rollback and a settings change of Section 8.1, so every loop
-holds until it has seen a window at each rate again.
+holds until it has seen a window at each rate again. A load or rollback invalidates the entries after the window has
+written its own, so no entry stays valid.
 
 A loop that does not agree is held for the window and its hold bit in DIAG_CAUSE is set (Section 10.1). With
 intervention disabled for the window every loop agrees and no hold bit is set.
@@ -513,11 +515,13 @@ An input can starve a rate. A tone stationary at one rate with S <= 0 there reje
 entry of that rate would never become valid and every loop would hold for as long as the tone plays. The supervisor
 therefore keeps a miss count per rate, 4 bits wide and saturating at 15. Every rejected window adds one to the count of
 its rate and every accepted window clears it. Reset clears all three counts, and nothing else changes them, because the
-input, not the loop, starves a rate. When HOLD_LIMIT is not zero, an invalid entry of a rate whose miss count is at
-least HOLD_LIMIT is left out of the check, and the loop agrees when every entry that is not left out passes. With
-HOLD_LIMIT zero an invalid entry always holds the loop. A starved rate is left out after HOLD_LIMIT of its windows, so
-at the reset value a loop holds for at most 3 * HOLD_LIMIT windows because of it, while the rates that do measure still
-check each other.
+input, not the loop, starves a rate. When HOLD_LIMIT is not zero, a rate whose miss count is at least HOLD_LIMIT is
+left out of the check, whether its entry is valid or not, so a stale entry from before the starvation holds nothing.
+The loop agrees when every entry that is not left out is valid and passes. With HOLD_LIMIT zero no rate is left out.
+A starved rate is left out after HOLD_LIMIT of its windows, so a loop holds for at most 3 * HOLD_LIMIT windows because
+of it, while the rates that do measure still check each other. When both other rates are left out, nothing is compared
+and the loop agrees, as with intervention disabled, so that no loop waits on windows that cannot come. The
+stationary-tone protection then lapses until a window of another rate is accepted again.
 
 Static mismatch gives the same estimate at every rate, and an estimate that shrinks while a loop converges stays
 inside the check. A tone stationary at one rate gives a large estimate at that rate and a small one at a rate where it
@@ -567,8 +571,7 @@ of a window is applied when the window is accepted, no host load is pending, FRE
 loop agrees (Section 9.7) and the skew update does not saturate (Section 9.4). Only applied windows change these
 values. Each of them goes through the steps below in order, and every comparison uses REF as it stood before the
 window. REF is unsigned with REF_FRAC = 15 fraction bits, and in the steps below ``R = RES << REF_FRAC`` stands for the
-residue at that scale. REF_FRAC equals the largest REF_SHIFT, so a residue that differs from REF by one unit always
-moves it.
+residue at that scale. Step 7 rounds toward R, so a steady residue is reached exactly.
 
 1. If REF is invalid, REF is set to R and made valid, and the remaining steps are skipped.
 2. The window is a jump when ``R > REF << GROWTH_SHIFT``. It is a growth window when it is a jump, the direction
@@ -576,8 +579,8 @@ moves it.
    intervention enabled, the skew norm of each other rate's valid history entry is at most ``RES << AGREE_SHIFT``.
 3. A jump that is not a growth window sets REF to R, clears the good run, the growth run and the rise run, and
    skips the remaining steps. The gear and the gear run are left alone.
-4. The window is a climb window when ``R > REF`` and D is positive, and a rise window when it is a climb window with
-   ``R > REF + (REF >> 1)``. A window with ``R <= REF << 1`` that is not a climb window adds one to the good run, and
+4. The window is a climb window when ``R > REF + (REF >> 3)`` and D is positive, and a rise window when it is a climb
+   window with ``R > REF + (REF >> 1)``. A window with ``R <= REF << 1`` that is not a climb window adds one to the good run, and
    any other clears it. When the good run reaches SNAP_RUN, the
    store values in effect during the window are copied into the snapshot, SNAPSHOT is set and the good run restarts
    from zero.
@@ -588,9 +591,16 @@ moves it.
    run as it is, so the run counts such windows whether they are consecutive or not. When the gear run reaches
    ``GEAR_RUN << gear``, it restarts from zero, and the gear grows by one if ``SKEW_SHIFT + gear < SKEW_SHIFT_MAX``.
    Each gear therefore needs twice as many counted windows as the one below it.
-7. REF is updated as ``REF = REF + ((R - REF) >>> REF_SHIFT)``, at full width.
+7. REF is updated as ``REF = REF + ((R - REF + 2^REF_SHIFT - 1) >>> REF_SHIFT)`` when R > REF and as
+   ``REF = REF + ((R - REF) >>> REF_SHIFT)`` otherwise, at full width.
 
 Every applied window keeps its residue vector as the last applied one, including a window that stops at step 1 or 3.
+
+The supervisor also keeps a saturation run. A decision in which the skew loop would apply its update but is held by
+saturation (Section 9.4) adds one to it, a decision that applies the skew update clears it, and other decisions leave
+it alone. When it reaches ROLL_RUN, a rollback is ordered (Section 11) and the run restarts from zero. Followed growth
+therefore ends at the edge of the skew range with a return to the snapshot taken before it began. The saturation run
+is zero after reset, a rollback and a carried-out host load.
 A run reaches its limit when its count, after the window's own increment, is at least the limit, so lowering a limit
 below a running count fires at the next counting window. After a rollback and a carried-out host load REF is
 invalid and the good run, the growth run, the rise run, the gear run and the gear are zero. The gear and the gear
@@ -605,10 +615,10 @@ A residue that grows by a steady factor r per applied window settles at ``(r - 1
 ``a = 2^-REF_SHIFT``. At the reset values that stays below the growth factor for every r that the agreement check lets
 through, so while every window is applied such growth makes no jump. It keeps RES above 1.5 times REF when r exceeds
 ``1 + a/2`` (1.125 at the reset values), so the rise run orders the rollback. Slower growth is treated as drift of the
-part and followed, with no rollback. It cannot be told apart from the slow residue creep of a tone near an interleaving
+part and followed, with no rollback until the skews reach the edge of their range. It cannot be told apart from the slow residue creep of a tone near an interleaving
 spur by RES and D alone, and a rollback on such a tone would return the gear to zero and move the coefficients more
-than the tone does. Every window of a steady growth by any r > 1 settles above REF and, with a consistent direction,
-is a climb window, so it completes no good run. The snapshot therefore stays at the last coefficients before the
+than the tone does. Every window of a steady growth by r > 1 + a/8 (1.03 at the reset values) settles more than REF/8 above REF and,
+with a consistent direction, is a climb window, so it completes no good run. The snapshot therefore stays at the last coefficients before the
 growth began, whether the growth is later rolled back or not.
 
 11 Decision order
@@ -620,8 +630,8 @@ At the decision frame of every window the action is chosen in the order below. T
    and the pending request is cleared. LOAD_DONE or LOAD_REFUSED is set. A carried-out load also makes REF invalid,
    returns the gear to zero and clears the agreement history.
 2. FREEZE is set, or SKEW_EN, OFS_EN and GAIN_EN are all clear. Nothing changes.
-3. A rollback was ordered by this window (Section 10.2). The snapshot is written to the store and the shadow bank.
-   ROLLBACK is set. REF becomes invalid, the gear returns to zero and the agreement history is cleared.
+3. A rollback was ordered by this window, by the residue watch or the saturation run (Section 10.2). The snapshot is
+   written to the store and the shadow bank. ROLLBACK is set. REF becomes invalid, the gear returns to zero and the agreement history is cleared.
 4. The window was accepted. Each loop whose enable bit is set and that agrees (Section 9.7) applies its update,
    subject to Section 9.4. A snapshot ordered by this window copies the store before the update.
 5. Otherwise nothing changes.
@@ -802,7 +812,7 @@ The table below gives the outcome wherever two requests can meet on one register
 Case                                                           Outcome
 =============================================================  ============================================================
 Host load, rollback and commit at one decision                 The host load wins, as in Section 11
-Host load while FREEZE is set                                  The load is carried out
+Host load while FREEZE is set                                  Carried out or refused as in Section 9.6
 LOAD written in the clock of the decision frame                Taken at the next decision
 Staging written in the clock of the decision frame or later    Kept for the next load
 Window setting written in its sampling clock                   Seen at the next sampling
