@@ -70,9 +70,18 @@ module skw_capture
     skw_mark_t    mark;
   } lane_sample_t;
 
-  // a received word at either end of the range is a clipped sample
-  function automatic logic at_rail(input logic [N-1:0] word);
-    return (word == WORD_MIN) || (word == WORD_MAX);
+  // Every resolved bit at one rail is a clipped sample. A flagged word never
+  // resolved its low bits, so only its upper N - U bits are compared.
+  function automatic logic at_rail(input logic [N-1:0] word, input logic early);
+    logic high_min;
+    logic high_max;
+    logic low_min;
+    logic low_max;
+    high_min = word[N-1:UNRESOLVED] == WORD_MIN[N-1:UNRESOLVED];
+    high_max = word[N-1:UNRESOLVED] == WORD_MAX[N-1:UNRESOLVED];
+    low_min  = early || (word[UNRESOLVED-1:0] == WORD_MIN[UNRESOLVED-1:0]);
+    low_max  = early || (word[UNRESOLVED-1:0] == WORD_MAX[UNRESOLVED-1:0]);
+    return (high_min && low_min) || (high_max && low_max);
   endfunction
 
   // ==========================================================================
@@ -212,7 +221,7 @@ module skw_capture
 
   always_comb begin
     for (int s = 0; s < M; s++) begin
-      lane_clip[s]                = align_valid[s] && at_rail(align_word[s]);
+      lane_clip[s]                = align_valid[s] && at_rail(align_word[s], align_early[s]);
       lane_sample[s].mark.tag     = ROT_W'(s);
       lane_sample[s].mark.early   = effective_early[s];
       lane_sample[s].mark.missing = !align_valid[s];

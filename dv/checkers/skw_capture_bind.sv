@@ -20,7 +20,8 @@ bind skw_capture skw_capture_checker #(
     .cap_reg_rot_err     (cap_reg_rot_err),
     .cap_reg_rot_fault   (cap_reg_rot_fault),
     .cap_reg_lock_timeout(cap_reg_lock_timeout),
-    .cap_sup_stats_valid (cap_sup_stats_valid)
+    .cap_sup_stats_valid (cap_sup_stats_valid),
+    .cap_sup_clip_count  (cap_sup_clip_count)
 );
 
 bind skw_sched skw_sched_checker #(

@@ -8,27 +8,29 @@ module skw_capture_checker
     parameter int N               = 12,
     parameter int CAPTURE_LATENCY = 3
 ) (
-    input logic                          clk_i,
-    input logic                          rst_ni,
-    input logic                          cap_sched_lock,
-    input logic       [    M-1:0][N-1:0] adc_cap_word_i,
-    input logic       [    M-1:0]        adc_cap_valid_i,
-    input logic       [    M-1:0]        adc_cap_early_i,
-    input logic       [ROT_W-1:0]        sched_cap_rot_q,
-    input skw_frame_t                    cap_og_frame_q,
-    input logic       [    M-1:0][N-1:0] cap_og_word_q,
-    input skw_mark_t  [    M-1:0]        cap_og_mark_q,
-    input logic                          cap_reg_et_err,
-    input logic                          cap_reg_rot_err,
-    input logic                          cap_reg_rot_fault,
-    input logic                          cap_reg_lock_timeout,
-    input logic                          cap_sup_stats_valid
+    input logic                                 clk_i,
+    input logic                                 rst_ni,
+    input logic                                 cap_sched_lock,
+    input logic       [           M-1:0][N-1:0] adc_cap_word_i,
+    input logic       [           M-1:0]        adc_cap_valid_i,
+    input logic       [           M-1:0]        adc_cap_early_i,
+    input logic       [       ROT_W-1:0]        sched_cap_rot_q,
+    input skw_frame_t                           cap_og_frame_q,
+    input logic       [           M-1:0][N-1:0] cap_og_word_q,
+    input skw_mark_t  [           M-1:0]        cap_og_mark_q,
+    input logic                                 cap_reg_et_err,
+    input logic                                 cap_reg_rot_err,
+    input logic                                 cap_reg_rot_fault,
+    input logic                                 cap_reg_lock_timeout,
+    input logic                                 cap_sup_stats_valid,
+    input logic       [CLIP_COUNT_W-1:0]        cap_sup_clip_count
 );
 
   // verilog_format: off
   localparam int SPAN      = SWAP_LEAD;
   localparam int COUNT_W   = 8;
   localparam int COUNT_SAT = (1 << COUNT_W) - 1;
+  localparam int CLIP_SAT  = (1 << CLIP_COUNT_W) - 1;
   // verilog_format: on
 
   int unsigned fail_count;
@@ -223,7 +225,11 @@ module skw_capture_checker
     logic         arrived_valid;
     logic         arrived_early;
     logic [N-1:0] expected_word;
+    logic         expected_clip;
+    int           compared_bits;
 
+    // A flagged word is at a rail when its upper N - U bits are, whatever its
+    // low bits hold. Other words are compared whole.
     always_comb begin
       lane          = (p + int'(cap_og_frame_q.rot)) % M;
       age           = CAPTURE_LATENCY - lane_delay(lane, M);
@@ -236,6 +242,10 @@ module skw_capture_checker
         expected_word = (arrived_word >> UNRESOLVED) << UNRESOLVED;
         expected_word[UNRESOLVED-1] = 1'b1;
       end
+      compared_bits = arrived_early ? N - UNRESOLVED : N;
+      expected_clip = arrived_valid &&
+          ((($signed(arrived_word) >>> (N - compared_bits)) == -(1 << (compared_bits - 1))) ||
+           (($signed(arrived_word) >>> (N - compared_bits)) == (1 << (compared_bits - 1)) - 1));
     end
 
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -247,6 +257,54 @@ module skw_capture_checker
       $error("position %0d does not carry the word of sub-ADC %0d that arrived for its frame", p,
              lane);
     end
+
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_og_frame_q.valid |-> (cap_og_mark_q[p].clip == expected_clip))
+    else begin
+      fail_count++;
+      $error("position %0d clip mark differs from the rails of the word of sub-ADC %0d", p, lane);
+    end
+  end
+
+  // ==========================================================================
+  // Window clip count
+  // ==========================================================================
+  // The marks of the released measured frames are summed and saturate at the
+  // width of the count.
+  localparam int CLIP_TOTAL_W = CLIP_COUNT_W + 1;
+
+  logic [CLIP_TOTAL_W-1:0] clip_frame;
+  logic [CLIP_TOTAL_W-1:0] clip_total_q;
+  logic [CLIP_TOTAL_W-1:0] clip_start;
+  logic                    clip_open_q;
+
+  always_comb begin
+    clip_frame = '0;
+    for (int p = 0; p < M; p++) begin
+      clip_frame = clip_frame + CLIP_TOTAL_W'(cap_og_mark_q[p].clip);
+    end
+    clip_start = clip_open_q ? clip_total_q : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clip_total_q <= '0;
+      clip_open_q  <= 1'b0;
+    end else if (cap_og_frame_q.valid) begin
+      clip_open_q <= cap_og_frame_q.measured;
+      if (cap_og_frame_q.measured) begin
+        clip_total_q <= (clip_start + clip_frame > CLIP_TOTAL_W'(CLIP_SAT)) ?
+            CLIP_TOTAL_W'(CLIP_SAT) : clip_start + clip_frame;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cap_sup_stats_valid |-> (CLIP_TOTAL_W'(cap_sup_clip_count) == clip_total_q))
+  else begin
+    fail_count++;
+    $error("window clip count %0d differs from the %0d clip marks of its measured frames",
+           cap_sup_clip_count, clip_total_q);
   end
 
   // ==========================================================================

@@ -110,6 +110,7 @@ module skw_capture_scoreboard
   int unsigned                  bank_changes;
   int unsigned                  stuck_windows;
   int unsigned                  bad_windows;
+  int unsigned                  early_clips;
   int unsigned                  rate_windows     [   3];
 
   initial begin
@@ -129,6 +130,7 @@ module skw_capture_scoreboard
     bank_changes     = 0;
     stuck_windows    = 0;
     bad_windows      = 0;
+    early_clips      = 0;
     rate_windows     = '{0, 0, 0};
     expected_missing = 0;
     expected_et      = 0;
@@ -265,6 +267,16 @@ module skw_capture_scoreboard
   // ==========================================================================
   // Expected frame
   // ==========================================================================
+  // A conversion cut short resolved only its upper N - U bits, and the sample
+  // is clipped when those sit at a rail.
+  function automatic bit rail_word(logic [N-1:0] word, bit early);
+    int resolved;
+    int value;
+    resolved = early ? N - UNRESOLVED : N;
+    value    = int'($signed(word)) >>> (N - resolved);
+    return (value == -(1 << (resolved - 1))) || (value == (1 << (resolved - 1)) - 1);
+  endfunction
+
   function automatic void check_frame(int frame);
     int                        rot;
     bit                        skip_next;
@@ -333,9 +345,9 @@ module skw_capture_scoreboard
       logic [N-1:0] value;
       bit           clip;
       s = (p + rot) % M;
-      clip  = valid[s] && ((word[s] == {1'b1, {(N - 1) {1'b0}}}) ||
-                           (word[s] == {1'b0, {(N - 1) {1'b1}}}));
+      clip = valid[s] && rail_word(word[s], early[s]);
       clips += int'(clip);
+      if (clip && early[s] && !rail_word(word[s], 1'b0)) early_clips++;
       if (!valid[s]) value = '0;
       else if (early[s])
         value = ((word[s] >> UNRESOLVED) << UNRESOLVED) | (N'(1) << (UNRESOLVED - 1));

@@ -299,6 +299,7 @@ module skw_capture_tb
     u_model.clear_faults();
     u_model.start_delay   = start_delay;
     u_model.send_previous = 1'b1;
+    u_model.early_noise   = 1'b0;
     u_model.data_seed     = $urandom;
     cfg_changes.delete();
     loop_changes.delete();
@@ -339,10 +340,10 @@ module skw_capture_tb
              name, M, N, u_scoreboard.frames_checked, u_scoreboard.windows_checked,
              u_scoreboard.stuck_windows, u_scoreboard.bad_windows,
              $sformatf(
-                 "skips %0d (double %0d wrap %0d) bank changes %0d missing %0d et %0d rot %0d",
+                 "skips %0d (double %0d wrap %0d) bank changes %0d missing %0d et %0d rot %0d %s",
                  u_scoreboard.skip_frames, u_scoreboard.double_skips, u_scoreboard.rot_wraps,
-                 u_scoreboard.bank_changes, u_scoreboard.expected_missing,
-                 u_scoreboard.expected_et, u_scoreboard.expected_rot),
+                 u_scoreboard.bank_changes, u_scoreboard.expected_missing, u_scoreboard.expected_et,
+                 u_scoreboard.expected_rot, $sformatf("early clips %0d", u_scoreboard.early_clips)),
              (errors == 0) ? "pass" : "FAIL");
   endtask
 
@@ -374,13 +375,15 @@ module skw_capture_tb
     require("bank changes", u_scoreboard.bank_changes, 1);
     require("stuck windows", u_scoreboard.stuck_windows, 1);
     require("bad windows", u_scoreboard.bad_windows, 3);
+    require("flagged clipped words below the rail", u_scoreboard.early_clips, 1);
     end_case("schedule", 0, 3600, 3, 1'b0, 3, 0, 0, e0, c0);
   endtask
 
   // Four windows cycle through the three rates with a PHASE above half the
   // shorter periods. Window 1 changes a loop setting outside STEP, window 2 a
   // STEP field and window 3 PHASE, so only windows 2 and 3 restart and only
-  // window 2 has a STEP change.
+  // window 2 has a STEP change. Flagged words carry noise in their unresolved
+  // bits, which neither the fill nor the clip mark may see.
   logic [3:0] restart_seen;
   logic [3:0] step_seen;
   int         decisions_seen;
@@ -398,9 +401,10 @@ module skw_capture_tb
     int unsigned   c0 = checker_failures();
     skw_loop_cfg_t loop;
     begin_case(4, 10, 3, 6, 1'b1, 32'b0110);
-    decisions_seen = 0;
-    loop           = reset_loop_cfg();
-    loop.clip_max  = 17'd1000;
+    u_model.early_noise = 1'b1;
+    decisions_seen      = 0;
+    loop                = reset_loop_cfg();
+    loop.clip_max       = 17'd1000;
     change_loop(300, loop);
     loop.gain_shift = 4'd5;
     change_loop(1400, loop);
@@ -408,6 +412,7 @@ module skw_capture_tb
     repeat (4 + 64 + 4 * 1280 + 40) @(posedge clk);
     for (int r = 0; r < 3; r++)
       require($sformatf("windows at rate %0d", r), u_scoreboard.rate_windows[r], 1);
+    require("flagged clipped words below the rail", u_scoreboard.early_clips, 1);
     if (decisions_seen != 4 || restart_seen != 4'b1100 || step_seen != 4'b0100) begin
       u_scoreboard.fail($sformatf(
                         "decisions %0d restart %b step change %b, expected 4 1100 0100",

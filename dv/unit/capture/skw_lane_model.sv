@@ -38,9 +38,12 @@ module skw_lane_model
   // Case knobs
   // ==========================================================================
   // start_delay places frame 0 that many usable clocks after reset, and
-  // frames are numbered by the model's own nominal clocks from there.
+  // frames are numbered by the model's own nominal clocks from there. With
+  // early_noise set, a flagged word carries hashed bits in its unresolved
+  // bits instead of zeros.
   int           start_delay;
   bit           send_previous;
+  bit           early_noise;
   int unsigned  data_seed;
   fault_t       faults        [      $];
 
@@ -52,6 +55,7 @@ module skw_lane_model
   initial begin
     start_delay   = 0;
     send_previous = 1'b1;
+    early_noise   = 1'b0;
     data_seed     = 1;
     usable_count  = -1;
     divider_rot   = 0;
@@ -112,8 +116,10 @@ module skw_lane_model
     return mixed[N-1:0];
   endfunction
 
-  function automatic logic [N-1:0] drop_unresolved(logic [N-1:0] word);
-    return (word >> UNRESOLVED) << UNRESOLVED;
+  function automatic logic [N-1:0] drop_unresolved(logic [N-1:0] word, int n);
+    logic [N-1:0] low;
+    low = early_noise ? sample_value(~n) & N'((1 << UNRESOLVED) - 1) : '0;
+    return ((word >> UNRESOLVED) << UNRESOLVED) | low;
   endfunction
 
   // ==========================================================================
@@ -142,7 +148,7 @@ module skw_lane_model
       stuck    = stuck_value(s, frame);
       value    = (stuck >= 0) ? N'(stuck) : sample_value(frame * M + position);
       result.early[s] = next_skip && (s != rot);
-      result.word[s]  = result.early[s] ? drop_unresolved(value) : value;
+      result.word[s]  = result.early[s] ? drop_unresolved(value, frame * M + position) : value;
       if (has_fault(FAULT_FLIP, s, frame)) result.early[s] = !result.early[s];
     end
     return result;
