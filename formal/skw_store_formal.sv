@@ -52,6 +52,7 @@ module skw_store_formal
   localparam logic signed [ENTRY_W-1:0] TAU_LIMIT  = ENTRY_W'(1) <<< (TAU_W - 1);
   localparam logic signed [ENTRY_W-1:0] OFS_LIMIT  = ENTRY_W'(1) <<< (OFS_STORE_W - 1);
   localparam logic signed [ENTRY_W-1:0] GAIN_LIMIT = ENTRY_W'(1) <<< (GAIN_STORE_W - 1);
+  localparam logic signed [ENTRY_W-1:0] STAGE_HALF = ENTRY_W'(1) <<< (OFS_W - 2);
 
   // property groups, one proof task each
   localparam int ZERO_SUM  = 0;
@@ -279,6 +280,22 @@ module skw_store_formal
     return outside;
   endfunction
 
+  // a staged offset or gain outside -2^14 to 2^14 - 1
+  function automatic bit stage_beyond_half(input logic [M-1:0][OFS_W-1:0] ofs,
+                                           input logic [M-1:0][GAIN_W-1:0] gain);
+    logic signed [ENTRY_W-1:0] ofs_value;
+    logic signed [ENTRY_W-1:0] gain_value;
+    bit                        beyond;
+    beyond = 1'b0;
+    for (int m = 0; m < M; m++) begin
+      ofs_value  = ENTRY_W'($signed(ofs[m]));
+      gain_value = ENTRY_W'($signed(gain[m]));
+      beyond |= (ofs_value < -STAGE_HALF) || (ofs_value >= STAGE_HALF);
+      beyond |= (gain_value < -STAGE_HALF) || (gain_value >= STAGE_HALF);
+    end
+    return beyond;
+  endfunction
+
   // ==========================================================================
   // Reset and assumptions
   // ==========================================================================
@@ -439,6 +456,20 @@ module skw_store_formal
     end
   end
 
+  // From the step after the staged values are taken, the registered offset
+  // and gain flag stands for them.
+  logic stage_beyond;
+
+  assign stage_beyond = stage_beyond_half(u_store.load_ofs_q, u_store.load_gain_q);
+
+  always_comb begin
+    if (GROUP == WHOLE && rst_ni && started_q) begin
+      for (int i = 2; i <= LM + 1; i++) begin
+        assert (!u_store.load_step_q[i] || (u_store.stage_outside_q == stage_beyond));
+      end
+    end
+  end
+
   for (genvar i = 1; i < M; i++) begin : g_node
     localparam int DEPTH = $clog2(i + 1) - 1;
     localparam int LEVEL = LM - DEPTH;
@@ -484,6 +515,11 @@ module skw_store_formal
   assign checked = rst_ni && started_q && past_valid_q;
 
   always_comb begin
+    // a load is carried out only with every staged offset and gain in the inner half
+    if (GROUP == WHOLE && rst_ni && started_q && u_store.load_commit) begin
+      assert (!stage_beyond);
+    end
+
     if (GROUP == ZERO_SUM && rst_ni && started_q) begin
       // zero-sum skews in the store and the snapshot
       assert (tau_sum(u_store.store_tau_q) == '0);
@@ -584,6 +620,8 @@ module skw_store_formal
   always_comb begin
     if (rst_ni && started_q) begin
       cover (u_store.load_commit);
+      cover (u_store.load_commit && (u_store.load_ofs_q[0] == OFS_W'(-STAGE_HALF)));
+      cover (u_store.load_refuse && !(|u_store.proj_out_of_range_q));
       cover (checked && past_apply_q[0] && (past_tau_update_q != '0));
       cover (checked && past_apply_q[1] && (past_ofs_update_q != '0));
       cover (checked && past_apply_q[2] && (past_gain_update_q != '0));

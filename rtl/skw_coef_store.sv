@@ -161,15 +161,36 @@ module skw_coef_store
   end
 
   // ==========================================================================
+  // Offset and gain range check
+  // ==========================================================================
+  // A staged value is inside the inner half of its field when its two upper
+  // bits agree.
+  logic [M-1:0] stage_outside;
+  logic         stage_outside_q;
+
+  for (genvar m = 0; m < M; m++) begin : g_stage_range
+    assign stage_outside[m] = (load_ofs_q[m][OFS_W-1] != load_ofs_q[m][OFS_W-2]) ||
+        (load_gain_q[m][GAIN_W-1] != load_gain_q[m][GAIN_W-2]);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_step[1]) begin
+      stage_outside_q <= |stage_outside;
+    end
+  end
+
+  // ==========================================================================
   // Load outcome
   // ==========================================================================
+  logic load_reject;
   logic load_commit;
   logic load_refuse;
   logic load_done_q;
   logic load_refused_q;
 
-  assign load_commit = load_step[LM+1] && !(|proj_out_of_range_q);
-  assign load_refuse = load_step[LM+1] && (|proj_out_of_range_q);
+  assign load_reject = (|proj_out_of_range_q) || stage_outside_q;
+  assign load_commit = load_step[LM+1] && !load_reject;
+  assign load_refuse = load_step[LM+1] && load_reject;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -14,6 +14,8 @@ module skw_store_checker
     input logic                                        store_sched_swap,
     input logic                                        reg_store_load_pending,
     input logic          [    M-1:0][       TAU_W-1:0] reg_store_stage_skew,
+    input logic          [    M-1:0][       OFS_W-1:0] reg_store_stage_ofs,
+    input logic          [    M-1:0][      GAIN_W-1:0] reg_store_stage_gain,
     input logic                                        store_reg_load_taken,
     input logic                                        store_reg_load_done,
     input logic                                        store_reg_load_refused,
@@ -59,6 +61,7 @@ module skw_store_checker
   localparam longint TAU_LIMIT  = longint'(1) << (TAU_W - 1);
   localparam longint OFS_LIMIT  = longint'(1) << (OFS_STORE_W - 1);
   localparam longint GAIN_LIMIT = longint'(1) << (GAIN_STORE_W - 1);
+  localparam longint STAGE_HALF = longint'(1) << (OFS_W - 2);
   // verilog_format: on
 
   function automatic longint skew_sum(input logic [M-1:0][TAU_W-1:0] tau);
@@ -170,6 +173,37 @@ module skw_store_checker
       in_range &= ($signed(projected[m]) >= -TAU_LIMIT) && ($signed(projected[m]) < TAU_LIMIT);
     end
     return in_range;
+  endfunction
+
+  // every staged offset and gain in -2^14 to 2^14 - 1
+  function automatic bit stage_inner_half(input logic [M-1:0][OFS_W-1:0] ofs,
+                                          input logic [M-1:0][GAIN_W-1:0] gain);
+    bit legal;
+    legal = 1'b1;
+    for (int m = 0; m < M; m++) begin
+      legal &= (longint'($signed(
+          ofs[m]
+      )) >= -STAGE_HALF) && (longint'($signed(
+          ofs[m]
+      )) < STAGE_HALF);
+      legal &= (longint'($signed(
+          gain[m]
+      )) >= -STAGE_HALF) && (longint'($signed(
+          gain[m]
+      )) < STAGE_HALF);
+    end
+    return legal;
+  endfunction
+
+  // each store entry is its staged value shifted into the store format
+  function automatic bit stage_loaded(input logic [M-1:0][OFS_W-1:0] staged,
+                                      input logic [M-1:0][OFS_STORE_W-1:0] stored);
+    bit exact;
+    exact = 1'b1;
+    for (int m = 0; m < M; m++) begin
+      exact &= longint'($signed(stored[m])) == (longint'($signed(staged[m])) <<< EXTRA_FRAC);
+    end
+    return exact;
   endfunction
 
   function automatic bit skews_equal(input logic [M-1:0][TAU_W-1:0] tau,
@@ -524,17 +558,22 @@ module skw_store_checker
   // Host load projection
   // ==========================================================================
   // projection at full width
-  logic [M-1:0][63:0] load_expected_q;
-  logic               load_in_range_q;
-  logic               load_open_q;
+  logic [M-1:0][      63:0] load_expected_q;
+  logic [M-1:0][ OFS_W-1:0] load_ofs_expected_q;
+  logic [M-1:0][GAIN_W-1:0] load_gain_expected_q;
+  logic                     load_in_range_q;
+  logic                     load_inner_half_q;
+  logic                     load_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_open_q <= 1'b0;
       load_in_range_q <= 1'b0;
+      load_inner_half_q <= 1'b0;
     end else if (store_reg_load_taken) begin
       load_open_q <= 1'b1;
       load_in_range_q <= projection_in_range(projected_skews(reg_store_stage_skew));
+      load_inner_half_q <= stage_inner_half(reg_store_stage_ofs, reg_store_stage_gain);
     end else if (store_reg_load_done || store_reg_load_refused) begin
       load_open_q <= 1'b0;
     end
@@ -542,15 +581,29 @@ module skw_store_checker
 
   always_ff @(posedge clk_i) begin
     if (store_reg_load_taken) begin
-      load_expected_q <= projected_skews(reg_store_stage_skew);
+      load_expected_q      <= projected_skews(reg_store_stage_skew);
+      load_ofs_expected_q  <= reg_store_stage_ofs;
+      load_gain_expected_q <= reg_store_stage_gain;
     end
   end
 
   a_load_outcome_by_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     store_reg_load_done || store_reg_load_refused |->
-      load_open_q && (store_reg_load_done == load_in_range_q))
-  else report_failure("store: load outcome differs from the range of the projected skews");
+      load_open_q && (store_reg_load_done == (load_in_range_q && load_inner_half_q)))
+  else report_failure("store: load outcome differs from the range of its skews, offsets and gains");
+
+  a_load_offset_gain :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_reg_load_done |-> stage_loaded(
+      load_ofs_expected_q, store_ofs_q
+  ) && stage_loaded(
+      load_ofs_expected_q, snap_ofs_q
+  ) && stage_loaded(
+      load_gain_expected_q, store_gain_q
+  ) && stage_loaded(
+      load_gain_expected_q, snap_gain_q
+  ))
+  else report_failure("store: loaded offsets or gains are not the staged values in store format");
 
   a_load_projection :
   assert property (@(posedge clk_i) disable iff (!rst_ni) store_reg_load_done |-> skews_equal(
@@ -613,6 +666,8 @@ bind skw_coef_store skw_store_checker #(
     .store_sched_swap      (store_sched_swap),
     .reg_store_load_pending(reg_store_load_pending),
     .reg_store_stage_skew  (reg_store_stage_skew),
+    .reg_store_stage_ofs   (reg_store_stage_ofs),
+    .reg_store_stage_gain  (reg_store_stage_gain),
     .store_reg_load_taken  (store_reg_load_taken),
     .store_reg_load_done   (store_reg_load_done),
     .store_reg_load_refused(store_reg_load_refused),

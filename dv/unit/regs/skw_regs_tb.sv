@@ -20,6 +20,8 @@ module skw_regs_tb
   localparam int RANDOM_WRITES  = 600;
   localparam longint TAU_MIN    = -(longint'(1) << (TAU_W - 1));
   localparam longint TAU_MAX    = (longint'(1) << (TAU_W - 1)) - 1;
+  localparam longint STAGE_MIN  = -(longint'(1) << 14);
+  localparam longint STAGE_MAX  = (longint'(1) << 14) - 1;
   // verilog_format: on
 
   // ==========================================================================
@@ -668,7 +670,8 @@ module skw_regs_tb
     return floor_divide(tau * tau + (longint'(1) << 26), longint'(1) << 27);
   endfunction
 
-  // projection of the staged skews into model_projected, returning 0 for a refused load
+  // Projection of the staged skews into model_projected, returning 0 for a refused load. A load
+  // is also refused when a staged offset or gain lies outside the inner half of its field.
   longint model_projected[M];
 
   function automatic bit project();
@@ -684,6 +687,8 @@ module skw_regs_tb
     for (int m = 0; m < M; m++) begin
       model_projected[m] = model_stage_skew[m] - quotient - ((longint'(m) < remainder) ? 1 : 0);
       if ((model_projected[m] < TAU_MIN) || (model_projected[m] > TAU_MAX)) in_range = 1'b0;
+      if ((model_stage_ofs[m] < STAGE_MIN) || (model_stage_ofs[m] > STAGE_MAX)) in_range = 1'b0;
+      if ((model_stage_gain[m] < STAGE_MIN) || (model_stage_gain[m] > STAGE_MAX)) in_range = 1'b0;
     end
     return in_range;
   endfunction
@@ -1239,11 +1244,42 @@ module skw_regs_tb
     clear_status();
   endtask
 
+  // offsets and gains inside the inner half of their fields
   task automatic stage_random(input int magnitude_bits);
     for (int m = 0; m < M; m++) begin
       stage_entry(m, 32'($signed(TAU_W'($urandom()))) >>> (TAU_W - magnitude_bits), 32'($signed(
-                  16'($urandom()))), 32'($signed(16'($urandom()))));
+                  15'($urandom()))), 32'($signed(15'($urandom()))));
     end
+  endtask
+
+  // Loads at the edges of the inner half. Offsets and gains at -2^14 and 2^14 - 1 are loaded,
+  // and one offset at 2^14 or one gain at -2^14 - 1 refuses a load whose skews are in range.
+  task automatic test_edge_loads();
+    logic   [31:0] refused_before;
+    longint        ofs_edge;
+    longint        gain_edge;
+    for (int m = 0; m < M; m++) begin
+      ofs_edge  = (m % 2 == 0) ? STAGE_MIN : STAGE_MAX;
+      gain_edge = (m % 2 == 0) ? STAGE_MAX : STAGE_MIN;
+      stage_entry(m, 32'(longint'(m) * 100 - 50), 32'(ofs_edge), 32'(gain_edge));
+    end
+    run_load("offsets and gains at the inner-half edges", 1'b0);
+
+    read_value(REG_REFUSED_CNT, refused_before);
+    stage_entry(M - 1, 32'd7, 32'(STAGE_MAX + 1), 32'd0);
+    run_load("offset one above the inner half", 1'b1);
+    expect_read(REG_REFUSED_CNT, refused_before + 1, "REFUSED_CNT after the offset refusal");
+
+    stage_entry(M - 1, 32'd7, 32'd0, 32'(STAGE_MIN - 1));
+    run_load("gain one below the inner half", 1'b1);
+    expect_read(REG_REFUSED_CNT, refused_before + 2, "REFUSED_CNT after the gain refusal");
+
+    stage_entry(M - 1, 32'd7, 32'(-32'sd32768), 32'(32'sd32767));
+    run_load("offset and gain at the field limits", 1'b1);
+    expect_read(REG_REFUSED_CNT, refused_before + 3, "REFUSED_CNT after the field-limit refusal");
+
+    stage_entry(M - 1, 32'd7, 32'(STAGE_MAX), 32'(STAGE_MIN));
+    run_load("legal load after the offset and gain refusals", 1'b0);
   endtask
 
   task automatic test_host_loads();
@@ -1546,6 +1582,7 @@ module skw_regs_tb
     test_counters();
     test_state_and_diagnostics();
     test_host_loads();
+    test_edge_loads();
     test_load_requests_meeting();
     test_reset_in_access();
     idle(4);
