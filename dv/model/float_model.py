@@ -399,6 +399,13 @@ def saturate16(values):
     return np.clip(values, -(1 << 15), (1 << 15) - 1)
 
 
+def clip_marks(code, early, n, unresolved):
+    """Samples whose resolved bits all sit at one rail; an early-terminated word leaves its U low bits open."""
+    shift = np.where(early, unresolved, 0)
+    upper = np.asarray(code, np.int64) >> shift
+    return (upper == -(1 << (n - 1)) >> shift) | (upper == ((1 << (n - 1)) - 1) >> shift)
+
+
 def gain_truth(array):
     """Gains that equalize sub-ADC powers at zero sum, the fixed point of the gain loop."""
     inverse = 1 / array.gain
@@ -454,11 +461,11 @@ class CalibrationLoop:
         code, early, tags = self.array.convert(source, frames, rotation, skip_next, self.rng)
         unresolved = self.array.u
         filled = np.where(early, (code >> unresolved << unresolved) | (1 << (unresolved - 1)), code)
-        return frames, code.ravel(), filled.ravel().astype(float), tags.ravel(), skip_here
+        return frames, code.ravel(), early.ravel(), filled.ravel().astype(float), tags.ravel(), skip_here
 
     def measure(self, source):
         m, n = self.m, self.n
-        frames, code, x, tags, skip_here = self.convert(source)
+        frames, code, early, x, tags, skip_here = self.convert(source)
         skew, offset, gain = self.applied()
         y = (x - offset[tags]) * (1 + gain[tags])
         xf, derivative = correct(x, tags, skew, offset, gain, self.filters)
@@ -481,7 +488,7 @@ class CalibrationLoop:
         rounded = np.floor(y[first:last] + 0.5)
         first_sums = np.bincount(pair_tags, weights=rounded, minlength=m)
         second_sums = np.bincount(pair_tags, weights=rounded**2, minlength=m)
-        clipped = np.sum((code[first:last] == -(1 << (n - 1))) | (code[first:last] == (1 << (n - 1)) - 1))
+        clipped = int(np.sum(clip_marks(code[first:last], early[first:last], n, self.array.u)))
         return {"frames": frames, "output": r[first:last], "correlations": np.round(correlations).astype(np.int64),
                 "slope": slope, "first_sums": np.round(first_sums).astype(np.int64),
                 "second_sums": np.round(second_sums).astype(np.int64), "clipped": int(clipped)}

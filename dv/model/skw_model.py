@@ -223,7 +223,7 @@ def capture_frames(scenario, lock, last, frames, skip, rot, unresolved):
     bad = np.any(missing, axis=1) | et_error
 
     lane_values = np.where(valid, fill(raw, flags, unresolved), 0)
-    lane_clip = clipped(raw, n) & valid
+    lane_clip = clipped(raw, n, flags, unresolved) & valid
     order = (lanes[None, :] + rot[index][:, None]) % m
     return Capture(
         skip=skip, rot=rot, raw=raw, valid=valid, flags=flags, missing=missing, et_error=et_error,

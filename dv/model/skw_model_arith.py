@@ -14,6 +14,7 @@ E_WIDTH         = 24
 RHO_WIDTH       = 32
 DIRECTION_WIDTH = 16
 NORM_LIMIT      = 2**32 - 1
+LOAD_LIMIT      = 2**14
 DITHER_SEED     = 0xACE1
 DITHER_TAPS     = 0xB400
 
@@ -69,9 +70,12 @@ def fill(raw, flagged, unresolved):
     return np.where(flagged, filled, raw)
 
 
-def clipped(raw, n):
+def clipped(raw, n, flagged=False, unresolved=0):
+    # an early-terminated word is judged on its upper N-U bits, the only ones its conversion resolved
     raw = np.asarray(raw, dtype=np.int64)
-    return (raw == -(1 << (n - 1))) | (raw == (1 << (n - 1)) - 1)
+    shift = np.where(flagged, unresolved, 0).astype(np.int64)
+    upper = raw >> shift
+    return (upper == (np.int64(-(1 << (n - 1))) >> shift)) | (upper == (np.int64((1 << (n - 1)) - 1) >> shift))
 
 
 # ============================================================================
@@ -247,3 +251,13 @@ def project_skews(staged, m):
     remainder = total - quotient * m
     projected = [int(s) - quotient - (1 if i < remainder else 0) for i, s in enumerate(staged)]
     return projected, in_range(projected, SKEW_WIDTH)
+
+
+def inner_half(staged):
+    return all(-LOAD_LIMIT <= int(s) < LOAD_LIMIT for s in staged)
+
+
+def judge_load(staged, m):
+    # projected skews inside the store, staged offsets and gains inside the inner half of their fields
+    projected, inside = project_skews(staged[0], m)
+    return projected, inside and inner_half(staged[1]) and inner_half(staged[2])

@@ -7,7 +7,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, STORE_WIDTH, bank_value, direction, gain_update,
-                             in_range, leading_one, mitchell, offset_update, power_exponent, project_skews, round_shift,
+                             in_range, judge_load, leading_one, mitchell, offset_update, power_exponent, round_shift,
                              solve_skew, store_norm, store_value)
 
 CAUSE_BAD_FRAME  = 1 << 0
@@ -289,7 +289,7 @@ class Loop:
             snapshot, rollback = self.watch(settings, solution["res"], solution["rho"], others)
 
         if load_pending:
-            projected, legal = project_skews(staged[0], m)
+            projected, legal = judge_load(staged, m)
             decision.load = {"staged": staged, "projected": projected, "legal": legal}
             if legal:
                 self.store = Coefficients(projected, [store_value(s) for s in staged[1]],

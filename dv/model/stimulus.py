@@ -26,6 +26,7 @@ STORE_FRACTION     = 24
 STORE_WIDTH        = 22
 OFFSET_FRACTION    = 6
 GAIN_FRACTION      = 16
+LOAD_LIMIT         = 1 << 14
 DITHER_SEED        = 0xACE1
 DITHER_TAPS        = 0xB400
 
@@ -554,6 +555,12 @@ def project_skews(staged, m):
     values = [value - quotient - (1 if index < remainder else 0) for index, value in enumerate(staged)]
     limit = 1 << (STORE_WIDTH - 1)
     return values, all(-limit <= value < limit for value in values)
+
+
+def load_accepted(skew, offset, gain, m):
+    """Whether a host load is carried out: projected skews in the store, offsets and gains in the inner half."""
+    inner = all(-LOAD_LIMIT <= value < LOAD_LIMIT for value in [*offset, *gain])
+    return project_skews(skew, m)[1] and inner
 
 
 # ============================================================================
@@ -1206,7 +1213,8 @@ class Scenario:
             else:
                 claimed.add((epoch, decision["index"]))
                 stage = self.registers_at(lock + decision["decision"])["stage"]
-                projected, accepted = project_skews(stage["STAGE_SKEW"], self.m)
+                projected = project_skews(stage["STAGE_SKEW"], self.m)[0]
+                accepted = load_accepted(stage["STAGE_SKEW"], stage["STAGE_OFS"], stage["STAGE_GAIN"], self.m)
                 entry.update(taken=True, window=decision["index"], decision_frame=decision["decision"],
                              swap_frame=decision["swap"], accepted=accepted, staged_skew=stage["STAGE_SKEW"],
                              projected_skew=projected, offset=stage["STAGE_OFS"], gain=stage["STAGE_GAIN"])

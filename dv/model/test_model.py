@@ -8,9 +8,9 @@ import traceback
 
 import numpy as np
 
-from skw_model import MainPath, Model, Readback, parse_scenario_text, reset_epochs
-from skw_model_arith import (bank_value, clipped, clog2, direction, dither_states, fill, gain_update, leading_one,
-                             mitchell, norm, offset_gain, offset_update, power_exponent, project_skews,
+from skw_model import MainPath, Model, Readback, capture_frames, parse_scenario_text, reset_epochs
+from skw_model_arith import (bank_value, clipped, clog2, direction, dither_states, fill, gain_update, judge_load,
+                             leading_one, mitchell, norm, offset_gain, offset_update, power_exponent, project_skews,
                              pseudo_inverse_entry, round_shift, saturate, solve_skew, store_norm, store_value,
                              tau_first, tau_second, unresolved_bits)
 from skw_model_filters import DEFAULT_PACKAGE, FilterSet, load_filters
@@ -63,6 +63,44 @@ def test_capture_fill():
     check("clip low", bool(clipped(-2048, 12)), True)
     check("clip high", bool(clipped(2047, 12)), True)
     check("no clip", bool(clipped(2046, 12)), False)
+
+    # an early-terminated word is clipped on its upper N-U bits alone
+    check("clip flagged high U=1", bool(clipped(2046, 12, True, 1)), True)
+    check("clip flagged high U=1 low bit set", bool(clipped(2047, 12, True, 1)), True)
+    check("no clip flagged U=1", bool(clipped(2044, 12, True, 1)), False)
+    check("clip flagged low U=1", bool(clipped(-2047, 12, True, 1)), True)
+    check("no clip unflagged -2047", bool(clipped(-2047, 12)), False)
+    check("clip flagged high U=6", bool(clipped(0x7C0, 12, True, 6)), True)
+    check("no clip flagged U=6", bool(clipped(0x7BF, 12, True, 6)), False)
+    check("clip flagged low U=6", bool(clipped(-2048 + 63, 12, True, 6)), True)
+    check("no clip flagged low U=6", bool(clipped(-2048 + 64, 12, True, 6)), False)
+    check("clip flagged N=14 U=1", bool(clipped(8190, 14, True, 1)), True)
+    words = np.array([2046, 2046, 2047, -2047, -2048, 0])
+    flags = np.array([False, True, False, True, False, True])
+    check("clip vector", clipped(words, 12, flags, 1).tolist(), [False, True, True, True, True, False])
+
+
+def test_capture_clip():
+    # frame 1 is a skip frame, so lanes 1 to 3 of frame 0 are early-terminated (U = 3)
+    from types import SimpleNamespace
+    m, n, frames, lock = 4, 12, 3, 2
+    clocks = lock + frames + 2
+    words = np.zeros((clocks, m), dtype=np.int64)
+    early = np.zeros((clocks, m), dtype=bool)
+    arrival = [lock + lane // 2 for lane in range(m)]
+    for lane, word in enumerate((2040, 2040, 2047, 2039)):
+        words[arrival[lane], lane] = word
+        early[arrival[lane], lane] = lane != 0
+    for lane, word in enumerate((-2048, -2041, -2048 + 7, 2047)):
+        words[arrival[lane] + 1, lane] = word
+    scenario = SimpleNamespace(m=m, n=n, words=words, early=early, valid=np.ones((clocks, m), dtype=bool))
+    skip = np.array([False, True, False, False])
+    rot = np.array([0, 1, 1, 1])
+    capture = capture_frames(scenario, lock, clocks - 1, frames, skip, rot, 3)
+    check("capture flags", capture.early[:m].tolist(), [False, True, True, True])
+    check("capture clip of flagged words", capture.clip[:m].tolist(), [False, True, True, False])
+    check("capture clip of full words", capture.clip[m:2 * m].tolist(), [False, False, True, True])
+    check("capture fill of a flagged rail word", int(capture.x[2]), 2044)
 
 
 def test_formats():
@@ -205,6 +243,18 @@ def test_projection():
     check("projection negative", project_skews([-5, 0, 0, 0], 4), ([-4, 1, 1, 2], True))
     check("projection edge", project_skews([2**21 - 1, 2**21 - 1], 2), ([0, 0], True))
 
+    # offsets and gains load only from the inner half of their fields
+    skews = [0, 0, 0, 0]
+    edge = [2**14 - 1, -(2**14), 0, 1]
+    check("load at the inner-half limit", judge_load([skews, edge, edge], 4), (skews, True))
+    for name, value in (("offset", 2**14), ("offset", -(2**14) - 1), ("gain", 2**14), ("gain", -(2**14) - 1),
+                        ("offset", 2**15 - 1), ("gain", -(2**15))):
+        outside = [0, value, 0, 0]
+        staged = [skews, outside, [0] * 4] if name == "offset" else [skews, [0] * 4, outside]
+        check(f"load refused for {name} {value}", judge_load(staged, 4)[1], False)
+    check("load refused for the skew projection", judge_load([[1677722, -1677722, -1677722, -1677722], edge, edge],
+                                                             4)[1], False)
+
 
 # ============================================================================
 # Correlators and window sums
@@ -329,6 +379,20 @@ def test_supervisor():
     decision = loop.decide(6, 6, frozen, measurement([1, 2, 3, 4]), True, refused)
     check("refused load changes nothing", (decision.action, loop.store), ("refused", held))
     check("refused load event", "LOAD_REFUSED" in decision.events, True)
+    bounded = Loop(4)
+    bounded.decide(0, 0, frozen, measurement([1, 2, 3, 4]), True, [[8, 0, 0, 0], [1, 2, 3, 4], [5, 6, 7, 8]])
+    kept = bounded.store.copy()
+    for name, staged in (("offset", [[0] * 4, [2**14, 0, 0, -(2**14)], [0] * 4]),
+                         ("gain", [[0] * 4, [0] * 4, [0, -(2**14) - 1, 0, 0]])):
+        snapshot = bounded.snapshot.copy()
+        decision = bounded.decide(7, 7, frozen, measurement([1, 2, 3, 4]), True, staged)
+        check(f"load with a {name} outside the inner half refused",
+              (decision.action, "LOAD_REFUSED" in decision.events, decision.changed, bounded.store, bounded.snapshot),
+              ("refused", True, False, kept, snapshot))
+    limit = [[0] * 4, [2**14 - 1, -(2**14), 2**14 - 1, -(2**14)], [-(2**14), 2**14 - 1, 0, 0]]
+    decision = bounded.decide(8, 8, frozen, measurement([1, 2, 3, 4]), True, limit)
+    check("load at the inner-half limit carried out", (decision.action, decision.bank.offset, decision.bank.gain),
+          ("load", limit[1], limit[2]))
     disabled = loop.decide(7, 7, settings(skew_enable=0, offset_enable=0, gain_enable=0, intervention=0),
                            measurement([100, 300, 200, 400]), False, NO_LOAD)
     check("all loops disabled", (disabled.action, disabled.changed), ("frozen", False))
@@ -822,7 +886,7 @@ def test_package():
 
 
 def main():
-    tests = [test_notation, test_capture_fill, test_formats, test_products, test_solver, test_offset_gain_loops,
+    tests = [test_notation, test_capture_fill, test_capture_clip, test_formats, test_products, test_solver, test_offset_gain_loops,
              test_projection, test_measure, test_supervisor, test_gear_steps, test_agreement, test_growth_consistency,
              test_rollback, test_register_legality,
              test_apb_timing, test_visibility,

@@ -6,6 +6,7 @@
 import argparse
 import sys
 import traceback
+from fractions import Fraction
 from multiprocessing import Pool
 from pathlib import Path
 
@@ -254,6 +255,33 @@ def test_shared_gear():
           "without shared_gear the gear leaves them alone")
 
 
+def test_clip_count():
+    codes = np.array([2047, 2046, 2046, 2044, -2048, -2047, -2047, 0x7C0, 0x7BF])
+    early = np.array([False, False, True, True, False, False, True, True, True])
+    unresolved = np.array([1, 1, 1, 1, 1, 1, 1, 6, 6])
+    marks = [bool(fm.clip_marks(code, flag, 12, u)) for code, flag, u in zip(codes, early, unresolved)]
+    ok = marks == [True, False, True, False, True, False, True, True, False]
+
+    # a tone far past full scale, halfway between the 2M phases of an odd multiple of fs/(2M), puts every sample
+    # of a window at a rail, the early-terminated ones at the positive rail included
+    m, n, log2_l = 8, 12, 10
+    length = 1 << log2_l
+    tone = Tone(Fraction(5, 2 * m), amplitude=100.0, phase=np.pi / (2 * m))
+    counts = {}
+    for clip_max in (m * length - 1, m * length):
+        loop = fm.CalibrationLoop(m, n, fm.LoopSettings(log2_l=log2_l, clip_max=clip_max, dexp_min=0), seed=2)
+        loop.window = 1
+        frames, code, flags, _, _, _ = loop.convert(tone)
+        inner = slice(loop.pad * m, (loop.pad + length) * m)
+        raised = int(np.sum(flags[inner] & (code[inner] > 0)))
+        measurement = loop.measure(tone)
+        counts[clip_max] = (measurement["clipped"], "CLIP" in loop.causes(measurement, loop.solve(measurement)))
+    ok &= raised > 0 and counts == {m * length - 1: (m * length, True), m * length: (m * length, False)}
+    check("clip_count M=8", ok, f"rail marks {marks}, {counts[m * length][0]} of {m * length} samples clipped in a "
+          f"window with {raised} early-terminated words at the positive rail, CLIP at CLIP_MAX = M*L - 1 and not at "
+          "M*L")
+
+
 # ============================================================================
 # Loop targets at short length
 # ============================================================================
@@ -391,7 +419,7 @@ def main():
     arguments = parser.parse_args()
     model_tests = [test_pseudo_inverse, test_ideal_filters, test_mitchell, test_quantization_sndr, test_noise_sndr,
                    test_window, test_skew_degradation, test_genie, test_schedule, test_loop_arithmetic,
-                   test_shared_gear, test_loop_sine, test_loop_stationary, test_loop_burst,
+                   test_shared_gear, test_clip_count, test_loop_sine, test_loop_stationary, test_loop_burst,
                    test_loop_stationary_offset, test_spur_coincident]
     package_tests = [lambda: test_package(arguments.package)]
     tests = {"all": model_tests + package_tests, "model": model_tests, "package": package_tests}[arguments.group]
