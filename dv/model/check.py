@@ -579,11 +579,14 @@ class Expectations:
     # Reads
     # ------------------------------------------------------------------------
 
-    def reads(self, register, first, last, mask=0xFFFFFFFF):
-        # end clock, index and value of every read of a register that ends in [first, last] with the masked bits known
+    def reads(self, register, first, last, mask=0xFFFFFFFF, index=None):
+        # end clock, index and value of every read of a register, or of one entry of an array, that ends in
+        # [first, last] with the masked bits known
         result = []
         for op, data, known in self.checker.observations:
             if op.write or op.target is None or op.target[0] != register or not first <= op.end <= last:
+                continue
+            if index is not None and op.target[1] != index:
                 continue
             if known & mask != mask:
                 continue
@@ -656,7 +659,7 @@ class Expectations:
     def judge_field(self, entry):
         first, last = self.span(entry)
         mask, minimum = entry["mask"], entry.get("min_reads", 1)
-        reads = self.reads(entry["register"], first, last, mask)
+        reads = self.reads(entry["register"], first, last, mask, entry.get("index"))
         if len(reads) < minimum:
             return False, f"{len(reads)} reads of {entry['register']} in clocks {first} to {last}, {minimum} needed"
         if entry.get("any"):
@@ -674,9 +677,11 @@ class Expectations:
         first, last = self.span(entry)
         shift, width = entry.get("shift", 0), entry.get("width", 32)
         mask = ((1 << width) - 1) << shift
-        values = [(value & mask) >> shift for _, _, value in self.reads(entry["register"], first, last, mask)]
+        values = [(value & mask) >> shift
+                  for _, _, value in self.reads(entry["register"], first, last, mask, entry.get("index"))]
         low, high = entry.get("min", 0), entry.get("max", 2**32 - 1)
-        name = entry.get("field", entry["register"])
+        name = entry.get("field", entry["register"] if entry.get("index") is None
+                         else f"{entry['register']}[{entry['index']}]")
         if not values:
             return False, f"no read of {name} in clocks {first} to {last}"
         outside = [value for value in values if not low <= value <= high]
