@@ -19,8 +19,7 @@ def build(m, n, seed):
     k = min(range(1, 2 * m, 2), key=lambda odd: abs(odd - 0.75 * m))
     scenario.play(Tone(Fraction(k, 2 * m), amplitude=100.0, phase=pi / (2 * m)))
 
-    # the period stays at its reset value, so the window can grow past it, and without skips no sample is
-    # early-terminated, which would take a positive word off the rail
+    # the period stays at its reset value, so the window can grow past it
     scenario.configure(log2_l=LOG2_L, log2_period=13 - scenario.lm, intervention=False, loops=True)
     scenario.write("CLIP_MAX", CLIP_MAX)
     window = scenario.window(0)
