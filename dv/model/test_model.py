@@ -886,8 +886,8 @@ def test_package():
 
 
 def main():
-    tests = [test_notation, test_capture_fill, test_capture_clip, test_formats, test_products, test_solver, test_offset_gain_loops,
-             test_projection, test_measure, test_supervisor, test_gear_steps, test_agreement, test_growth_consistency,
+    tests = [test_notation, test_capture_fill, test_capture_clip, test_formats, test_products, test_solver,
+             test_offset_gain_loops, test_projection, test_measure, test_supervisor, test_gear_steps, test_agreement, test_growth_consistency,
              test_rollback, test_register_legality,
              test_apb_timing, test_visibility,
              test_main_path, test_scenario, test_settings_change, test_package]
