@@ -109,13 +109,14 @@ def random_access(scenario, rng, clock):
     elif kind == "clear":
         scenario.write("CMD", word & ~0x1 | 0x2 if strobe & 1 else word, clock=clock, strobe=strobe)
 
-    # staged skews get only illegal words, so the host loads keep their outcome
+    # staged skews get only illegal words and staged offsets and gains stay in the inner half of their fields,
+    # so the host loads keep their outcome
     elif kind == "stage":
         name = pick(rng, ("STAGE_SKEW", "STAGE_OFS", "STAGE_GAIN"))
         width = ARRAYS[name][2]
         index = int(rng.integers(m))
         if legal and name != "STAGE_SKEW":
-            value = int(rng.integers(-(1 << (width - 1)), 1 << (width - 1))) & 0xFFFFFFFF
+            value = int(rng.integers(-(1 << (width - 2)), 1 << (width - 2))) & 0xFFFFFFFF
             scenario.write(name, value, index=index, clock=clock, strobe=strobe)
         else:
             scenario.write(name, word & ((1 << width) - 1) | 1 << (width - 1), index=index, clock=clock)
