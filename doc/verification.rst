@@ -98,9 +98,13 @@ Case                      Purpose
 ``loop_am_carriers``      The three-AM-carrier input, intervention on and off, interleaving spurs
 ``register_readback``     Every read-write register written and read back, every register and array read, a
                           window of 2^11 frames
-``store_limits``          Offsets and gains loaded at the top of their store range, updates held by saturation, then
-                          small steps that carry a bank value into its saturation
+``store_limits``          Loads at the top of the offset and gain fields and just outside their inner half refused,
+                          a load at the limits of the inner half from which both loops move, then one sub-ADC's
+                          offset and another's gain driven to the top of the store, where updates are held by
+                          saturation and halving steps carry the bank value into its saturation
 ``clip_long_window``      Every sample clipped through a window of 2^14 frames with CLIP_MAX at its largest value
+``clip_early_rail``       Every sample clipped with intervention on at L = 2^10 and CLIP_MAX at M*L - 1 and M*L, so
+                          counting the early-terminated rail words decides the rejection
 ========================  ===========================================================================================
 
 4 Unit tests and proofs
