@@ -5,7 +5,9 @@
 # Usage: draw_mutants.sh TABLE UNIT TEST CONTROL_COUNT DATA_COUNT FILE...
 # Lines are drawn with shuf from the unit's files. Each drawn line gets the
 # first operator of the fixed list below that occurs in it. Rows are only ever
-# appended, so earlier draws keep their identifiers.
+# appended, so earlier draws keep their identifiers. With DRAW_SINCE set to a
+# git revision, only lines added since that revision are candidates, so that
+# new logic gets its own share of faults.
 set -euo pipefail
 
 table=$1
@@ -32,13 +34,31 @@ mutate() {
   return 1
 }
 
+# line numbers of a file added since DRAW_SINCE, or every line without it
+added_lines() {
+  local file=$1
+  if [ -z "${DRAW_SINCE:-}" ]; then
+    seq 1 "$(wc -l < "$file")"
+    return
+  fi
+  git diff -U0 "$DRAW_SINCE" -- "$file" | awk '/^@@/ {
+    split($3, range, ",")
+    start = substr(range[1], 2)
+    count = (2 in range) ? range[2] : 1
+    for (i = 0; i < count; i++) print start + i
+  }'
+}
+
 candidates() {
   local class=$1 file line text kind
   shift
   for file in "$@"; do
+    declare -A wanted=()
+    for line in $(added_lines "$file"); do wanted[$line]=1; done
     line=0
     while IFS= read -r text; do
       line=$((line + 1))
+      [ -n "${wanted[$line]:-}" ] || continue
       [[ "$text" =~ ^[[:space:]]*(//|module|import|parameter|localparam|input|output|typedef|function|endfunction|\`) ]] && continue
       # elaboration-time width checks and loop bounds change no hardware or
       # only index past an array end
@@ -65,5 +85,5 @@ for class in control data; do
       "$(sed -E 's/^[[:space:]]+//' <<< "$old")" "$(sed -E 's/^[[:space:]]+//' <<< "$new")" \
       "$test_name" >> "$table"
     next_id=$((next_id + 1))
-  done < <(candidates "$class" "$@" | shuf -n "$count" --random-source=<(yes "sekondi-$unit-$class"))
+  done < <(candidates "$class" "$@" | shuf -n "$count" --random-source=<(yes "sekondi-$unit-$class${DRAW_SINCE:+-$DRAW_SINCE}"))
 done
