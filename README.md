@@ -231,12 +231,8 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   update sums to zero is bounded (depth 16) at M = 2, because at M = 4 it had not finished after 15 minutes. At other
   sizes that property is checked by a simulation assertion only. The store proofs take the supervisor's verdict one
   clock after the decision, as the specification times it, and the store checker asserts that timing in simulation.
-- A host load that puts any offset or gain at the edge of its store range holds every later update of that store
-  for as long as an entry wants to move outward, because an update that would saturate is held whole. The loop then
-  stands still and SAT_CNT counts every window (`store_limits`).
-- At N = 10 the offset store's range of 512 LSB equals full scale, so offsets loaded at its edge clip the whole
-  output.
-- Under full-scale clipping with intervention on, early-terminated words at the positive rail arrive below it, so
-  the clip count of a window stays under M * L and a CLIP_MAX near M * L does not reject it.
+- A sub-ADC whose own offset or gain error lies further from the mean than the half range that a load leaves drives
+  its entry to the edge of the store. Every later update of that store is then held whole for as long as the entry
+  wants to move outward, and SAT_CNT counts every such window (`store_limits`).
 - Recovery and removal of the reset tree, KLayout DRC and LVS have not been run on the unit layouts, and the whole
   block has not been laid out.
