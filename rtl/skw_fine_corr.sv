@@ -112,37 +112,6 @@ module skw_fine_corr
   // ==========================================================================
   // Tree depth and stage timing
   // ==========================================================================
-  // A tree deeper than FIR_LEVELS_MAX full adders leaves too little of the
-  // clock for its final add, so its sum and carry are registered first.
-  localparam int FIR_LEVELS_MAX = 6;
-
-  function automatic int csd_weight(input int value);
-    int rest;
-    int weight;
-    rest   = value;
-    weight = 0;
-    while (rest != 0) begin
-      if (rest[0]) begin
-        weight++;
-        rest = rest - (2 - (rest & 3));
-      end
-      rest = rest >>> 1;
-    end
-    return weight;
-  endfunction
-
-  function automatic int tree_levels(input int rows);
-    int count;
-    int levels;
-    count  = rows;
-    levels = 0;
-    while (count > 2) begin
-      count = 2 * (count / 3) + count % 3;
-      levels++;
-    end
-    return levels;
-  endfunction
-
   function automatic int first_rows();
     int rows;
     rows = 1;
