@@ -66,11 +66,19 @@ module skw_coarse_corr
   end
 
   // ==========================================================================
-  // Stage timing
+  // Tree depth and stage timing
   // ==========================================================================
+  function automatic int deriv_rows();
+    int rows;
+    rows = 1;
+    for (int k = 0; k < HALF; k++) rows += csd_weight(hc_coef(k));
+    return rows;
+  endfunction
+
   // verilog_format: off
+  localparam bit SPLIT          = tree_levels(deriv_rows()) > FIR_LEVELS_MAX;
   localparam int STAGE_PAIR     = AHEAD + 1;
-  localparam int STAGE_DERIV    = STAGE_PAIR + 1;
+  localparam int STAGE_DERIV    = STAGE_PAIR + 1 + int'(SPLIT);
   localparam int STAGE_PRODUCT  = STAGE_DERIV + 1;
   localparam int COARSE_LATENCY = STAGE_PRODUCT + 1;
   // verilog_format: on
@@ -168,8 +176,19 @@ module skw_coarse_corr
         .carry_o(deriv_carry)
     );
 
-    always_ff @(posedge clk_i) begin
-      deriv_q <= deriv_sum + deriv_carry;
+    if (SPLIT) begin : g_split
+      logic [C_W-1:0] deriv_sum_q;
+      logic [C_W-1:0] deriv_carry_q;
+
+      always_ff @(posedge clk_i) begin
+        deriv_sum_q   <= deriv_sum;
+        deriv_carry_q <= deriv_carry;
+        deriv_q       <= deriv_sum_q + deriv_carry_q;
+      end
+    end else begin : g_direct
+      always_ff @(posedge clk_i) begin
+        deriv_q <= deriv_sum + deriv_carry;
+      end
     end
 
     // product with tau1
