@@ -285,10 +285,11 @@ class MainPath:
                                                self.coefficient("gain", first, target))
             self.y_front = target
 
-        target = self.total if self.y_front == self.total else max(self.y_front - 4, self.yc_front)
+        hc = filters.coarse_half
+        target = self.total if self.y_front == self.total else max(self.y_front - hc, self.yc_front)
         if target > self.yc_front:
             first = self.yc_front
-            neighbours = self.padded(self.y, first - 4, target + 4)
+            neighbours = self.padded(self.y, first - hc, target + hc)
             coarse = np.convolve(neighbours, filters.coarse, mode="valid")
             self.yc[first:target] = self.y[first:target] - round_shift(
                 coarse * self.coefficient("tau1", first, target), filters.coarse_frac + 18)

@@ -145,6 +145,10 @@ class FilterSet:
     second_frac:   int
 
     @property
+    def coarse_half(self):
+        return (len(self.coarse) - 1) // 2
+
+    @property
     def first_half(self):
         return (len(self.first) - 1) // 2
 
@@ -160,6 +164,8 @@ def load_filters(m, n, path=None):
     parameters, functions = Parser(path.read_text()).package()
 
     coarse_taps = parameters["HC_TAPS"]
+    if coarse_taps % 2 != 1:
+        raise ValueError(f"coarse filter has an even tap count {coarse_taps}")
     coarse = np.array([functions["hc_coef"](k) for k in range(coarse_taps)], dtype=np.int64)
 
     def derivative(prefix):
@@ -173,6 +179,4 @@ def load_filters(m, n, path=None):
 
     first, first_frac = derivative("h1")
     second, second_frac = derivative("h2")
-    if coarse_taps != 9:
-        raise ValueError(f"coarse filter has {coarse_taps} taps, the specification's is 9")
     return FilterSet(coarse, parameters["HC_FRAC"], first, first_frac, second, second_frac)

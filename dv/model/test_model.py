@@ -601,7 +601,8 @@ def reference_path(x, tag, frame_table, tables, filters, m, n):
     for index in range(total):
         table, sub_adc = tables[frame_table[index // m]], tag[index]
         tau1 = round_shift(table.skew[sub_adc], 6)
-        coarse = sum(int(filters.coarse[k]) * padded(y, index + 4 - k) for k in range(9))
+        hc = filters.coarse_half
+        coarse = sum(int(filters.coarse[k]) * padded(y, index + hc - k) for k in range(len(filters.coarse)))
         yc.append(y[index] - round_shift(coarse * tau1, filters.coarse_frac + 18))
     h1, h2 = filters.first_half, filters.second_half
     for index in range(total):
