@@ -103,7 +103,7 @@ The table below lists the findings of the first review.
      - ``make synth`` timing at M = 2 and 16 with N = 12 and at M = 16 with N = 14. The latency check of
        ``make test`` covers the extra stage.
    * - R11
-     - At M = 2 the first measured frame's fine taps reach 6 frames back and their coarse taps 2 more, so frames
+     - At M = 2 the first measured frame's fine taps reach 6 frames back and their coarse taps 4 more, so frames
        corrected with the old bank entered a measured output.
      - Low
      - The swap frame lies 16 frames before the next window start, beyond the combined filter span (Section 8.1).

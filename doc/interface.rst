@@ -274,11 +274,18 @@ With o and g the coefficients of the sample's tag::
 6.4 Coarse correction
 ---------------------
 
-The coarse differentiator hc has 9 antisymmetric taps ``hc[k]`` with HC_FRAC fraction bits from the filter package
-``skw_filter_pkg``. Tap k multiplies the sample 4 - k positions ahead, so with tau1 of the sample's tag::
+The coarse differentiator hc has 17 antisymmetric taps ``hc[k]`` of 8 bits with HC_FRAC = 7 fraction bits from the
+filter package ``skw_filter_pkg``. Tap k multiplies the sample 8 - k positions ahead, so with tau1 of the sample's
+tag::
 
-    c[n]  = sum over k of hc[k] * y[n + 4 - k]
+    c[n]  = sum over k of hc[k] * y[n + 8 - k]
     yc[n] = y[n] - round(c[n] * tau1, HC_FRAC + 18)
+
+The magnitude error ``|jw - Hc(w)|`` of its frequency response is at most 0.0725 for ``|w| <= 0.88 pi``. This bound
+is the least, over the supported configurations, of ``sqrt(3/2) 2^N xi_1^2 / pi``, where ``xi_1`` is the
+first-derivative bound of the skew paper's equation (31) at sigma_tau = 0.01 Ts and a yield of 0.98. It holds the
+distortion that the coarse stage leaves in the output (the skew paper, Appendix B) below the quantization noise for
+that yield. One filter serves every configuration.
 
 6.5 Fine correction
 -------------------
@@ -331,8 +338,8 @@ gives the latency of each built configuration.
 ========  =======
 (16, 12)  20
 (8, 12)   21
-(4, 12)   22
-(2, 12)   26
+(4, 12)   23
+(2, 12)   28
 (16, 10)  19
 (16, 14)  20
 ========  =======

@@ -10,6 +10,9 @@ package skw_filter_pkg;
   // Estimation and Correction Technique for Time-Interleaved ADCs" at sigma_tau = 0.01 Ts,
   // eta = 0.98 and beta = 0.88, for every supported pair of m sub-ADCs and n bits
 
+  // The coarse filter meets |nu_c(w)| <= 0.0725 up to beta pi, the least over those pairs of
+  // sqrt(3/2) 2^n xi_1^2 / pi, which holds the distortion of its equation (50) below the quantization noise
+
   // The constants are read by the correction units, so lint of the package alone sees them unused
   // verilator lint_off UNUSEDPARAM
 
@@ -17,21 +20,29 @@ package skw_filter_pkg;
   // Coarse first-derivative filter
   // ==========================================================================
 
-  localparam int HC_TAPS = 9;
-  localparam int HC_FRAC = 3;
-  localparam int HC_WIDTH = 4;
+  localparam int HC_TAPS = 17;
+  localparam int HC_FRAC = 7;
+  localparam int HC_WIDTH = 8;
 
   function automatic int hc_coef(input int k);
     case (k)
-      0:       return -1;
-      1:       return 2;
-      2:       return -3;
-      3:       return 7;
-      4:       return 0;
-      5:       return -7;
-      6:       return 3;
-      7:       return -2;
-      8:       return 1;
+      0:       return -5;
+      1:       return 7;
+      2:       return -12;
+      3:       return 16;
+      4:       return -24;
+      5:       return 36;
+      6:       return -60;
+      7:       return 126;
+      8:       return 0;
+      9:       return -126;
+      10:      return 60;
+      11:      return -36;
+      12:      return 24;
+      13:      return -16;
+      14:      return 12;
+      15:      return -7;
+      16:      return 5;
       default: return 0;
     endcase
   endfunction

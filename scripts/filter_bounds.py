@@ -19,7 +19,7 @@ CHECK_DFT_SIZE = 16384
 
 
 # ============================================================================
-# Bounds of the skew paper, equations (31) and (33)
+# Bounds of the skew paper, equations (31) and (33), and of the coarse filter
 # ============================================================================
 
 # The skew paper is "A High-Precision Time Skew Estimation and Correction Technique for
@@ -46,6 +46,18 @@ def second_bound(m, n, first_error, kappa_m):
     headroom = np.maximum(xi_1**2 - np.asarray(first_error) ** 2, 0.0)
     scale = 2.0**n * SIGMA_TAU**2 * (1.0 - 1.0 / m) * xi_1 * np.sqrt(3.0 * kappa_m)
     return np.sqrt(8.0 * m * headroom) / scale
+
+
+def coarse_bound(m, n):
+    # The coarse stage leaves nu_c(w) tau_dot[n] theta[n] in the output, equation (50), where theta has at most
+    # pi^2 2^(2n-2) / 2 times the mean of tau_dot^2 as its power. Holding that below the quantization noise for a
+    # fraction eta of parts, with the quantile of equation (30), gives sqrt(3/2) 2^n xi_1^2 / pi.
+    return np.sqrt(1.5) * 2.0**n * first_bound(m, n) ** 2 / np.pi
+
+
+def coarse_design_bound():
+    # One coarse filter serves every configuration
+    return min(coarse_bound(m, n) for m, n in CONFIGURATIONS)
 
 
 # ============================================================================

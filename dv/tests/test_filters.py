@@ -13,7 +13,7 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "scripts"))
 sys.dont_write_bytecode = True
 
-from filter_bounds import CONFIGURATIONS, check_grid, first_bound, kappa, second_bound
+from filter_bounds import CONFIGURATIONS, check_grid, coarse_bound, first_bound, kappa, second_bound
 
 PACKAGE = ROOT / "rtl" / "skw_filter_pkg.sv"
 CHECK_COUNT = 2 + 2 * len(CONFIGURATIONS)
@@ -151,9 +151,6 @@ def read_filter(call, order, m, n):
 
 def check_package(parameters, call):
     faults = []
-    for name, value in (("HC_TAPS", 9), ("HC_WIDTH", 4)):
-        if parameters.get(name) != value:
-            faults.append(f"{name} is {parameters.get(name)}, not {value}")
     for order in (1, 2):
         longest = max(call(f"h{order}_taps", m, n) for m, n in CONFIGURATIONS)
         stated = parameters.get(f"H{order}_TAPS_MAX")
@@ -166,23 +163,26 @@ def check_package(parameters, call):
 
 
 def check_coarse(parameters, call, grid):
+    fields = {name: parameters.get(name) for name in ("HC_TAPS", "HC_FRAC", "HC_WIDTH")}
+    if None in fields.values():
+        raise PackageError(f"coarse parameters missing: {fields}")
+    taps, frac, width = fields["HC_TAPS"], fields["HC_FRAC"], fields["HC_WIDTH"]
+    if taps < 3 or taps % 2 == 0 or frac < 0 or not 2 <= width <= 32:
+        raise PackageError(f"L={taps} b={frac} W={width} not usable")
+    coefficients = [call("hc_coef", k) for k in range(taps)]
     faults = []
-    frac = parameters.get("HC_FRAC")
-    if frac is None or frac < 0:
-        raise PackageError("HC_FRAC missing")
-    taps = [call("hc_coef", k) for k in range(9)]
-    if taps[4] != 0 or any(taps[k] != -taps[8 - k] for k in range(4)):
-        faults.append(f"taps {taps} not antisymmetric with a zero centre")
-    if not fits(taps, 4):
-        faults.append(f"taps {taps} exceed 4 bits")
-
-    positive = grid[1:]
-    relative = magnitude_error(taps, frac, 1, positive) / positive
-    above = positive[relative >= 1.0] / np.pi
-    where = "nowhere"
-    if above.size:
-        where = f"at {above.size} points in w/pi {above[0]:.4f} .. {above[-1]:.4f}"
-    return faults, f"b={frac} taps {taps} worst |nu_c(w)|/w {relative.max():.4f}, |nu_c(w)| >= w {where}"
+    mirrored = all(coefficients[k] == -coefficients[taps - 1 - k] for k in range(taps // 2))
+    if coefficients[taps // 2] != 0 or not mirrored:
+        faults.append("not antisymmetric with a zero centre")
+    if not fits(coefficients, width):
+        faults.append(f"taps exceed {width} bits")
+    error = magnitude_error(coefficients, frac, 1, grid)
+    ratios = {(m, n): worst_ratio(error, coarse_bound(m, n)) for m, n in CONFIGURATIONS}
+    tightest = max(ratios, key=ratios.get)
+    if not ratios[tightest] <= 1.0:
+        faults.append("magnitude error above bound")
+    return faults, (f"L={taps} W={width} b={frac} worst error {error.max():.4f}, worst error/bound "
+                    f"{ratios[tightest]:.4f} at M={tightest[0]} N={tightest[1]}")
 
 
 def check_first(call, m, n, grid):
