@@ -73,12 +73,12 @@ the true coefficients. Every beat of these runs is bit-exact with the transactio
 
 | (M, N) | Latency (clocks) | SNDR after host load | SNDR after 20 loop windows | True-coefficient SNDR |
 | --- | --- | --- | --- | --- |
-| (16, 12) | 20 | 65.7 dB | 63.2 dB | 65.6 dB |
+| (16, 12) | 20 | 65.6 dB | 63.4 dB | 65.5 dB |
 | (8, 12) | 21 | 65.8 dB | 61.3 dB | 65.7 dB |
-| (4, 12) | 22 | 65.8 dB | 65.5 dB | 65.8 dB |
-| (2, 12) | 26 | 66.0 dB | 60.8 dB | 60.8 dB |
+| (4, 12) | 23 | 65.8 dB | 65.5 dB | 65.8 dB |
+| (2, 12) | 28 | 66.0 dB | 60.8 dB | 60.8 dB |
 | (16, 10) | 19 | 53.9 dB | 53.1 dB | 53.9 dB |
-| (16, 14) | 20 | 67.0 dB | 64.6 dB | 66.9 dB |
+| (16, 14) | 20 | 67.0 dB | 64.4 dB | 66.9 dB |
 
 The loop targets of the requirements are measured at full length (L = 2^13, register reset values) by
 `make targets` in two parts. `make targets-rtl` runs a subset on the RTL with every beat, read and skip request
@@ -101,8 +101,8 @@ cores. The table below compares both with the targets.
 | Coefficient movement under silence and under clipping, M = 8 and 16 | 1 LSB over 50 windows | 0 LSB, every window rejected | not run |
 
 At L = 2^10 `make test` checks the same input classes at every configuration: the AM carriers at M = 2 reach
--64.4 dBc with intervention on and -10.4 dBc without (`loop_am_carriers`), and no coefficient moves over 50 silent
-and 50 clipped windows (`loop_still_long`). The pipeline latency is 19 to 26 clocks against at most 40, the same
+-64.3 dBc with intervention on and -10.4 dBc without (`loop_am_carriers`), and no coefficient moves over 50 silent
+and 50 clipped windows (`loop_still_long`). The pipeline latency is 19 to 28 clocks against at most 40, the same
 through skips (`make test`, table above).
 
 `make coverage` merges the line and user coverage of every top-level case at every configuration and of the register
@@ -139,6 +139,10 @@ update and the square sums of the offset and gain loops. The table below gives t
 | `skw_coef_store` | 7,423 | 41,178 | 38,578 |
 | `skw_coef_banks` | 1,524 | 12,118 | 12,118 |
 | `skw_regfile` | 4,724 | 15,423 | 15,487 |
+
+The synthesis and layout figures of `skw_coarse_corr` in this section were taken with the 9-tap coarse differentiator.
+Synthesized alone with the commands of `make unit-cells`, the unit grows with the 17-tap one from 8,151 to 12,436
+generic cells at (2, 12) and from 65,239 to 98,692 at (16, 12).
 
 Keeping the units as modules cost about 5% of cells against a flat run of the RTL before the last changes (416,290
 cells at (16, 12) and 74,351 at (2, 12), run outside `make synth`), where the worst setup slack was +325 ps and
@@ -179,18 +183,21 @@ beats, 19 APB accesses and the interrupt. The simulation has zero delay, and onl
 Every check that fails, every target not yet met and every feature not yet built is listed below. The tests named here
 stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are reported without failing the run.
 
-- The mean SNDR after 100 cycles at M = 16 on the RTL subset of `make targets-rtl` is 63.5 dB against 64.5 dB. The
-  two runs at 0.44 fs end at 56.5 and 58.8 dB. Their SNDR peaks near 61 dB around window 40 and then falls as the
-  skews walk to about 5e-4 Ts from the truth, and the floating-point model gives 59.4 and 60.0 dB on the same parts.
-  The subset, with a quarter of its runs at the band edge, weighs that tone more heavily than the nine tones of the
-  floating-point model (64.9 dB, met). Study runs of the transaction model found two causes. The skips cut the part
-  of the pair products and squares at twice the input frequency, which drifts slowly on each sub-ADC near 0.44 fs,
-  so its residue keeps its phase for tens of windows instead of averaging out (floating-point model with ideal
-  filters, 59.4 and 60.0 dB with intervention on against 65.2 and 64.3 dB with it off). The 9-tap coarse
-  differentiator is 33% in error at 0.44 fs (intervention off, 60.1 and 62.3 dB against 65.2 and 64.3 dB with an
-  ideal one). A 13-tap coarse differentiator raised the subset mean to 64.1 dB in the transaction model, and frame
-  weights tapered over 32 frames from each skip met 64.5 dB but broke the stationary-tone protection of the skip
-  periods. Neither is in the design.
+- The mean SNDR after 100 cycles at M = 16 on the RTL subset of `make targets-rtl` is 63.5 dB against 64.5 dB. The two
+  runs at 0.44 fs end at 56.5 and 58.8 dB. Their SNDR peaks near 61 dB around window 40 and then falls as the skews
+  walk to about 5e-4 Ts from the truth, and the floating-point model gives 59.4 and 60.0 dB on the same parts. The
+  subset, with a quarter of its runs at the band edge, weighs that tone more heavily than the nine tones of the
+  floating-point model (64.9 dB, met). These figures were taken with the 9-tap coarse differentiator, and
+  `make targets` has not been run with the 17-tap one. Study runs of the transaction model found two causes. The skips
+  cut the part of the pair products and squares at twice the input frequency, which drifts slowly on each sub-ADC near
+  0.44 fs, so its residue keeps its phase for tens of windows instead of averaging out (floating-point model with
+  ideal filters, 59.4 and 60.0 dB with intervention on against 65.2 and 64.3 dB with it off). The 9-tap coarse
+  differentiator was 33% in error at 0.44 fs. The 17-tap one of the specification, Section 6.4, is 2.5% in error
+  there. With it the floating-point model gives 65.0 dB at M = 16 and 65.5 dB at M = 8 at 0.44 fs with intervention
+  off (64.5 and 64.7 dB with an ideal coarse filter), and 61.6 and 63.3 dB with it on (60.0 and 63.9 dB), for one part
+  over 100 windows (`dv/model/loop_study.py sine --filters package`). Frame weights tapered over 32 frames from each
+  skip met 64.5 dB in the transaction model but broke the stationary-tone protection of the skip periods, and are not
+  in the design.
 - Convergence of a sinusoid to within 1 dB of its final SNDR takes 62 cycles at M = 8 on the RTL subset (the 0.44 fs
   runs, the others take 16 to 34) and 71 at M = 8 and 44 at M = 16 in the floating-point model, against 40 cycles.
   The first loop rules and the revised rules (dither, wider offset and gain stores, gear in the offset and gain
@@ -225,8 +232,6 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   windows and order a rollback. Such residues were not seen through the ports (the smallest was about 50 at M = 2).
 - A tone that is stationary at one rate and gives S <= 0 there rejects every window of that rate, so its history entry
   never becomes valid and every loop holds for as long as the tone plays.
-- `py_float_package` fails. Genie correction with the package filters at M = 16, N = 12 and 0.44 fs reaches 65.3 dB,
-  1.7 dB under the mismatch-free figure, where the check allows 1.5 dB. The 64.5 dB target is met there.
 - The capture proof runs at N = 8, because N = 12 did not converge within five minutes. The proof that the solver's
   update sums to zero is bounded (depth 16) at M = 2, because at M = 4 it had not finished after 15 minutes. At other
   sizes that property is checked by a simulation assertion only. The store proofs take the supervisor's verdict one
