@@ -140,9 +140,9 @@ update and the square sums of the offset and gain loops. The table below gives t
 | `skw_coef_banks` | 1,524 | 12,118 | 12,118 |
 | `skw_regfile` | 4,724 | 15,423 | 15,487 |
 
-The synthesis and layout figures of `skw_coarse_corr` in this section were taken with the 9-tap coarse differentiator.
-Synthesized alone with the commands of `make unit-cells`, the unit grows with the 17-tap one from 8,151 to 12,436
-generic cells at (2, 12) and from 65,239 to 98,692 at (16, 12).
+The `make synth` figures of `skw_coarse_corr` above were taken with the 9-tap coarse differentiator. Synthesized alone
+with the commands of `make unit-cells`, the unit grows with the 17-tap one from 8,151 to 12,436 generic cells at
+(2, 12) and from 65,239 to 98,692 at (16, 12). Its layout below is on the 17-tap filter.
 
 Keeping the units as modules cost about 5% of cells against a flat run of the RTL before the last changes (416,290
 cells at (16, 12) and 74,351 at (2, 12), run outside `make synth`), where the worst setup slack was +325 ps and
@@ -167,9 +167,9 @@ as it stands.
 | `skw_corr_bank` | 5,425 | 0 | 0 | +757 ps | +28 ps |
 | `skw_regfile` | 5,919 | 0 | 0 | +726 ps | +37 ps |
 | `skw_supervisor` | 7,311 | 0 | 0 | +618 ps | +36 ps |
-| `skw_coarse_corr` | 7,528 | 0 | 0 | +568 ps | +25 ps |
 | `skw_coef_store` | 7,932 | 0 | 0 | +528 ps | +33 ps |
 | `skw_solver` | 8,596 | 0 | 0 | +583 ps | +34 ps |
+| `skw_coarse_corr` | 10,403 | 0 | 0 | +557 ps | +24 ps |
 | `skw_og_cal` | 12,371 | 0 | 0 | +531 ps | +28 ps |
 | `skw_fine_corr` | 23,030 | 0 | 0 | +554 ps | +21 ps |
 
