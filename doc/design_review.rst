@@ -13,7 +13,8 @@ The architecture was reviewed before design work, independently of its writing a
 alone. Each finding below was shown with a concrete failing case, and the plan was changed as stated. A second review
 of the plan added the cases of Section 3, the review of the decisions taken after the main path was built added those
 of Section 4, the review of the rise run added those of Section 5, and the review of the starved-rate, REF, snapshot,
-clip and load rules added those of Section 6. The covering test or run is named by its make
+clip and load rules added those of Section 6, and the review of the 17-tap coarse differentiator added those of
+Section 7. The covering test or run is named by its make
 target and case. A finding whose covering test does not exist yet says so.
 
 2 First review
@@ -341,3 +342,51 @@ in the same way before the RTL followed it. The table below lists its cases.
      - Low
      - The load or rollback invalidates the entries after the window's own write (Section 9.7).
      - ``make test``: the supervisor unit test and ``loop_rollback``.
+
+7 Review of the coarse differentiator
+=====================================
+
+The 9-tap coarse differentiator was 33% in error at 0.88 pi and cost about 5 dB at 0.44 fs with intervention off, so
+it was redesigned with the method of the fine filters to 17 taps of 8 bits against a stated bound. The change was
+reviewed before it was merged. The table below lists its cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F1
+     - (16, 14), a tone at 0.84 to 0.88 pi on the 98th-percentile part. The coarse stage adds 0.22 to 0.24 of the
+       quantization noise while h1 uses up to 0.96 of its own bound, which gives the whole noise budget to the fine
+       stage, so the total reaches about 1.15 times the quantization noise.
+     - Medium
+     - None in this change. Splitting the budget needs a longer coarse filter and a tighter h1 at every N = 14
+       configuration. Listed among the known issues.
+     - Review study runs only.
+   * - F2
+     - The bound was called the least over the supported configurations, which the specification does not define,
+       and the least over the built ones is 0.0914.
+     - Low
+     - Section 6.4 names the twelve (M, N) pairs and the pair that sets the bound.
+     - ``make test``: ``py_filters``.
+   * - F3
+     - The tap values were only in the generated package, which both the model and the design read.
+     - Low
+     - Section 6.4 gives the taps.
+     - ``make test``: ``py_filters``.
+   * - F4
+     - The bound rests on the skew paper's Appendix B, which Section 1 did not cite, and the change of the paper's
+       9-tap filter was not stated.
+     - Low
+     - Section 1 cites Appendices A to C and Section 6.4 states the change.
+     - None needed.
+   * - F5
+     - The synthesis figures were taken with the 9-tap filter, and the coarse unit grows by about half.
+     - Low
+     - ``make pnr`` of ``skw_coarse_corr`` with the 17-tap filter passes with positive setup and hold. The
+       ``make synth`` table is re-run at release.
+     - ``make pnr`` and ``make synth``.

@@ -17,7 +17,7 @@ runs on one clock, ``clk_i``, whose frequency equals the conversion rate of one 
 flow), so the aggregate sample rate is M times the clock.
 
 The skew estimator and the two-stage Taylor correction follow "A High-Precision Time Skew Estimation and Correction
-Technique for Time-Interleaved ADCs" (the skew paper), Sections III to VII and Appendices A and C. The spur locations
+Technique for Time-Interleaved ADCs" (the skew paper), Sections III to VII and Appendices A to C. The spur locations
 and the sign of the correlation loop gain follow "Correlation-based sample-time error calibration" in IEICE
 Electronics Express (the IEICE letter), Sections 2 and 3.
 
@@ -275,17 +275,24 @@ With o and g the coefficients of the sample's tag::
 ---------------------
 
 The coarse differentiator hc has 17 antisymmetric taps ``hc[k]`` of 8 bits with HC_FRAC = 7 fraction bits from the
-filter package ``skw_filter_pkg``. Tap k multiplies the sample 8 - k positions ahead, so with tau1 of the sample's
-tag::
+filter package ``skw_filter_pkg``. The table below gives taps 0 to 8, and ``hc[16 - k] = -hc[k]``.
+
+==========  ====  ===  ===  ===  ===  ===  ===  ===  ===
+k           0     1    2    3    4    5    6    7    8
+hc[k]       -5    7    -12  16   -24  36   -60  126  0
+==========  ====  ===  ===  ===  ===  ===  ===  ===  ===
+
+Tap k multiplies the sample 8 - k positions ahead, so with tau1 of the sample's tag::
 
     c[n]  = sum over k of hc[k] * y[n + 8 - k]
     yc[n] = y[n] - round(c[n] * tau1, HC_FRAC + 18)
 
-The magnitude error ``|jw - Hc(w)|`` of its frequency response is at most 0.0725 for ``|w| <= 0.88 pi``. This bound
-is the least, over the supported configurations, of ``sqrt(3/2) 2^N xi_1^2 / pi``, where ``xi_1`` is the
-first-derivative bound of the skew paper's equation (31) at sigma_tau = 0.01 Ts and a yield of 0.98. It holds the
-distortion that the coarse stage leaves in the output (the skew paper, Appendix B) below the quantization noise for
-that yield. One filter serves every configuration.
+The magnitude error ``|jw - Hc(w)|`` of its frequency response is at most 0.0725 for ``|w| <= 0.88 pi``. This is the
+least of ``sqrt(3/2) 2^N xi_1^2 / pi`` over M of 2, 4, 8 and 16 and N of 10, 12 and 14, where ``xi_1`` is the
+first-derivative bound of the skew paper's equation (31) at sigma_tau = 0.01 Ts and a yield of 0.98, and the least
+is that of (4, 14). It holds the distortion that the coarse stage alone leaves in the output (the skew paper, Appendix B) below
+the quantization noise for that yield. One filter serves every configuration. The skew paper's experiments use a
+9-tap coarse filter of 4-bit taps, whose magnitude error reaches 33% at 0.88 pi against 2.5% for this one.
 
 6.5 Fine correction
 -------------------
