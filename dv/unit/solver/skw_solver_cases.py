@@ -12,7 +12,7 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, STORE_WIDTH, bank_value, clog2, direction,
-                             gain_update, in_range, offset_update, project_skews, pseudo_inverse_matrix, saturate,
+                             gain_update, in_range, judge_load, offset_update, pseudo_inverse_matrix, saturate,
                              signed_shift, solve_skew, store_value, tau_first, tau_second)
 
 UPDATE_WIDTH        = 24
@@ -216,7 +216,7 @@ def window_cases(m, n, windows, seed):
         outcome = {"load_done": False, "load_refused": False, "written": False, "applied": False}
 
         if load_pending:
-            projected, legal = project_skews(staged[0], m)
+            projected, legal = judge_load(staged, m)
             if legal:
                 store = {"skew": projected, "offset": [store_value(o) for o in staged[1]],
                          "gain": [store_value(g) for g in staged[2]]}
