@@ -302,6 +302,16 @@ class LoopSettings:
     With every switch at False or 0 the offset and gain stores have no extra fraction bits, their shifts ignore the
     gear, the gear steps every GEAR_RUN counted windows, growth needs no two-sided residue agreement, every growth
     window clears the gear, no rise run orders a rollback, and the skip phase is PHASE in every window.
+
+    Proposed rules, off at their defaults: rate_count 2 cycles the skip period through PERIOD and PERIOD/2 only;
+    sign_gear raises the gear on windows whose direction product with the last applied window is not positive
+    (every GEAR_RUN << gear of them) and lowers it after gear_down_run consecutive positive ones; hold_limit > 0 leaves
+    a rate out of the agreement check once that many of its windows in a row were rejected; ref_fraction_bits gives
+    REF that many fraction bits; steady_rise counts every window with RES > REF and a positive direction product as a
+    rise window and orders the rollback on ROLL_RUN << 1 of them (steady_rise 2: only at gear 0);
+    own_gears gives the offset and gain loops gears of their own, driven the same way by the count of entries whose
+    update keeps its sign from the last applied update of that loop, up to side_gear_max; jump_gear > 0 withholds
+    the skew update of a jump that is not a growth window and raises the gear by that many steps.
     """
 
     log2_l:              int  = 13
@@ -332,6 +342,15 @@ class LoopSettings:
     rollback_drops_gear: bool = True
     phase_dither:        bool = True
     rise_rollback:       bool = True
+    rate_count:          int  = 3
+    sign_gear:           bool = False
+    gear_down_run:       int  = 2
+    hold_limit:          int  = 0
+    ref_fraction_bits:   int  = 0
+    steady_rise:         bool = False
+    own_gears:           bool = False
+    jump_gear:           int  = 0
+    side_gear_max:       int  = 10
 
 
 class SkipSchedule:
@@ -344,13 +363,14 @@ class SkipSchedule:
         self.phase = settings.phase
         self.enabled = settings.intervention
         self.dither = settings.phase_dither
+        self.rates = settings.rate_count
         self.states = [DITHER_SEED]
 
     def window_start(self, window):
         return FIRST_WINDOW_FRAME + window * self.span
 
     def period(self, window):
-        return 1 << (self.log2_period - np.asarray(window) % RATES)
+        return 1 << (self.log2_period - np.asarray(window) % self.rates)
 
     def window_phase(self, window):
         """PHASE, plus the dither state of the window when dithering."""
@@ -431,7 +451,9 @@ class CalibrationLoop:
         self.window = 0
         self.store = {name: np.zeros(m, np.int64) for name in LOOPS}
         self.snapshot = {name: values.copy() for name, values in self.store.items()}
-        self.history = [None] * RATES
+        self.rates = self.settings.rate_count
+        self.history = [None] * self.rates
+        self.misses = [0] * self.rates
         self.records = []
         self.previous_residue = np.zeros(m, np.int64)
         self.restart_supervisor()
@@ -439,6 +461,8 @@ class CalibrationLoop:
     def restart_supervisor(self):
         self.reference, self.reference_valid = 0, False
         self.good_run = self.growth_run = self.rise_run = self.gear_run = self.gear = 0
+        self.agree_run = 0
+        self.side_gears = {name: {"gear": 0, "run": 0, "agree": 0, "signs": None} for name in ("offset", "gain")}
 
     # ------------------------------------------------------------------------
     # Measurement
@@ -506,10 +530,12 @@ class CalibrationLoop:
         # offset and gain updates
         log2_l, extra = s.log2_l, s.store_extra_bits
         gear = self.gear if s.shared_gear else 0
-        first = shift_right(measurement["first_sums"], log2_l + lm + s.offset_shift + gear - 6 - extra)
+        offset_gear = self.side_gears["offset"]["gear"] if s.own_gears else gear
+        gain_gear = self.side_gears["gain"]["gear"] if s.own_gears else gear
+        first = shift_right(measurement["first_sums"], log2_l + lm + s.offset_shift + offset_gear - 6 - extra)
         power = clog2(int(np.sum(measurement["second_sums"]))) - log2_l - lm
         second = shift_right(measurement["second_sums"],
-                             log2_l + lm + s.gain_shift + gear + power + 1 - 16 - extra)
+                             log2_l + lm + s.gain_shift + gain_gear + power + 1 - 16 - extra)
         solution.update(offset=m * first - first.sum(), gain=second.sum() - m * second, power=power)
         return solution
 
@@ -537,9 +563,14 @@ class CalibrationLoop:
         names = list(norms) + ["consistent"]
         if not self.settings.intervention:
             return {name: True for name in names}
-        others = [self.history[(rate + step) % RATES] for step in (1, 2)]
-        if any(other is None for other in others):
-            return {name: False for name in names}
+        limit = self.settings.hold_limit
+        others = []
+        for step in range(1, self.rates):
+            other = (rate + step) % self.rates
+            if self.history[other] is not None:
+                others.append(self.history[other])
+            elif not limit or self.misses[other] < limit:
+                return {name: False for name in names}
         shift = self.settings.agree_shift
         result = {name: all(norms[name] <= other[name] << shift for other in others) for name in norms}
         result["consistent"] = result["skew"] and all(other["skew"] <= norms["skew"] << shift for other in others)
@@ -552,38 +583,114 @@ class CalibrationLoop:
     def watch(self, residue, rho, consistent):
         """Supervisor steps for a window whose skew update is applied; returns (snapshot, rollback, growth)."""
         s = self.settings
+        fraction = s.ref_fraction_bits
         previous, self.previous_residue = self.previous_residue, rho
+        scaled = residue << fraction
         if not self.reference_valid:
-            self.reference, self.reference_valid = residue, True
+            self.reference, self.reference_valid = scaled, True
             return False, False, False
         reference = self.reference
-        jump = residue > reference << s.growth_shift
+        jump = scaled > reference << s.growth_shift
         direction = int(np.sum(saturate16(rho) * saturate16(previous))) > 0
         growth = jump and direction and (consistent or not s.consistent_growth)
         if jump and not growth:
-            self.reference, self.good_run, self.growth_run, self.rise_run = residue, 0, 0, 0
+            self.reference, self.good_run, self.growth_run, self.rise_run = scaled, 0, 0, 0
+            if s.jump_gear:
+                self.gear = min(self.gear + s.jump_gear, s.skew_shift_max - s.skew_shift)
+                self.gear_run = 0
+                self.jump_hold = True
             return False, False, False
 
-        rise = s.rise_rollback and residue > reference + (reference >> 1) and direction
+        if s.steady_rise:
+            rise = scaled > reference and direction
+        else:
+            rise = s.rise_rollback and scaled > reference + (reference >> 1) and direction
         snapshot = rollback = False
-        self.good_run = self.good_run + 1 if residue <= 2 * reference and not rise else 0
+        self.good_run = self.good_run + 1 if scaled <= 2 * reference and not rise else 0
         if self.good_run >= s.snap_run:
             snapshot, self.good_run = True, 0
         self.growth_run = self.growth_run + 1 if growth else 0
         self.rise_run = self.rise_run + 1 if rise else 0
-        if self.growth_run >= s.roll_run or self.rise_run >= s.roll_run << 1:
+        rise_limit = self.rise_run >= s.roll_run << 1 and (self.gear == 0 or s.steady_rise != 2)
+        if self.growth_run >= s.roll_run or rise_limit:
             rollback, self.growth_run, self.rise_run = True, 0, 0
-        if growth:
+        if s.sign_gear == 2:
+            self.rise_gear_step(direction, rise, growth, scaled >= reference)
+        elif s.sign_gear:
+            self.sign_gear_step(direction, growth)
+        elif growth:
             if not s.rollback_drops_gear:
                 self.gear = self.gear_run = 0
-        elif residue >= reference:
+        elif scaled >= reference:
             self.gear_run += 1
             if self.gear_run >= s.gear_run << (self.gear if s.doubling_gear else 0):
                 self.gear_run = 0
                 if s.skew_shift + self.gear < s.skew_shift_max:
                     self.gear += 1
-        self.reference = reference + ((residue - reference) >> s.ref_shift)
+        self.reference = reference + ((scaled - reference) >> s.ref_shift)
         return snapshot, rollback, growth
+
+    def side_gear_step(self, name, update):
+        """Gear of the offset or gain loop from the signs of its applied update against the last one."""
+        s, state = self.settings, self.side_gears[name]
+        signs = np.sign(update).astype(np.int64)
+        previous, state["signs"] = state["signs"], signs
+        if previous is None:
+            return
+        if int(np.sum(signs * previous)) > 0:
+            state["agree"] += 1
+            if state["agree"] >= s.gear_down_run:
+                state["agree"] = 0
+                if state["gear"] > 0:
+                    state["gear"] -= 1
+                    state["run"] = 0
+            return
+        state["agree"] = 0
+        state["run"] += 1
+        if state["run"] >= s.gear_run << (state["gear"] if s.doubling_gear else 0):
+            state["run"] = 0
+            if state["gear"] < s.side_gear_max:
+                state["gear"] += 1
+
+    def rise_gear_step(self, direction, rise, growth, not_falling):
+        """Gear that rises on sign changes and on residues that stop falling, and falls through rise runs."""
+        s = self.settings
+        if growth:
+            return
+        if rise:
+            self.agree_run += 1
+            if self.agree_run >= s.gear_down_run:
+                self.agree_run = 0
+                if self.gear > 0:
+                    self.gear -= 1
+                    self.gear_run = 0
+            return
+        self.agree_run = 0
+        if direction and not not_falling:
+            return
+        self.gear_run += 1
+        if self.gear_run >= s.gear_run << (self.gear if s.doubling_gear else 0):
+            self.gear_run = 0
+            if s.skew_shift + self.gear < s.skew_shift_max:
+                self.gear += 1
+
+    def sign_gear_step(self, direction, growth):
+        """Gear from the direction product: consistent directions lower it, sign changes raise it."""
+        s = self.settings
+        if direction:
+            self.agree_run += 1
+            if self.agree_run >= s.gear_down_run:
+                self.agree_run = 0
+                if self.gear > 0:
+                    self.gear -= 1
+                    self.gear_run = 0
+            return
+        self.agree_run = 0
+        self.gear_run += 1
+        if self.gear_run >= s.gear_run << (self.gear if s.doubling_gear else 0):
+            self.gear_run = 0
+            if s.skew_shift + self.gear < s.skew_shift_max:
+                self.gear += 1
 
     # ------------------------------------------------------------------------
     # One window
@@ -591,11 +698,13 @@ class CalibrationLoop:
 
     def step(self, source, metrics=True):
         s = self.settings
-        rate = self.window % RATES
+        rate = self.window % self.rates
         measurement = self.measure(source)
         solution = self.solve(measurement)
-        causes = self.causes(measurement, solution)
+        causes = self.causes(measurement, solution) + list(self.forced_causes(rate))
+        self.misses[rate] = self.misses[rate] + 1 if causes else 0
         figures = {"window": self.window, "rate": rate, "accepted": not causes, "causes": causes, "gear": self.gear,
+                   "offset_gear": self.side_gears["offset"]["gear"], "gain_gear": self.side_gears["gain"]["gear"],
                    "k": solution["k"], "residue": solution["residue"], "reference": self.reference, "held": [],
                    "saturated": [], "applied": [], "snapshot": False, "rollback": False, "growth": False}
 
@@ -621,19 +730,27 @@ class CalibrationLoop:
 
             rollback = False
             if "skew" in pending:
+                self.jump_hold = False
                 snapshot, rollback, figures["growth"] = self.watch(solution["residue"], solution["rho"],
                                                                    agree["consistent"])
+                if self.jump_hold:
+                    del pending["skew"]
+                    figures["held"].append("skew")
                 if snapshot:
                     self.snapshot = {name: values.copy() for name, values in self.store.items()}
                     figures["snapshot"] = True
             if rollback:
                 self.store = {name: values.copy() for name, values in self.snapshot.items()}
                 self.restart_supervisor()
-                self.history = [None] * RATES
+                self.history = [None] * self.rates
                 figures["rollback"] = True
             else:
                 self.store.update(pending)
                 figures["applied"] = sorted(pending)
+                if s.own_gears:
+                    for name in ("offset", "gain"):
+                        if name in pending:
+                            self.side_gear_step(name, solution[name])
 
         if metrics:
             figures.update(self.metrics(source, measurement["output"], measurement["frames"]))
@@ -641,6 +758,10 @@ class CalibrationLoop:
         self.records.append(figures)
         self.window += 1
         return figures
+
+    def forced_causes(self, rate):
+        """Reject causes injected by a study, a set of rates whose windows are rejected as DERIVATIVE."""
+        return ["DERIVATIVE"] if rate in getattr(self, "starved_rates", ()) else []
 
     def run(self, signal, windows, measure_every=1):
         """Runs windows with signal, or signal(window) when it is a function; returns their figures."""

@@ -12,7 +12,7 @@ from multiprocessing import Pool
 import numpy as np
 
 import float_model as fm
-from stimulus import LowpassNoise, Tone
+from stimulus import LowpassNoise, SkewDrift, Tone
 
 SINE_AMPLITUDE = 0.891
 NOISE_RMS      = 0.2
@@ -24,10 +24,19 @@ CHANGE_FREQ    = 0.2871
 C2_AMPLITUDE   = 0.1
 C2_WINDOWS     = 50
 C2_UNITS       = np.linspace(-2, 2, 17)
+CLASS_LEAD     = 150
+CLASS_WINDOWS  = 30
+GROWTH_LEAD    = 150
+GROWTH_SIZE    = 2e-3
+GROWTH_WINDOWS = 40
+GROWTH_FACTORS = (1.02, 1.05, 1.1, 1.2)
 
 # plain gear steps, narrow offset and gain stores, no phase dither, for comparison runs
 BASELINE = {"skew_shift_max": 9, "gear_run": 8, "ref_shift": 3, "store_extra_bits": 0, "shared_gear": 0,
             "doubling_gear": 0, "consistent_growth": 0, "rollback_drops_gear": 0, "phase_dither": 0}
+
+# proposed rules: two skip rates, a gear raise on a jump, bounded hold, REF fraction bits, steady rise
+PROPOSED = {"rate_count": 2, "jump_gear": 4, "hold_limit": 2, "ref_fraction_bits": 8, "steady_rise": 1}
 
 
 def band_tones(count):
@@ -152,12 +161,12 @@ def c2_run(job):
             "gear_min": min(entry["gear"] for entry in history)}
 
 
-def c2_sweep(pool, m, seed, lead, fields):
+def c2_sweep(pool, m, seed, lead, fields, units=C2_UNITS):
     """Rows of the C2 sweep at PERIOD = L/M and L/(2M), and the converged spread of each."""
     results = []
     for log2_period in (13 - fm.clog2(m), 12 - fm.clog2(m)):
         loop, spread = converged_loop(m, seed, log2_period, lead, fields)
-        jobs = [(copy.deepcopy(loop), k, units) for k in range(1, m // 2 + 1) if k / m <= 0.44 for units in C2_UNITS]
+        jobs = [(copy.deepcopy(loop), k, units) for k in range(1, m // 2 + 1) if k / m <= 0.44 for units in units]
         results.append((1 << log2_period, loop.gear, spread, pool.map(c2_run, jobs)))
     return results
 
@@ -165,6 +174,70 @@ def c2_sweep(pool, m, seed, lead, fields):
 def c2_failed(row, spread):
     return (row["offset_lsb"] > 1 or row["gain_lsb"] > 1 or row["skew_error"] > spread
             or row["spur_end_dbc"] > row["spur_start_dbc"] + 1)
+
+
+def class_change_run(job):
+    """A converged loop whose input changes from a tone to wideband noise or back; largest skew throw after it.
+
+    The throw is the largest distance of any skew from its true value in the windows after the change, beside the
+    largest distance over the last 20 windows before it.
+    """
+    m, seed, log2_l, first, fields = job
+    loop = fm.CalibrationLoop(m, 12, fm.LoopSettings(log2_l=log2_l, **fields), seed=seed)
+    truth = loop.array.skew - loop.array.skew.mean()
+    tone, noise = Tone(CHANGE_FREQ, SINE_AMPLITUDE, 0.3), noise_source(m, seed)
+    sources = (tone, noise) if first == "tone" else (noise, tone)
+
+    def source(part):
+        chosen = sources[part]
+        return chosen if isinstance(chosen, Tone) else chosen(loop.window)
+
+    spread = 0.0
+    for window in range(CLASS_LEAD):
+        loop.step(source(0), metrics=False)
+        if window >= CLASS_LEAD - 20:
+            spread = max(spread, float(np.max(np.abs(loop.applied()[0] - truth))))
+    gear = loop.gear
+    throw = 0.0
+    for _ in range(CLASS_WINDOWS):
+        loop.step(source(1), metrics=False)
+        throw = max(throw, float(np.max(np.abs(loop.applied()[0] - truth))))
+    return {"m": m, "seed": seed, "log2_l": log2_l, "first": first, "gear": gear, "spread": spread, "throw": throw,
+            "gear_after": loop.gear, "rollbacks": sum(entry["rollback"] for entry in loop.records)}
+
+
+def starvation_run(job):
+    """Every window of one rate rejected while a sinusoid plays from reset; applied updates and skew error."""
+    m, seed, rate, windows, fields = job
+    loop = fm.CalibrationLoop(m, 12, fm.LoopSettings(**fields), seed=seed)
+    loop.starved_rates = {rate}
+    loop.run(Tone(CHANGE_FREQ, SINE_AMPLITUDE, 0.3), windows, measure_every=windows)
+    last = loop.records[-1]
+    return {"m": m, "seed": seed, "rate": rate, "applied": sum("skew" in entry["applied"] for entry in loop.records),
+            "skew_rms": last["skew_rms"], "offset_rms": last["offset_rms"], "sndr_db": last["sndr_db"]}
+
+
+def growth_run(job):
+    """From a converged loop, input skews that grow by a factor per window; rollbacks and snapshots taken.
+
+    The snapshot error is the distance of the last snapshot's skews from the skews in effect when the growth
+    started, so a snapshot taken from the growth shows as an error of the order of the grown skews.
+    """
+    m, seed, factor, fields = job
+    loop = fm.CalibrationLoop(m, 12, fm.LoopSettings(**fields), seed=seed)
+    tone = Tone(CHANGE_FREQ, SINE_AMPLITUDE, 0.3)
+    loop.run(tone, GROWTH_LEAD, measure_every=GROWTH_LEAD)
+    start = loop.schedule.window_start(loop.window)
+    pattern = np.random.default_rng([seed, 7]).normal(0, 1, m)
+    pattern = (pattern - pattern.mean()) / np.std(pattern)
+    drift = SkewDrift(tone, m, start, pattern, GROWTH_SIZE, factor, loop.schedule.span)
+    base = loop.applied()[0].copy()
+    history = loop.run(drift, GROWTH_WINDOWS, measure_every=GROWTH_WINDOWS)
+    rollbacks = [entry["window"] - history[0]["window"] for entry in history if entry["rollback"]]
+    snapshots = [entry["window"] - history[0]["window"] for entry in history if entry["snapshot"]]
+    error = float(np.max(np.abs(fm.store_coefficients(loop.snapshot["skew"])[0] - base)))
+    return {"m": m, "seed": seed, "factor": factor, "rollbacks": rollbacks, "snapshots": snapshots,
+            "snapshot_error": error, "gear_end": loop.gear}
 
 
 # ============================================================================
@@ -227,7 +300,8 @@ def report_c2(pool, args, fields):
     print(f"{'M':>3} {'PERIOD':>6} {'k':>2} {'u':>5} {'ofs LSB':>7} {'gain LSB':>8} {'skew err':>8} {'spur 1':>7} "
           f"{'spur 50':>7} {'held':>4} {'gear':>4}")
     for m in args.m:
-        for period, gear, spread, rows in c2_sweep(pool, m, args.seeds[0], args.windows, fields):
+        units = np.linspace(-2, 2, args.c2_units)
+        for period, gear, spread, rows in c2_sweep(pool, m, args.seeds[0], args.windows, fields, units):
             print(f"M={m} PERIOD={period}: gear {gear}, converged skew spread {spread:.2e} Ts, "
                   f"{sum(c2_failed(row, spread) for row in rows)} of {len(rows)} tones marked *")
             for row in rows:
@@ -237,32 +311,66 @@ def report_c2(pool, args, fields):
                       f"{' *' if c2_failed(row, spread) else ''}")
 
 
+def report_change(pool, args, fields):
+    jobs = [(m, seed, log2_l, first, fields) for m in args.m for seed in args.seeds for log2_l in (10, 13)
+            for first in ("tone", "noise")]
+    print(f"Input class change after {CLASS_LEAD} windows, skew throw over the {CLASS_WINDOWS} windows after it")
+    print(f"{'M':>3} {'seed':>4} {'L':>3} {'change':>14} {'gear':>4} {'spread':>8} {'throw':>8} {'gear end':>8} "
+          f"{'rollback':>8}")
+    for row in pool.map(class_change_run, jobs):
+        change = f"{row['first']} to {'noise' if row['first'] == 'tone' else 'tone'}"
+        print(f"{row['m']:3d} {row['seed']:4d} {row['log2_l']:3d} {change:>14} {row['gear']:4d} {row['spread']:8.1e} "
+              f"{row['throw']:8.1e} {row['gear_after']:8d} {row['rollbacks']:8d}"
+              f"{' *' if row['throw'] > max(2 * row['spread'], 1e-3) else ''}")
+
+
+def report_starvation(pool, args, fields):
+    jobs = [(m, seed, rate, args.windows, fields) for m in args.m for seed in args.seeds for rate in (0, 1)]
+    print(f"A sinusoid from reset for {args.windows} windows with every window of one rate rejected")
+    for row in pool.map(starvation_run, jobs):
+        print(f"M={row['m']} seed {row['seed']} rate {row['rate']} starved: skew applied in {row['applied']} windows, "
+              f"skew rms {row['skew_rms']:.1e} Ts, offset rms {row['offset_rms']:.3f} LSB, SNDR {row['sndr_db']:.2f} dB")
+
+
+def report_growth(pool, args, fields):
+    jobs = [(m, seed, factor, fields) for m in args.m for seed in args.seeds for factor in GROWTH_FACTORS]
+    print(f"Input skews growing from {GROWTH_SIZE} Ts by a factor per window after {GROWTH_LEAD} windows")
+    for row in pool.map(growth_run, jobs):
+        print(f"M={row['m']} seed {row['seed']} growth {row['factor']}: rollbacks at {row['rollbacks']}, snapshots at "
+              f"{row['snapshots']}, last snapshot {row['snapshot_error']:.1e} Ts from the skews before the growth, "
+              f"gear {row['gear_end']} at the end")
+
+
 # ============================================================================
 # Main
 # ============================================================================
 
 def main():
     parser = argparse.ArgumentParser(description="Loop target runs of the floating-point model.")
-    parser.add_argument("study", choices=("sine", "noise", "burst", "stationary", "c2"))
+    parser.add_argument("study", choices=("sine", "noise", "burst", "stationary", "c2", "change", "starvation",
+                                          "growth"))
     parser.add_argument("--m", type=int, nargs="+", default=[8, 16])
     parser.add_argument("--seeds", type=int, nargs="+", default=[1])
     parser.add_argument("--windows", type=int, default=100)
     parser.add_argument("--tones", type=int, default=9)
     parser.add_argument("--filters", choices=("ideal", "package"), default="ideal")
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--c2-units", type=int, default=len(C2_UNITS), help="drift values of the C2 sweep")
+    parser.add_argument("--proposed", action="store_true", help="the proposed rule set of PROPOSED")
     parser.add_argument("--baseline", action="store_true",
                         help="SKEW_SHIFT_MAX 9, GEAR_RUN 8, REF_SHIFT 3 and every rule switch off")
     parser.add_argument("--set", nargs="*", default=[], metavar="FIELD=VALUE", help="LoopSettings fields")
     args = parser.parse_args()
     known = {field.name for field in dataclasses.fields(fm.LoopSettings)}
-    fields = dict(BASELINE) if args.baseline else {}
+    fields = dict(BASELINE) if args.baseline else dict(PROPOSED) if args.proposed else {}
     for item in args.set:
         name, value = item.split("=")
         if name not in known:
             parser.error(f"no LoopSettings field {name}")
         fields[name] = int(value)
     report = {"sine": report_sine, "noise": report_noise, "burst": report_burst, "stationary": report_stationary,
-              "c2": report_c2}[args.study]
+              "c2": report_c2, "change": report_change, "starvation": report_starvation,
+              "growth": report_growth}[args.study]
     with Pool(args.jobs) as pool:
         report(pool, args, fields)
     return 0
