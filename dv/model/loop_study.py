@@ -161,12 +161,12 @@ def c2_run(job):
             "gear_min": min(entry["gear"] for entry in history)}
 
 
-def c2_sweep(pool, m, seed, lead, fields, units=C2_UNITS):
+def c2_sweep(pool, m, seed, lead, fields, drifts=C2_UNITS):
     """Rows of the C2 sweep at PERIOD = L/M and L/(2M), and the converged spread of each."""
     results = []
     for log2_period in (13 - fm.clog2(m), 12 - fm.clog2(m)):
         loop, spread = converged_loop(m, seed, log2_period, lead, fields)
-        jobs = [(copy.deepcopy(loop), k, units) for k in range(1, m // 2 + 1) if k / m <= 0.44 for units in units]
+        jobs = [(copy.deepcopy(loop), k, units) for k in range(1, m // 2 + 1) if k / m <= 0.44 for units in drifts]
         results.append((1 << log2_period, loop.gear, spread, pool.map(c2_run, jobs)))
     return results
 
