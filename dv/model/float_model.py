@@ -306,7 +306,8 @@ class LoopSettings:
     Proposed rules, off at their defaults: rate_count 2 cycles the skip period through PERIOD and PERIOD/2 only;
     sign_gear raises the gear on windows whose direction product with the last applied window is not positive
     (every GEAR_RUN << gear of them) and lowers it after gear_down_run consecutive positive ones; hold_limit > 0 leaves
-    a rate out of the agreement check once that many of its windows in a row were rejected; ref_fraction_bits gives
+    a rate out of the agreement check once that many of its windows in a row were rejected, while another rate's
+    entry is valid; ref_fraction_bits gives
     REF that many fraction bits; steady_rise counts every window with RES > REF and a positive direction product as a
     rise window and orders the rollback on ROLL_RUN << 1 of them (steady_rise 2: only at gear 0);
     own_gears gives the offset and gain loops gears of their own, driven the same way by the count of entries whose
@@ -571,6 +572,8 @@ class CalibrationLoop:
                 others.append(self.history[other])
             elif not limit or self.misses[other] < limit:
                 return {name: False for name in names}
+        if not others:
+            return {name: False for name in names}
         shift = self.settings.agree_shift
         result = {name: all(norms[name] <= other[name] << shift for other in others) for name in norms}
         result["consistent"] = result["skew"] and all(other["skew"] <= norms["skew"] << shift for other in others)
