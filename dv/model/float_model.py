@@ -309,7 +309,8 @@ class LoopSettings:
     a rate out of the agreement check once that many of its windows in a row were rejected, while another rate's
     entry is valid; ref_fraction_bits gives
     REF that many fraction bits; steady_rise counts every window with RES > REF and a positive direction product as a
-    rise window and orders the rollback on ROLL_RUN << 1 of them (steady_rise 2: only at gear 0);
+    rise window and orders the rollback on ROLL_RUN << 1 of them (steady_rise 2: only at gear 0; steady_rise 3 keeps
+    the rollback rule and only stops such windows from counting toward a snapshot);
     own_gears gives the offset and gain loops gears of their own, driven the same way by the count of entries whose
     update keeps its sign from the last applied update of that loop, up to side_gear_max; jump_gear > 0 withholds
     the skew update of a jump that is not a growth window and raises the gear by that many steps.
@@ -604,12 +605,14 @@ class CalibrationLoop:
                 self.jump_hold = True
             return False, False, False
 
-        if s.steady_rise:
-            rise = scaled > reference and direction
+        climb = scaled > reference and direction
+        if s.steady_rise in (1, 2):
+            rise = climb
         else:
             rise = s.rise_rollback and scaled > reference + (reference >> 1) and direction
         snapshot = rollback = False
-        self.good_run = self.good_run + 1 if scaled <= 2 * reference and not rise else 0
+        blocked = climb if s.steady_rise == 3 else rise
+        self.good_run = self.good_run + 1 if scaled <= 2 * reference and not blocked else 0
         if self.good_run >= s.snap_run:
             snapshot, self.good_run = True, 0
         self.growth_run = self.growth_run + 1 if growth else 0
