@@ -35,8 +35,11 @@ GROWTH_FACTORS = (1.02, 1.05, 1.1, 1.2)
 BASELINE = {"skew_shift_max": 9, "gear_run": 8, "ref_shift": 3, "store_extra_bits": 0, "shared_gear": 0,
             "doubling_gear": 0, "consistent_growth": 0, "rollback_drops_gear": 0, "phase_dither": 0}
 
-# proposed rules: two skip rates, a gear raise on a jump, bounded hold, REF fraction bits, steady rise
-PROPOSED = {"rate_count": 2, "jump_gear": 4, "hold_limit": 2, "ref_fraction_bits": 8, "steady_rise": 1}
+# proposed rules: bounded agreement hold, REF fraction bits, climbing windows take no snapshot
+PROPOSED = {"hold_limit": 2, "ref_fraction_bits": 15, "steady_rise": 3}
+
+# two skip rates with a gear raise on a jump, for comparison; the C2 sweep fails with it
+TWO_RATES = {"rate_count": 2, "jump_gear": 4, "hold_limit": 2, "ref_fraction_bits": 8, "steady_rise": 1}
 
 
 def band_tones(count):
