@@ -20,6 +20,7 @@ WINDOW_GAP         = 256
 FIRST_WINDOW_FRAME = 64
 RATES              = 3
 RESIDUE_LIMIT      = 2**32 - 1
+MISS_LIMIT         = 15
 NORM_LIMIT         = 2**32 - 1
 SKEW_STORE_WIDTH   = 22
 OFFSET_BANK_WIDTH  = 16
@@ -299,21 +300,26 @@ def leading_one_product(a, b):
 class LoopSettings:
     """Register fields at their reset values, and switches for the loop rules.
 
-    With every switch at False or 0 the offset and gain stores have no extra fraction bits, their shifts ignore the
-    gear, the gear steps every GEAR_RUN counted windows, growth needs no two-sided residue agreement, every growth
-    window clears the gear, no rise run orders a rollback, and the skip phase is PHASE in every window.
+    The defaults follow the specification: a rate whose entry is invalid is left out of the agreement check once its
+    miss count reaches hold_limit (HOLD_LIMIT), REF carries ref_fraction_bits (REF_FRAC) fraction bits, and
+    steady_rise 3 is the climb rule, where a window with R > REF and a positive direction product completes no good
+    run while the rise run and its rollback stay as they were.
 
-    Proposed rules, off at their defaults: rate_count 2 cycles the skip period through PERIOD and PERIOD/2 only;
+    Earlier rules, for comparison: hold_limit 0 holds a loop while any other entry is invalid; ref_fraction_bits 0
+    keeps REF an integer; steady_rise 0 lets only rise windows break the good run; steady_rise 1 counts every climb
+    window as a rise window, and steady_rise 2 does so only at gear 0; starved_needs_entry keeps a starved rate in
+    the check while no other rate's entry is valid. With store_extra_bits 0, shared_gear, doubling_gear,
+    consistent_growth, rollback_drops_gear, phase_dither and rise_rollback off the offset and gain stores have no
+    extra fraction bits, their shifts ignore the gear, the gear steps every GEAR_RUN counted windows, growth needs no
+    two-sided residue agreement, every growth window clears the gear, no rise run orders a rollback, and the skip
+    phase is PHASE in every window.
+
+    Other studied rules, off at their defaults: rate_count 2 cycles the skip period through PERIOD and PERIOD/2 only;
     sign_gear raises the gear on windows whose direction product with the last applied window is not positive
-    (every GEAR_RUN << gear of them) and lowers it after gear_down_run consecutive positive ones; hold_limit > 0 leaves
-    a rate out of the agreement check once that many of its windows in a row were rejected, while another rate's
-    entry is valid; ref_fraction_bits gives
-    REF that many fraction bits; steady_rise counts every window with RES > REF and a positive direction product as a
-    rise window and orders the rollback on ROLL_RUN << 1 of them (steady_rise 2: only at gear 0; steady_rise 3 keeps
-    the rollback rule and only stops such windows from counting toward a snapshot);
-    own_gears gives the offset and gain loops gears of their own, driven the same way by the count of entries whose
-    update keeps its sign from the last applied update of that loop, up to side_gear_max; jump_gear > 0 withholds
-    the skew update of a jump that is not a growth window and raises the gear by that many steps.
+    (every GEAR_RUN << gear of them) and lowers it after gear_down_run consecutive positive ones; own_gears gives the
+    offset and gain loops gears of their own, driven the same way by the count of entries whose update keeps its
+    sign from the last applied update of that loop, up to side_gear_max; jump_gear > 0 withholds the skew update of a
+    jump that is not a growth window and raises the gear by that many steps.
     """
 
     log2_l:              int  = 13
@@ -347,9 +353,10 @@ class LoopSettings:
     rate_count:          int  = 3
     sign_gear:           bool = False
     gear_down_run:       int  = 2
-    hold_limit:          int  = 0
-    ref_fraction_bits:   int  = 0
-    steady_rise:         bool = False
+    hold_limit:          int  = 2
+    ref_fraction_bits:   int  = 15
+    steady_rise:         int  = 3
+    starved_needs_entry: bool = False
     own_gears:           bool = False
     jump_gear:           int  = 0
     side_gear_max:       int  = 10
@@ -560,7 +567,9 @@ class CalibrationLoop:
     def agreement(self, norms, rate):
         """Per loop, whether this window's norm is at most 2^AGREE_SHIFT times the last one at both other rates.
 
-        The entry "consistent" tells whether the skew residue is also at least 2^-AGREE_SHIFT times both of them.
+        An invalid entry of a rate with at least HOLD_LIMIT misses is left out, and with both left out every loop
+        agrees. The entry "consistent" tells whether the skew residue is also at least 2^-AGREE_SHIFT times every
+        valid entry.
         """
         names = list(norms) + ["consistent"]
         if not self.settings.intervention:
@@ -573,7 +582,7 @@ class CalibrationLoop:
                 others.append(self.history[other])
             elif not limit or self.misses[other] < limit:
                 return {name: False for name in names}
-        if not others:
+        if not others and self.settings.starved_needs_entry:
             return {name: False for name in names}
         shift = self.settings.agree_shift
         result = {name: all(norms[name] <= other[name] << shift for other in others) for name in norms}
@@ -708,7 +717,7 @@ class CalibrationLoop:
         measurement = self.measure(source)
         solution = self.solve(measurement)
         causes = self.causes(measurement, solution) + list(self.forced_causes(rate))
-        self.misses[rate] = self.misses[rate] + 1 if causes else 0
+        self.count_miss(rate, bool(causes))
         figures = {"window": self.window, "rate": rate, "accepted": not causes, "causes": causes, "gear": self.gear,
                    "offset_gear": self.side_gears["offset"]["gear"], "gain_gear": self.side_gears["gain"]["gear"],
                    "k": solution["k"], "residue": solution["residue"], "reference": self.reference, "held": [],
@@ -764,6 +773,10 @@ class CalibrationLoop:
         self.records.append(figures)
         self.window += 1
         return figures
+
+    def count_miss(self, rate, rejected):
+        """Miss count of the rate, saturating; only reset clears it, so rollbacks and loads leave it alone."""
+        self.misses[rate] = min(self.misses[rate] + 1, MISS_LIMIT) if rejected else 0
 
     def forced_causes(self, rate):
         """Reject causes injected by a study, a set of rates whose windows are rejected as DERIVATIVE."""

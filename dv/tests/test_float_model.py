@@ -255,6 +255,113 @@ def test_shared_gear():
 
 
 # ============================================================================
+# Agreement hold and residue watch rules
+# ============================================================================
+
+def agreement_of(history, misses, rate=0, **changes):
+    loop = fm.CalibrationLoop(4, 12, fm.LoopSettings(log2_l=10, **changes))
+    loop.history, loop.misses = list(history), list(misses)
+    norms = {"skew": 100, "offset": 10, "gain": 10}
+    return all(value for name, value in loop.agreement(norms, rate).items() if name in fm.LOOPS)
+
+
+def test_agreement_hold():
+    entry = {"skew": 100, "offset": 10, "gain": 10}
+    small = {"skew": 10, "offset": 10, "gain": 10}
+    cases = (
+        ("no entry valid, no misses", [None, None, None], [0, 0, 0], {}, False),
+        ("one rate short of HOLD_LIMIT", [None, None, entry], [0, 1, 0], {}, False),
+        ("one rate at HOLD_LIMIT left out", [None, None, entry], [0, 2, 0], {}, True),
+        ("the rate left out leaves the other checked", [None, None, small], [0, 2, 0], {}, False),
+        ("both rates left out agree", [None, None, None], [0, 2, 15], {}, True),
+        ("both left out, the study's variant holds", [None, None, None], [0, 2, 15], {"starved_needs_entry": True},
+         False),
+        ("a valid entry is never left out", [None, small, entry], [0, 15, 0], {}, False),
+        ("HOLD_LIMIT 0 holds at any miss count", [None, None, entry], [0, 15, 0], {"hold_limit": 0}, False),
+        ("HOLD_LIMIT 15 at 14 misses", [None, None, entry], [0, 14, 0], {"hold_limit": 15}, False),
+        ("HOLD_LIMIT 15 at 15 misses", [None, None, entry], [0, 15, 0], {"hold_limit": 15}, True),
+        ("own rate's misses play no part", [None, entry, entry], [15, 0, 0], {}, True),
+    )
+    wrong = [label for label, history, misses, changes, wanted in cases
+             if agreement_of(history, misses, **changes) != wanted]
+    check("agreement_hold", not wrong, f"{len(cases)} cases of HOLD_LIMIT and the miss counts"
+          + (f", wrong: {'; '.join(wrong)}" if wrong else ""))
+
+
+def test_miss_count():
+    loop = fm.CalibrationLoop(4, 12, fm.LoopSettings(log2_l=10))
+    counts = []
+    for _ in range(17):
+        loop.count_miss(1, True)
+        counts.append(loop.misses[1])
+    loop.restart_supervisor()
+    loop.history = [None] * fm.RATES
+    kept = loop.misses[1]
+    loop.count_miss(1, False)
+    ok = counts == list(range(1, 16)) + [15, 15] and kept == 15 and loop.misses == [0, 0, 0]
+    check("miss_count", ok, f"counts {counts[:3]}..{counts[-3:]}, {kept} after a rollback, cleared by an accepted "
+          "window")
+
+
+def watch_run(residues, directions=None, **changes):
+    """Residue watch alone over applied windows; D is positive from the second window on unless directions says."""
+    loop = fm.CalibrationLoop(4, 12, fm.LoopSettings(log2_l=10, **changes))
+    rho = np.array([3, -1, -1, -1], np.int64)
+    events = []
+    for number, residue in enumerate(residues):
+        sign = 1 if directions is None or directions[number] else -1
+        snapshot, rollback, _ = loop.watch(residue, sign ** number * rho, True)
+        events.append("R" if rollback else "S" if snapshot else ".")
+        if rollback:
+            loop.restart_supervisor()
+    return "".join(events), loop
+
+
+def test_ref_fraction():
+    # RES 3 against REF 1 at REF_SHIFT 2: an integer REF never moves, so every window is a rise window
+    integer, _ = watch_run([1] + [3] * 12, ref_fraction_bits=0)
+    fraction, loop = watch_run([1] + [3] * 12)
+    # at REF_SHIFT 15 an integer REF falls by a whole unit a window, down to RES 1, and then RES 2 rises over it
+    residues = [6] + [1] * 5 + [2] * 12
+    shift15, _ = watch_run(residues, ref_fraction_bits=0, ref_shift=15)
+    shift15_fraction, deep = watch_run(residues, ref_shift=15)
+    ok = ("R" in integer and "R" not in fraction and loop.rise_run == 0 and loop.reference > 2 << 15
+          and "R" in shift15 and "R" not in shift15_fraction and deep.reference > (6 << 15) - 128)
+    check("ref_fraction", ok, f"RES 3 after 1 at REF_SHIFT 2: {integer} with an integer REF, {fraction} with 15 "
+          f"fraction bits (REF {loop.reference / 2**15:.3f}); RES 1 then 2 after 6 at REF_SHIFT 15: {shift15} and "
+          f"{shift15_fraction} (REF {deep.reference / 2**15:.5f})")
+
+
+def test_climb_rule():
+    residues = [int(1000 * 1.05**k) for k in range(40)]
+    climb, loop = watch_run(residues)
+    earlier, _ = watch_run(residues, steady_rise=0)
+    steady, _ = watch_run([1000] * 12)
+    from_below, _ = watch_run([800, 1000] + [1000] * 12)
+    alternating, _ = watch_run([1000] * 12, directions=[k % 2 == 0 for k in range(12)])
+    ok = (set(climb) == {"."} and loop.good_run == 0 and "S" in earlier and "R" not in earlier
+          and steady.count("S") == 2 and set(from_below) == {"."} and alternating.count("S") == 2)
+    check("climb_rule", ok, f"growth by 1.05: {climb} with climb windows, {earlier} without; constant RES {steady}; "
+          f"constant RES reached from below {from_below}; with D alternating {alternating}")
+
+
+def test_starved_rate():
+    rows = {}
+    for name, changes in (("specified", {}), ("hold_limit 0", {"hold_limit": 0})):
+        loop = fm.CalibrationLoop(8, 12, fm.LoopSettings(log2_l=10, **changes), seed=4)
+        loop.starved_rates = {1}
+        loop.run(Tone(0.2933, amplitude=0.891, phase=0.2), 24, measure_every=24)
+        applied = [entry["window"] for entry in loop.records if "skew" in entry["applied"]]
+        rows[name] = (applied, loop.misses[1], loop.records[-1]["skew_rms"], loop.records[0]["skew_rms"])
+    applied, misses, final, first = rows["specified"]
+    held = rows["hold_limit 0"][0]
+    # rate 1 is rejected in windows 1, 4 and so on, so its count reaches HOLD_LIMIT in window 4
+    ok = applied[:1] == [5] and len(applied) >= 12 and misses == 8 and final < 0.2 * first and not held
+    check("starved_rate M=8", ok, f"skew applied in windows {applied[:4]}.. ({len(applied)} of 24), miss count "
+          f"{misses}, skew rms {first:.1e} to {final:.1e} Ts; with HOLD_LIMIT 0 applied in {len(held)}")
+
+
+# ============================================================================
 # Loop targets at short length
 # ============================================================================
 
@@ -391,7 +498,8 @@ def main():
     arguments = parser.parse_args()
     model_tests = [test_pseudo_inverse, test_ideal_filters, test_mitchell, test_quantization_sndr, test_noise_sndr,
                    test_window, test_skew_degradation, test_genie, test_schedule, test_loop_arithmetic,
-                   test_shared_gear, test_loop_sine, test_loop_stationary, test_loop_burst,
+                   test_shared_gear, test_agreement_hold, test_miss_count, test_ref_fraction, test_climb_rule,
+                   test_starved_rate, test_loop_sine, test_loop_stationary, test_loop_burst,
                    test_loop_stationary_offset, test_spur_coincident]
     package_tests = [lambda: test_package(arguments.package)]
     tests = {"all": model_tests + package_tests, "model": model_tests, "package": package_tests}[arguments.group]
