@@ -20,6 +20,8 @@ FIELD_MASK       = 0x3F
 WORD_MASK        = 0xFFFFFFFF
 
 RATES     = 3
+MISS_MAX  = 15
+REF_FRAC  = 15
 LOOPS     = ("skew", "offset", "gain")
 WIDTHS    = {"skew": SKEW_WIDTH, "offset": STORE_WIDTH, "gain": STORE_WIDTH}
 HOLD_BITS = {"skew": 1 << 6, "offset": 1 << 7, "gain": 1 << 8}
@@ -151,6 +153,7 @@ class Loop:
         self.snapshot = Coefficients.zero(m)
         self.supervisor = Supervisor(vector=[0] * m)
         self.history = [None] * RATES
+        self.misses = [0] * RATES
 
     def causes(self, settings, measurement, solution, power):
         causes = 0
@@ -173,12 +176,23 @@ class Loop:
     # Agreement check
     # ------------------------------------------------------------------------
 
+    def left_out(self, settings, rate):
+        # an invalid entry of a rate that the input starves
+        return (self.history[rate] is None and settings.hold_limit != 0
+                and self.misses[rate] >= settings.hold_limit)
+
     def agreement(self, settings, rate, norms):
         if not settings.intervention:
             return [True] * len(norms)
-        others = [self.history[r] for r in range(RATES) if r != rate]
-        return [all(entry is not None and value <= entry[loop] << settings.agree_shift for entry in others)
+        others = [r for r in range(RATES) if r != rate and not self.left_out(settings, r)]
+        if any(self.history[r] is None for r in others):
+            return [False] * len(norms)
+        return [all(value <= self.history[r][loop] << settings.agree_shift for r in others)
                 for loop, value in enumerate(norms)]
+
+    def count_miss(self, rate, accepted):
+        # only reset clears the counts, since the input, not the loop, starves a rate
+        self.misses[rate] = 0 if accepted else min(self.misses[rate] + 1, MISS_MAX)
 
     def clear_history(self):
         self.history = [None] * RATES
@@ -190,26 +204,28 @@ class Loop:
     def watch(self, settings, residue, vector, others):
         state = self.supervisor
         previous, state.vector = state.vector, list(vector)
+        scaled = residue << REF_FRAC
         if not state.valid:
-            state.reference, state.valid = residue, True
+            state.reference, state.valid = scaled, True
             return False, False
         reference = state.reference
 
-        # growth also needs the other rates' skew norms to stay within the agreement factor of RES
-        jump = residue > reference << settings.growth_shift
+        # growth also needs every valid entry of the other rates within the agreement factor of RES
+        jump = scaled > reference << settings.growth_shift
         consistent = not settings.intervention or all(
-            entry is not None and entry[0] <= residue << settings.agree_shift for entry in others)
+            entry is None or entry[0] <= residue << settings.agree_shift for entry in others)
         positive = direction(vector, previous) > 0
         growth = jump and positive and consistent
         if jump and not growth:
-            state.reference = residue
+            state.reference = scaled
             state.good_run = state.growth_run = state.rise_run = 0
             return False, False
 
-        # a steady rise holds RES at a fixed multiple of REF below the growth factor, so it is counted apart
-        rise = residue > reference + (reference >> 1) and positive
+        # a climb window completes no good run, and a steep one counts toward a rollback
+        climb = scaled > reference and positive
+        rise = climb and scaled > reference + (reference >> 1)
         snapshot = rollback = False
-        state.good_run = state.good_run + 1 if residue <= 2 * reference and not rise else 0
+        state.good_run = state.good_run + 1 if scaled <= reference << 1 and not climb else 0
         if state.good_run >= settings.snap_run:
             snapshot, state.good_run = True, 0
 
@@ -219,14 +235,14 @@ class Loop:
             rollback, state.growth_run, state.rise_run = True, 0, 0
 
         # each gear needs twice the counted windows of the one below
-        if not growth and residue >= reference:
+        if not growth and scaled >= reference:
             state.gear_run += 1
             if state.gear_run >= settings.gear_run << state.gear:
                 state.gear_run = 0
                 if settings.skew_shift + state.gear < settings.skew_shift_max:
                     state.gear += 1
 
-        state.reference = reference + ((residue - reference) >> settings.ref_shift)
+        state.reference = reference + ((scaled - reference) >> settings.ref_shift)
         return snapshot, rollback
 
     def restart_supervisor(self):
@@ -278,6 +294,7 @@ class Loop:
             decision.norms = norms
             decision.holds = sum(HOLD_BITS[loop] for loop, agrees in zip(LOOPS, agree) if not agrees)
             self.history[window % RATES] = norms
+        self.count_miss(window % RATES, accepted)
         if decision.holds:
             decision.events.append("HOLD")
 

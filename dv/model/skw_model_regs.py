@@ -67,7 +67,7 @@ FIELD_MASKS = {
     "REJECT":   0x003F3F3F,
     "CLIP_MAX": 0x0001FFFF,
     "SUPV":     0xF70F0F0F,
-    "AGREE":    0x0000000F,
+    "AGREE":    0x000000FF,
     "IRQ_EN":   0x00001FFF,
 }
 
@@ -102,7 +102,7 @@ def reset_values(m, n):
         "REJECT":   (2 * n - 14) | (8 << 8) | (63 << 16),
         "CLIP_MAX": 64,
         "SUPV":     2 | (4 << 8) | (3 << 16) | (2 << 24) | (1 << 28),
-        "AGREE":    1,
+        "AGREE":    1 | (2 << 4),
         "IRQ_EN":   0,
     }
 
@@ -151,6 +151,7 @@ class Settings:
     growth_shift:   int
     gear_run:       int
     agree_shift:    int
+    hold_limit:     int
 
     @classmethod
     def from_words(cls, words):
@@ -166,7 +167,7 @@ class Settings:
             clip_max=bit_field(words["CLIP_MAX"], 0, 17),
             ref_shift=bit_field(supv, 0, 4), snap_run=bit_field(supv, 8, 4), roll_run=bit_field(supv, 16, 4),
             growth_shift=bit_field(supv, 24, 3), gear_run=bit_field(supv, 28, 4),
-            agree_shift=bit_field(words["AGREE"], 0, 4))
+            agree_shift=bit_field(words["AGREE"], 0, 4), hold_limit=bit_field(words["AGREE"], 4, 4))
 
     def agreement_fields(self):
         return (self.log2_length, self.log2_period, self.phase, self.intervention) + self.step_fields()

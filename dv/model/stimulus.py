@@ -100,7 +100,7 @@ MASKS = {
     "REJECT":   0x003F3F3F,
     "CLIP_MAX": 0x0001FFFF,
     "SUPV":     0xF70F0F0F,
-    "AGREE":    0x0000000F,
+    "AGREE":    0x000000FF,
     "STATUS":   0x00001FFF,
     "IRQ_EN":   0x00001FFF,
 }
@@ -130,6 +130,7 @@ FIELDS = {
     "GROWTH_SHIFT":   ("SUPV", 24, 3),
     "GEAR_RUN":       ("SUPV", 28, 4),
     "AGREE_SHIFT":    ("AGREE", 0, 4),
+    "HOLD_LIMIT":     ("AGREE", 4, 4),
 }
 
 STATUS_BITS = {
@@ -151,6 +152,7 @@ def reset_values(m, n):
         "SKEW_SHIFT": 1, "SKEW_SHIFT_MAX": 12, "OFS_SHIFT": 2, "GAIN_SHIFT": 2,
         "PWR_MIN_EXP": 2 * n - 14, "DEXP_MIN": 8, "DEXP_MAX": 63, "CLIP_MAX": 64,
         "REF_SHIFT": 2, "SNAP_RUN": 4, "ROLL_RUN": 3, "GROWTH_SHIFT": 2, "GEAR_RUN": 1, "AGREE_SHIFT": 1,
+        "HOLD_LIMIT": 2,
     }
     words = {name: 0 for name in MASKS}
     for name, value in fields.items():

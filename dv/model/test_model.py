@@ -14,8 +14,8 @@ from skw_model_arith import (bank_value, clipped, clog2, direction, dither_state
                              pseudo_inverse_entry, round_shift, saturate, solve_skew, store_norm, store_value,
                              tau_first, tau_second, unresolved_bits)
 from skw_model_filters import DEFAULT_PACKAGE, FilterSet, load_filters
-from skw_model_loop import Coefficients, Loop, Measurement, diag_words, measure
-from skw_model_regs import EventSet, Operation, Settings, Timeline, apply_writes, reset_values, schedule_operations
+from skw_model_loop import REF_FRAC, Coefficients, Loop, Measurement, diag_words, measure
+from skw_model_regs import FIELD_MASKS, EventSet, Operation, Settings, Timeline, apply_writes, reset_values, schedule_operations
 
 RESULTS = {"passed": 0, "failed": 0}
 
@@ -253,7 +253,7 @@ def test_supervisor():
     skew_only = settings(offset_enable=0, gain_enable=0, intervention=0, gear_run=4)
     first = loop.decide(0, 0, skew_only, measurement([100, 300, 200, 400]), False, NO_LOAD)
     check("first window sets REF", (loop.supervisor.valid, loop.supervisor.reference, loop.supervisor.good_run),
-          (True, 200, 0))
+          (True, 200 << REF_FRAC, 0))
     check("first window updates the store", (first.action, first.applied, loop.store.skew),
           ("update", True, [-603, 303, -3, 303]))
     check("residue vector kept", loop.supervisor.vector, [-75, 50, -25, 50])
@@ -261,13 +261,13 @@ def test_supervisor():
     loop.decide(1, 1, skew_only, measurement([100, 300, 200, 400]), False, NO_LOAD)
     check("good run", loop.supervisor.good_run, 1)
     check("gear run", loop.supervisor.gear_run, 1)
-    check("REF update", loop.supervisor.reference, 200)
+    check("REF update", loop.supervisor.reference, 200 << REF_FRAC)
 
     # a jump whose direction disagrees restarts REF and leaves the gear run alone
     turned = measurement([-1000, -3000, -2000, -4000])
     decision = loop.decide(2, 2, skew_only, turned, False, NO_LOAD)
     check("jump without direction", (loop.supervisor.reference, loop.supervisor.good_run,
-                                     loop.supervisor.growth_run, loop.supervisor.gear_run), (2000, 0, 0, 1))
+                                     loop.supervisor.growth_run, loop.supervisor.gear_run), (2000 << REF_FRAC, 0, 0, 1))
     check("jump window applied", decision.applied, True)
 
     # a jump in the same direction is a growth window, which leaves the gear and the gear run alone
@@ -275,7 +275,7 @@ def test_supervisor():
     grown = measurement([-10000, -30000, -20000, -40000])
     loop.decide(3, 3, skew_only, grown, False, NO_LOAD)
     check("growth window", (loop.supervisor.growth_run, loop.supervisor.gear, loop.supervisor.gear_run,
-                            loop.supervisor.good_run, loop.supervisor.reference), (1, 2, 1, 0, 2000 + (18000 >> 2)))
+                            loop.supervisor.good_run, loop.supervisor.reference), (1, 2, 1, 0, (2000 + (18000 >> 2)) << REF_FRAC))
 
     # gear run counts windows at or above REF whether consecutive or not
     counting = Loop(4)
@@ -458,8 +458,8 @@ def test_growth_consistency():
                         NO_LOAD)
         jump = loop.decide(5, 0, active, measurement([2000, 6000, 4000, 8000]), False, NO_LOAD)
         runs[label] = (jump.applied, loop.supervisor.growth_run, loop.supervisor.reference)
-    check("other rate above RES << AGREE_SHIFT, a jump only", runs["inconsistent"], (True, 0, 4000))
-    check("other rates within the factor, growth", runs["consistent"], (True, 1, 200 + (3800 >> 2)))
+    check("other rate above RES << AGREE_SHIFT, a jump only", runs["inconsistent"], (True, 0, 4000 << REF_FRAC))
+    check("other rates within the factor, growth", runs["consistent"], (True, 1, (200 + (3800 >> 2)) << REF_FRAC))
 
 
 def test_rollback():
@@ -488,6 +488,128 @@ def test_rollback():
     decision = frozen.decide(3, 3, settings(freeze=1, intervention=0, roll_run=2), growth, False, NO_LOAD)
     check("no rollback under freeze", (decision.action, frozen.store, frozen.supervisor.growth_run),
           ("frozen", held, 1))
+
+
+def starved_decide(loop, window, active, rejected=False, load=False):
+    # rate of the window is window mod 3; a bad frame rejects it
+    decision = loop.decide(window, 0, active, measurement([100, 300, 200, 400], bad=rejected,
+                                                          first_sums=[1 << 16, 0, 0, 0]), load, NO_LOAD)
+    return decision.holds, decision.applied
+
+
+def test_hold_limit():
+    active = settings(hold_limit=2)
+    check("HOLD_LIMIT decoded from AGREE", (Settings.from_words(reset_values(4, 12)).hold_limit,
+                                            Settings.from_words(reset_values(4, 12)).agree_shift), (2, 1))
+
+    # rate 1 rejected in every window, so it is left out from its second miss on
+    loop = Loop(4)
+    outcome = [starved_decide(loop, w, active, rejected=w % 3 == 1) for w in range(9)]
+    check("starved rate left out after HOLD_LIMIT misses", outcome,
+          [(0x1C0, False), (0, False), (0x1C0, False), (0x1C0, False), (0, False), (0, True), (0, True),
+           (0, False), (0, True)])
+    check("miss counts", loop.misses, [0, 3, 0])
+    for w in range(9, 9 + 3 * 14):
+        starved_decide(loop, w, active, rejected=w % 3 == 1)
+    check("miss count saturates at 15", loop.misses[1], 15)
+
+    # a carried-out load and a settings change clear the history but not the counts
+    loop.decide(51, 0, active, measurement([100, 300, 200, 400]), True, NO_LOAD)
+    check("load keeps the miss counts", (loop.misses, loop.history), ([0, 15, 0], [None] * 3))
+    check("after a load only the rate that measures holds",
+          [starved_decide(loop, w, active, rejected=w % 3 == 1) for w in (54, 55, 56)],
+          [(0x1C0, False), (0, False), (0, True)])
+    loop.decide(57, 0, active, measurement([100, 300, 200, 400]), False, NO_LOAD, restart=True)
+    check("settings change keeps the miss counts", (loop.misses[1], loop.history[1]), (15, None))
+
+    # the starved rate comes back: an accepted window clears its count and its entry is checked again
+    starved_decide(loop, 58, active)
+    check("accepted window clears the count", loop.misses[1], 0)
+    kept = loop.history[1]
+    starved_decide(loop, 59, active)
+    check("returned rate's entry valid", loop.history[1], kept)
+
+    # a valid entry of a rate with misses stays in the check
+    valid = Loop(4)
+    for w in range(3):
+        starved_decide(valid, w, settings(hold_limit=1))
+    valid.history[1] = (10, 10, 10)
+    valid.misses[1] = 15
+    holds, _ = starved_decide(valid, 3, settings(hold_limit=1))
+    check("valid entry of a starved rate still checked", holds & 0x40, 0x40)
+
+    # both other rates left out: the check has no entry and every loop agrees
+    both = Loop(4)
+    both.misses = [0, 2, 2]
+    check("both other rates left out agree", starved_decide(both, 0, active), (0, True))
+    zero = Loop(4)
+    zero.misses = [0, 15, 15]
+    check("HOLD_LIMIT 0 holds at any miss count", starved_decide(zero, 0, settings(hold_limit=0)),
+          (0x1C0, False))
+    top = Loop(4)
+    top.misses = [0, 14, 15]
+    check("HOLD_LIMIT 15 at 14 misses holds", starved_decide(top, 0, settings(hold_limit=15)), (0x1C0, False))
+    top.misses = [0, 15, 15]
+    check("HOLD_LIMIT 15 at 15 misses leaves out", starved_decide(top, 3, settings(hold_limit=15)), (0, True))
+
+    # growth judges only the valid entries of the other rates
+    grown = Loop(4)
+    grown.misses = [0, 0, 2]
+    skew_only = settings(offset_enable=0, gain_enable=0, agree_shift=4)
+    for w in (0, 1, 3, 4):
+        grown.decide(w, 0, skew_only, measurement([100, 300, 200, 400]), False, NO_LOAD)
+    grown.decide(6, 0, skew_only, measurement([1000, 3000, 2000, 4000]), False, NO_LOAD)
+    check("growth with a rate left out", grown.supervisor.growth_run, 1)
+
+
+def small_residue(loop, window, active, residue):
+    # S = 2^19 gives sh0 = 1 at M = 4, so C = [0, r, 0, 0] makes RES = r and keeps one direction
+    decision = loop.decide(window, 0, active, measurement([0, residue, 0, 0], derivative=1 << 19), False,
+                           NO_LOAD)
+    state = loop.supervisor
+    return decision.solution["res"], state.reference, state.good_run, state.rise_run, decision.action
+
+
+def test_ref_fraction():
+    active = settings(offset_enable=0, gain_enable=0, intervention=0, skew_shift_max=1)
+    loop = Loop(4)
+    first = small_residue(loop, 0, active, 1)
+    check("REF holds RES << REF_FRAC", first[:2], (1, 1 << REF_FRAC))
+    rows = [small_residue(loop, w, active, 3) for w in range(1, 12)]
+    references = [row[1] for row in rows[:3]]
+    check("REF follows a small residue", references, [49152, 61440, 70656])
+    check("RES 3 over REF 1 rises three times and then climbs", [row[3] for row in rows],
+          [1, 2, 3, 0, 0, 0, 0, 0, 0, 0, 0])
+    check("no rollback, no good run", ({row[4] for row in rows}, {row[2] for row in rows}), ({"update"}, {0}))
+
+    # REF_SHIFT 15: one residue unit moves REF by one
+    deep = Loop(4)
+    steep = settings(offset_enable=0, gain_enable=0, intervention=0, ref_shift=15)
+    small_residue(deep, 0, steep, 6)
+    rows = [small_residue(deep, w, steep, 2) for w in range(1, 5)]
+    check("REF_SHIFT 15 moves REF by a unit per residue unit", [row[1] for row in rows],
+          [(6 << 15) - 4, (6 << 15) - 8, (6 << 15) - 12, (6 << 15) - 16])
+    check("RES below REF is good", [row[2] for row in rows], [1, 2, 3, 0])
+    rows = [small_residue(deep, w, steep, 5) for w in range(5, 9)]
+    check("RES 5 against REF near 6 is no climb", ([row[2] for row in rows], [row[3] for row in rows]),
+          ([1, 2, 3, 0], [0, 0, 0, 0]))
+
+
+def test_climb():
+    active = settings(offset_enable=0, gain_enable=0, intervention=0, snap_run=15, gear_run=15)
+    loop = Loop(4)
+    state = loop.supervisor
+    for w in range(4):
+        loop.decide(w, 0, active, measurement([100, 300, 200, 400]), False, NO_LOAD)
+    check("equal residue counts as good", (state.good_run, state.reference), (3, 200 << REF_FRAC))
+    decision = loop.decide(4, 0, active, measurement([100, 301, 200, 401]), False, NO_LOAD)
+    check("climb window clears the good run", (decision.solution["res"], state.good_run, state.rise_run,
+                                                 decision.action), (202, 0, 0, "update"))
+    check("climb window counts in the gear run", state.gear_run, 4)
+    loop.decide(5, 0, active, measurement([-100, -303, -200, -403]), False, NO_LOAD)
+    check("above REF without direction is good", state.good_run, 1)
+    loop.decide(6, 0, active, measurement([-100, -340, -200, -440]), False, NO_LOAD)
+    check("climb window after a turn", state.good_run, 0)
 
 
 # ============================================================================
@@ -527,6 +649,9 @@ def test_register_legality():
     check("reserved bits ignored", apb_writes(16, [(0x004, 0xFFFFFFE0, 0xF)]), [False])
     check("AGREE every shift", apb_writes(16, [(0x024, 0, 0xF), (0x024, 15, 0xF), (0x024, 0xFFFFFFF0, 0xF)]),
           [False, False, False])
+    check("HOLD_LIMIT 0 to 15", apb_writes(16, [(0x024, 0x01, 0xF), (0x024, 0xF1, 0xF), (0x024, 0xFF, 0x1)]),
+          [False, False, False])
+    check("AGREE reset and mask", (reset_values(16, 12)["AGREE"], FIELD_MASKS["AGREE"]), (0x21, 0xFF))
     check("LOG2_PERIOD from 2", apb_writes(16, [(0x010, 1, 0xF), (0x010, 2, 0xF), (0x010, 0, 0xF)]),
           [True, False, True])
     check("LOG2_PERIOD up to LOG2_L - LM", apb_writes(2, [(0x010, 12, 0xF), (0x010, 13, 0xF)]), [False, True])
@@ -824,7 +949,7 @@ def test_package():
 def main():
     tests = [test_notation, test_capture_fill, test_formats, test_products, test_solver, test_offset_gain_loops,
              test_projection, test_measure, test_supervisor, test_gear_steps, test_agreement, test_growth_consistency,
-             test_rollback, test_register_legality,
+             test_rollback, test_hold_limit, test_ref_fraction, test_climb, test_register_legality,
              test_apb_timing, test_visibility,
              test_main_path, test_scenario, test_settings_change, test_package]
     for test in tests:
