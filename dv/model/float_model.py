@@ -300,19 +300,21 @@ def leading_one_product(a, b):
 class LoopSettings:
     """Register fields at their reset values, and switches for the loop rules.
 
-    The defaults follow the specification: a rate whose entry is invalid is left out of the agreement check once its
-    miss count reaches hold_limit (HOLD_LIMIT), REF carries ref_fraction_bits (REF_FRAC) fraction bits, and
-    steady_rise 3 is the climb rule, where a window with R > REF and a positive direction product completes no good
-    run while the rise run and its rollback stay as they were.
+    The defaults follow the specification: a rate whose miss count reaches hold_limit (HOLD_LIMIT) is left out of
+    the agreement check, REF carries ref_fraction_bits (REF_FRAC) fraction bits and its update rounds toward the
+    residue (ref_round_up), steady_rise 3 is the climb rule, where a window with R > REF + (REF >> climb_margin) and
+    a positive direction product completes no good run while the rise run and its rollback stay as they were, and
+    saturation_rollback orders a rollback after ROLL_RUN decisions whose skew update is held by saturation.
 
-    Earlier rules, for comparison: hold_limit 0 holds a loop while any other entry is invalid; ref_fraction_bits 0
-    keeps REF an integer; steady_rise 0 lets only rise windows break the good run; steady_rise 1 counts every climb
-    window as a rise window, and steady_rise 2 does so only at gear 0; starved_needs_entry keeps a starved rate in
-    the check while no other rate's entry is valid. With store_extra_bits 0, shared_gear, doubling_gear,
-    consistent_growth, rollback_drops_gear, phase_dither and rise_rollback off the offset and gain stores have no
-    extra fraction bits, their shifts ignore the gear, the gear steps every GEAR_RUN counted windows, growth needs no
-    two-sided residue agreement, every growth window clears the gear, no rise run orders a rollback, and the skip
-    phase is PHASE in every window.
+    Earlier rules, for comparison: hold_limit 0 holds a loop while any other entry is invalid; starved_entry_kept
+    keeps a starved rate's valid entry in the check, and starved_needs_entry keeps a starved rate in the check while
+    no other rate's entry is valid; ref_fraction_bits 0 keeps REF an integer and ref_round_up off floors its update;
+    climb_margin 0 makes every window with R > REF a climb window; steady_rise 0 lets only rise windows break the
+    good run, steady_rise 1 counts every climb window as a rise window, and steady_rise 2 does so only at gear 0.
+    With store_extra_bits 0, shared_gear, doubling_gear, consistent_growth, rollback_drops_gear, phase_dither and
+    rise_rollback off the offset and gain stores have no extra fraction bits, their shifts ignore the gear, the gear
+    steps every GEAR_RUN counted windows, growth needs no two-sided residue agreement, every growth window clears the
+    gear, no rise run orders a rollback, and the skip phase is PHASE in every window.
 
     Other studied rules, off at their defaults: rate_count 2 cycles the skip period through PERIOD and PERIOD/2 only;
     sign_gear raises the gear on windows whose direction product with the last applied window is not positive
@@ -355,7 +357,11 @@ class LoopSettings:
     gear_down_run:       int  = 2
     hold_limit:          int  = 2
     ref_fraction_bits:   int  = 15
+    ref_round_up:        bool = True
     steady_rise:         int  = 3
+    climb_margin:        int  = 3
+    saturation_rollback: bool = True
+    starved_entry_kept:  bool = False
     starved_needs_entry: bool = False
     own_gears:           bool = False
     jump_gear:           int  = 0
@@ -470,6 +476,7 @@ class CalibrationLoop:
     def restart_supervisor(self):
         self.reference, self.reference_valid = 0, False
         self.good_run = self.growth_run = self.rise_run = self.gear_run = self.gear = 0
+        self.saturation_run = 0
         self.agree_run = 0
         self.side_gears = {name: {"gear": 0, "run": 0, "agree": 0, "signs": None} for name in ("offset", "gain")}
 
@@ -567,26 +574,32 @@ class CalibrationLoop:
     def agreement(self, norms, rate):
         """Per loop, whether this window's norm is at most 2^AGREE_SHIFT times the last one at both other rates.
 
-        An invalid entry of a rate with at least HOLD_LIMIT misses is left out, and with both left out every loop
-        agrees. The entry "consistent" tells whether the skew residue is also at least 2^-AGREE_SHIFT times every
-        valid entry.
+        A rate with at least HOLD_LIMIT misses is left out, and with both left out every loop agrees. The entry
+        "consistent" tells whether the skew residue is also at least 2^-AGREE_SHIFT times every valid entry of the
+        other rates, left out or not.
         """
+        s = self.settings
         names = list(norms) + ["consistent"]
-        if not self.settings.intervention:
+        if not s.intervention:
             return {name: True for name in names}
-        limit = self.settings.hold_limit
-        others = []
+        limit = s.hold_limit
+        others, valid = [], []
         for step in range(1, self.rates):
             other = (rate + step) % self.rates
-            if self.history[other] is not None:
-                others.append(self.history[other])
-            elif not limit or self.misses[other] < limit:
+            entry = self.history[other]
+            if entry is not None:
+                valid.append(entry)
+            starved = limit and self.misses[other] >= limit
+            if starved and (entry is None or not s.starved_entry_kept):
+                continue
+            if entry is None:
                 return {name: False for name in names}
-        if not others and self.settings.starved_needs_entry:
+            others.append(entry)
+        if not others and s.starved_needs_entry:
             return {name: False for name in names}
-        shift = self.settings.agree_shift
+        shift = s.agree_shift
         result = {name: all(norms[name] <= other[name] << shift for other in others) for name in norms}
-        result["consistent"] = result["skew"] and all(other["skew"] <= norms["skew"] << shift for other in others)
+        result["consistent"] = result["skew"] and all(other["skew"] <= norms["skew"] << shift for other in valid)
         return result
 
     # ------------------------------------------------------------------------
@@ -614,7 +627,8 @@ class CalibrationLoop:
                 self.jump_hold = True
             return False, False, False
 
-        climb = scaled > reference and direction
+        margin = reference >> s.climb_margin if s.climb_margin else 0
+        climb = scaled > reference + margin and direction
         if s.steady_rise in (1, 2):
             rise = climb
         else:
@@ -642,7 +656,8 @@ class CalibrationLoop:
                 self.gear_run = 0
                 if s.skew_shift + self.gear < s.skew_shift_max:
                     self.gear += 1
-        self.reference = reference + ((scaled - reference) >> s.ref_shift)
+        rounding = (1 << s.ref_shift) - 1 if s.ref_round_up and scaled > reference else 0
+        self.reference = reference + ((scaled - reference + rounding) >> s.ref_shift)
         return snapshot, rollback, growth
 
     def side_gear_step(self, name, update):
@@ -744,7 +759,12 @@ class CalibrationLoop:
                     pending[name] = updated
 
             rollback = False
+            if "skew" in figures["saturated"] and s.saturation_rollback:
+                self.saturation_run += 1
+                if self.saturation_run >= s.roll_run:
+                    rollback, self.saturation_run = True, 0
             if "skew" in pending:
+                self.saturation_run = 0
                 self.jump_hold = False
                 snapshot, rollback, figures["growth"] = self.watch(solution["residue"], solution["rho"],
                                                                    agree["consistent"])

@@ -34,10 +34,12 @@ GROWTH_FACTORS = (1.02, 1.05, 1.1, 1.2)
 # plain gear steps, narrow offset and gain stores, no phase dither, for comparison runs
 BASELINE = {"skew_shift_max": 9, "gear_run": 8, "ref_shift": 3, "store_extra_bits": 0, "shared_gear": 0,
             "doubling_gear": 0, "consistent_growth": 0, "rollback_drops_gear": 0, "phase_dither": 0,
-            "hold_limit": 0, "ref_fraction_bits": 0, "steady_rise": 0}
+            "hold_limit": 0, "ref_fraction_bits": 0, "ref_round_up": 0, "steady_rise": 0, "climb_margin": 0,
+            "saturation_rollback": 0}
 
-# rules before the bounded agreement hold, REF fraction bits and climb windows
-PREVIOUS = {"hold_limit": 0, "ref_fraction_bits": 0, "steady_rise": 0}
+# rules before the bounded agreement hold, REF fraction bits, climb windows and the saturation run
+PREVIOUS = {"hold_limit": 0, "ref_fraction_bits": 0, "ref_round_up": 0, "steady_rise": 0, "climb_margin": 0,
+            "saturation_rollback": 0}
 
 # two skip rates with a gear raise on a jump, for comparison; the C2 sweep fails with it
 TWO_RATES = {"rate_count": 2, "jump_gear": 4, "hold_limit": 2, "ref_fraction_bits": 8, "steady_rise": 1}
@@ -361,7 +363,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=3)
     parser.add_argument("--c2-units", type=int, default=len(C2_UNITS), help="drift values of the C2 sweep")
     parser.add_argument("--previous", action="store_true",
-                        help="no bounded agreement hold, an integer REF and no climb rule")
+                        help="no bounded agreement hold, an integer REF, no climb rule and no saturation run")
     parser.add_argument("--two-rates", action="store_true", help="the two-rate rule set of TWO_RATES")
     parser.add_argument("--baseline", action="store_true",
                         help="SKEW_SHIFT_MAX 9, GEAR_RUN 8, REF_SHIFT 3 and every rule switch off")

@@ -276,7 +276,10 @@ def test_agreement_hold():
         ("both rates left out agree", [None, None, None], [0, 2, 15], {}, True),
         ("both left out, the study's variant holds", [None, None, None], [0, 2, 15], {"starved_needs_entry": True},
          False),
-        ("a valid entry is never left out", [None, small, entry], [0, 15, 0], {}, False),
+        ("a starved rate's valid entry is left out", [None, small, entry], [0, 15, 0], {}, True),
+        ("the earlier rule keeps a starved rate's valid entry", [None, small, entry], [0, 15, 0],
+         {"starved_entry_kept": True}, False),
+        ("a valid entry short of HOLD_LIMIT is checked", [None, small, entry], [0, 1, 0], {}, False),
         ("HOLD_LIMIT 0 holds at any miss count", [None, None, entry], [0, 15, 0], {"hold_limit": 0}, False),
         ("HOLD_LIMIT 15 at 14 misses", [None, None, entry], [0, 14, 0], {"hold_limit": 15}, False),
         ("HOLD_LIMIT 15 at 15 misses", [None, None, entry], [0, 15, 0], {"hold_limit": 15}, True),
@@ -318,31 +321,51 @@ def watch_run(residues, directions=None, **changes):
 
 
 def test_ref_fraction():
+    previous = {"ref_fraction_bits": 0, "ref_round_up": False, "climb_margin": 0}
     # RES 3 against REF 1 at REF_SHIFT 2: an integer REF never moves, so every window is a rise window
-    integer, _ = watch_run([1] + [3] * 12, ref_fraction_bits=0)
+    integer, _ = watch_run([1] + [3] * 12, **previous)
     fraction, loop = watch_run([1] + [3] * 12)
     # at REF_SHIFT 15 an integer REF falls by a whole unit a window, down to RES 1, and then RES 2 rises over it
     residues = [6] + [1] * 5 + [2] * 12
-    shift15, _ = watch_run(residues, ref_fraction_bits=0, ref_shift=15)
+    shift15, _ = watch_run(residues, ref_shift=15, **previous)
     shift15_fraction, deep = watch_run(residues, ref_shift=15)
     ok = ("R" in integer and "R" not in fraction and loop.rise_run == 0 and loop.reference > 2 << 15
           and "R" in shift15 and "R" not in shift15_fraction and deep.reference > (6 << 15) - 128)
-    check("ref_fraction", ok, f"RES 3 after 1 at REF_SHIFT 2: {integer} with an integer REF, {fraction} with 15 "
-          f"fraction bits (REF {loop.reference / 2**15:.3f}); RES 1 then 2 after 6 at REF_SHIFT 15: {shift15} and "
-          f"{shift15_fraction} (REF {deep.reference / 2**15:.5f})")
+    check("ref_fraction", ok, f"RES 3 after 1 at REF_SHIFT 2: {integer} with an integer floored REF, {fraction} "
+          f"with 15 fraction bits (REF {loop.reference / 2**15:.3f}); RES 1 then 2 after 6 at REF_SHIFT 15: "
+          f"{shift15} and {shift15_fraction} (REF {deep.reference / 2**15:.5f})")
 
 
 def test_climb_rule():
     residues = [int(1000 * 1.05**k) for k in range(40)]
     climb, loop = watch_run(residues)
     earlier, _ = watch_run(residues, steady_rise=0)
+    slow, _ = watch_run([int(1000 * 1.02**k) for k in range(40)])
     steady, _ = watch_run([1000] * 12)
-    from_below, _ = watch_run([800, 1000] + [1000] * 12)
+    from_below, below = watch_run([800] + [1000] * 80)
+    floored, _ = watch_run([800] + [1000] * 80, ref_round_up=False, climb_margin=0)
     alternating, _ = watch_run([1000] * 12, directions=[k % 2 == 0 for k in range(12)])
-    ok = (set(climb) == {"."} and loop.good_run == 0 and "S" in earlier and "R" not in earlier
-          and steady.count("S") == 2 and set(from_below) == {"."} and alternating.count("S") == 2)
-    check("climb_rule", ok, f"growth by 1.05: {climb} with climb windows, {earlier} without; constant RES {steady}; "
-          f"constant RES reached from below {from_below}; with D alternating {alternating}")
+    ok = (set(climb) == {"."} and loop.good_run == 0 and "S" in earlier and "R" not in earlier and "S" in slow
+          and steady.count("S") == 2 and "S" in from_below and below.reference == 1000 << 15
+          and set(floored) == {"."} and alternating.count("S") == 2)
+    check("climb_rule", ok, f"growth by 1.05: {climb} with climb windows, {earlier} without; by 1.02, below the "
+          f"climb margin: {slow}; constant RES {steady}; constant RES reached from below {from_below}, and "
+          f"{floored} with a floored REF and no margin; with D alternating {alternating}")
+
+
+def test_saturation_run():
+    # skews of 0.14 Ts on two sub-ADCs lie beyond the store's range, so the loop walks its entries to the edge
+    array = SubAdcArray(8, 12, 4, skew=[0.14, -0.14, 0, 0, 0, 0, 0, 0])
+    loop = fm.CalibrationLoop(8, 12, fm.LoopSettings(log2_l=10, intervention=False), array=array, seed=4)
+    outcome, restored = "", None
+    for _ in range(12):
+        entry = loop.step(Tone(0.2933, amplitude=0.891, phase=0.2), metrics=False)
+        outcome += "R" if entry["rollback"] else "S" if "skew" in entry["saturated"] else "."
+        if entry["rollback"] and restored is None:
+            restored = np.array_equal(loop.store["skew"], loop.snapshot["skew"])
+    ok = "SSR" in outcome and "SSS" not in outcome and restored
+    check("saturation_run M=8", ok, f"skews beyond the store's range: {outcome} (S held by saturation, R rollback) "
+          f"at ROLL_RUN 3, snapshot restored {restored}")
 
 
 def test_starved_rate():
@@ -499,7 +522,7 @@ def main():
     model_tests = [test_pseudo_inverse, test_ideal_filters, test_mitchell, test_quantization_sndr, test_noise_sndr,
                    test_window, test_skew_degradation, test_genie, test_schedule, test_loop_arithmetic,
                    test_shared_gear, test_agreement_hold, test_miss_count, test_ref_fraction, test_climb_rule,
-                   test_starved_rate, test_loop_sine, test_loop_stationary, test_loop_burst,
+                   test_saturation_run, test_starved_rate, test_loop_sine, test_loop_stationary, test_loop_burst,
                    test_loop_stationary_offset, test_spur_coincident]
     package_tests = [lambda: test_package(arguments.package)]
     tests = {"all": model_tests + package_tests, "model": model_tests, "package": package_tests}[arguments.group]
