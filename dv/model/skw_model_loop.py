@@ -113,6 +113,7 @@ class Supervisor:
     gear_run:    int = 0
     gear:        int = 0
     vector:      list = None
+    saturation_run: int = 0
 
 
 @dataclass
@@ -140,6 +141,7 @@ class Decision:
     updates:      dict = None
     restart:      bool = False
     step_change:  bool = False
+    saturation_rollback: bool = False
 
 
 # ============================================================================
@@ -177,9 +179,8 @@ class Loop:
     # ------------------------------------------------------------------------
 
     def left_out(self, settings, rate):
-        # an invalid entry of a rate that the input starves
-        return (self.history[rate] is None and settings.hold_limit != 0
-                and self.misses[rate] >= settings.hold_limit)
+        # a rate that the input starves, whatever its entry holds
+        return settings.hold_limit != 0 and self.misses[rate] >= settings.hold_limit
 
     def agreement(self, settings, rate, norms):
         if not settings.intervention:
@@ -222,7 +223,7 @@ class Loop:
             return False, False
 
         # a climb window completes no good run, and a steep one counts toward a rollback
-        climb = scaled > reference and positive
+        climb = scaled > reference + (reference >> 3) and positive
         rise = climb and scaled > reference + (reference >> 1)
         snapshot = rollback = False
         state.good_run = state.good_run + 1 if scaled <= reference << 1 and not climb else 0
@@ -242,13 +243,16 @@ class Loop:
                 if settings.skew_shift + state.gear < settings.skew_shift_max:
                     state.gear += 1
 
-        state.reference = reference + ((scaled - reference) >> settings.ref_shift)
+        # rounded toward the residue, so a steady residue is reached exactly
+        rounding = (1 << settings.ref_shift) - 1 if scaled > reference else 0
+        state.reference = reference + ((scaled - reference + rounding) >> settings.ref_shift)
         return snapshot, rollback
 
     def restart_supervisor(self):
         state = self.supervisor
         state.valid = False
         state.good_run = state.growth_run = state.rise_run = state.gear_run = state.gear = 0
+        state.saturation_run = 0
         self.clear_history()
 
     # ------------------------------------------------------------------------
@@ -300,10 +304,17 @@ class Loop:
 
         before = self.store.copy()
         snapshot = rollback = False
-        decision.applied = (accepted and not load_pending and not settings.freeze and bool(settings.skew_enable)
-                            and agree[0] and in_range(candidates["skew"], SKEW_WIDTH))
+        ready = accepted and not load_pending and not settings.freeze and bool(settings.skew_enable) and agree[0]
+        decision.applied = ready and in_range(candidates["skew"], SKEW_WIDTH)
         if decision.applied:
+            state.saturation_run = 0
             snapshot, rollback = self.watch(settings, solution["res"], solution["rho"], others)
+        elif ready:
+            # a skew update held by saturation in ROLL_RUN decisions orders a rollback
+            state.saturation_run += 1
+            if state.saturation_run >= settings.roll_run:
+                rollback, state.saturation_run = True, 0
+                decision.saturation_rollback = True
 
         if load_pending:
             projected, legal = project_skews(staged[0], m)

@@ -529,14 +529,17 @@ def test_hold_limit():
     starved_decide(loop, 59, active)
     check("returned rate's entry valid", loop.history[1], kept)
 
-    # a valid entry of a rate with misses stays in the check
+    # a starved rate is left out even with a valid entry from before
     valid = Loop(4)
     for w in range(3):
         starved_decide(valid, w, settings(hold_limit=1))
     valid.history[1] = (10, 10, 10)
     valid.misses[1] = 15
     holds, _ = starved_decide(valid, 3, settings(hold_limit=1))
-    check("valid entry of a starved rate still checked", holds & 0x40, 0x40)
+    check("valid entry of a starved rate left out", holds & 0x40, 0)
+    valid.misses[1] = 0
+    holds, _ = starved_decide(valid, 6, settings(hold_limit=1))
+    check("valid entry of a measuring rate checked", holds & 0x40, 0x40)
 
     # both other rates left out: the check has no entry and every loop agrees
     both = Loop(4)
@@ -562,6 +565,49 @@ def test_hold_limit():
     check("growth with a rate left out", grown.supervisor.growth_run, 1)
 
 
+def test_saturation_run():
+    edge = [2**21 - 10, 0, 0, 10 - 2**21]
+    outward = measurement([0, 0, 0, -40000])
+    skew_only = settings(offset_enable=0, gain_enable=0, intervention=0, roll_run=3)
+    loop = Loop(4)
+    loop.store = Coefficients(list(edge), [0] * 4, [0] * 4)
+    actions = []
+    for w in range(3):
+        decision = loop.decide(w, 0, skew_only, outward, False, NO_LOAD)
+        actions.append((decision.action, "SATURATE" in decision.events, "ROLLBACK" in decision.events,
+                        decision.changed))
+    check("ROLL_RUN saturated decisions roll back",
+          actions, [("update", True, False, False), ("update", True, False, False), ("rollback", False, True, True)])
+    check("saturation rollback restores the snapshot and restarts",
+          (loop.store.skew, loop.supervisor.saturation_run, loop.supervisor.valid), ([0] * 4, 0, False))
+
+    # an applied update clears the run; frozen, rejected, held and refused-load decisions leave it
+    loop.store = Coefficients(list(edge), [0] * 4, [0] * 4)
+    runs = []
+    loop.decide(3, 0, skew_only, outward, False, NO_LOAD)
+    runs.append(loop.supervisor.saturation_run)
+    loop.decide(4, 0, settings(freeze=1, intervention=0), outward, False, NO_LOAD)
+    loop.decide(5, 0, skew_only, measurement([0, 0, 0, -40000], bad=True), False, NO_LOAD)
+    refused = [[1677722, -1677722, -1677722, -1677722], [0] * 4, [0] * 4]
+    loop.decide(6, 0, skew_only, outward, True, refused)
+    loop.decide(7, 0, settings(offset_enable=0, gain_enable=0, intervention=1, roll_run=3), outward, False,
+                NO_LOAD)
+    runs.append(loop.supervisor.saturation_run)
+    loop.decide(8, 0, skew_only, measurement([0, 0, 0, 4000]), False, NO_LOAD)
+    runs.append(loop.supervisor.saturation_run)
+    loop.decide(9, 0, skew_only, outward, False, NO_LOAD)
+    loop.decide(10, 0, skew_only, outward, False, NO_LOAD)
+    runs.append(loop.supervisor.saturation_run)
+    loop.decide(11, 0, skew_only, outward, True, NO_LOAD)
+    runs.append(loop.supervisor.saturation_run)
+    check("saturation run counts only held skew updates", runs, [1, 1, 0, 2, 0])
+    loop.store = Coefficients(list(edge), [0] * 4, [0] * 4)
+    lowered = loop.decide(12, 0, settings(offset_enable=0, gain_enable=0, intervention=0, roll_run=1), outward,
+                          False, NO_LOAD)
+    check("ROLL_RUN 1 rolls back at the first held update", (lowered.action, loop.store.skew),
+          ("rollback", [0] * 4))
+
+
 def small_residue(loop, window, active, residue):
     # S = 2^19 gives sh0 = 1 at M = 4, so C = [0, r, 0, 0] makes RES = r and keeps one direction
     decision = loop.decide(window, 0, active, measurement([0, residue, 0, 0], derivative=1 << 19), False,
@@ -580,7 +626,10 @@ def test_ref_fraction():
     check("REF follows a small residue", references, [49152, 61440, 70656])
     check("RES 3 over REF 1 rises three times and then climbs", [row[3] for row in rows],
           [1, 2, 3, 0, 0, 0, 0, 0, 0, 0, 0])
-    check("no rollback, no good run", ({row[4] for row in rows}, {row[2] for row in rows}), ({"update"}, {0}))
+    check("good run once REF is within an eighth", ({row[4] for row in rows}, [row[2] for row in rows]),
+          ({"update"}, [0, 0, 0, 0, 0, 0, 0, 1, 2, 3, 0]))
+    check("REF rounded toward a steady residue", [small_residue(loop, w, active, 3)[1] for w in range(12, 40)][-1],
+          3 << REF_FRAC)
 
     # REF_SHIFT 15: one residue unit moves REF by one
     deep = Loop(4)
@@ -603,13 +652,15 @@ def test_climb():
         loop.decide(w, 0, active, measurement([100, 300, 200, 400]), False, NO_LOAD)
     check("equal residue counts as good", (state.good_run, state.reference), (3, 200 << REF_FRAC))
     decision = loop.decide(4, 0, active, measurement([100, 301, 200, 401]), False, NO_LOAD)
+    check("within an eighth of REF no climb", (decision.solution["res"], state.good_run), (202, 4))
+    decision = loop.decide(5, 0, active, measurement([120, 360, 240, 480]), False, NO_LOAD)
     check("climb window clears the good run", (decision.solution["res"], state.good_run, state.rise_run,
-                                                 decision.action), (202, 0, 0, "update"))
-    check("climb window counts in the gear run", state.gear_run, 4)
-    loop.decide(5, 0, active, measurement([-100, -303, -200, -403]), False, NO_LOAD)
+                                                 decision.action), (240, 0, 0, "update"))
+    check("climb window counts in the gear run", state.gear_run, 5)
+    loop.decide(6, 0, active, measurement([-120, -360, -240, -480]), False, NO_LOAD)
     check("above REF without direction is good", state.good_run, 1)
-    loop.decide(6, 0, active, measurement([-100, -340, -200, -440]), False, NO_LOAD)
-    check("climb window after a turn", state.good_run, 0)
+    decision = loop.decide(7, 0, active, measurement([-100, -400, -200, -500]), False, NO_LOAD)
+    check("climb window after a turn", (decision.solution["res"], state.good_run, state.rise_run), (300, 0, 0))
 
 
 # ============================================================================
@@ -949,7 +1000,7 @@ def test_package():
 def main():
     tests = [test_notation, test_capture_fill, test_formats, test_products, test_solver, test_offset_gain_loops,
              test_projection, test_measure, test_supervisor, test_gear_steps, test_agreement, test_growth_consistency,
-             test_rollback, test_hold_limit, test_ref_fraction, test_climb, test_register_legality,
+             test_rollback, test_saturation_run, test_hold_limit, test_ref_fraction, test_climb, test_register_legality,
              test_apb_timing, test_visibility,
              test_main_path, test_scenario, test_settings_change, test_package]
     for test in tests:
