@@ -24,6 +24,9 @@ CAUSE_HOLD = 6
 GEAR_TOP = 14
 GEAR_RUN_MAX = 15
 ROLL_RUN_MAX = 15
+HOLD_LIMIT_MAX = 15
+MISS_MAX = 15
+REF_FRAC = 15
 
 
 # ============================================================================
@@ -51,6 +54,7 @@ class Settings:
     growth_shift: int = 2
     gear_run: int = 1
     agree_shift: int = 1
+    hold_limit: int = 2
     log2_l: int = 13
 
 
@@ -116,12 +120,16 @@ class Supervisor:
         self.rise_run = 0
         self.gear_run = 0
         self.gear = 0
+        self.saturation_run = 0
         self.history = [None] * RATES
+        self.misses = [0] * RATES
 
+    # the miss counts are left alone, since the input, not the loop, starves a rate
     def restart_watch(self):
         self.reference_valid = False
         self.good_run, self.growth_run, self.rise_run = 0, 0, 0
         self.gear, self.gear_run = 0, 0
+        self.saturation_run = 0
         self.history = [None] * RATES
 
     def cover(self, name):
@@ -144,25 +152,58 @@ class Supervisor:
             causes |= 1 << CAUSE_DERIVATIVE
         return causes
 
+    def left_out(self, window, rate):
+        limit = window.settings.hold_limit
+        return limit != 0 and self.misses[rate] >= limit
+
     def agreement(self, window):
         s = window.settings
         if not s.intv_en:
             return [True] * len(LOOPS)
         norms = (window.residue, window.norm_ofs, window.norm_gain)
         others = [rate for rate in range(RATES) if rate != window.rate]
+        checked = [rate for rate in others if not self.left_out(window, rate)]
+        self.cover_left_out(window, others, checked)
         agrees = []
         for loop in range(len(LOOPS)):
             agrees.append(all(self.history[rate] is not None and
-                              norms[loop] <= (self.history[rate][loop] << s.agree_shift) for rate in others))
+                              norms[loop] <= (self.history[rate][loop] << s.agree_shift) for rate in checked))
         return agrees
 
-    # with intervention, the skew norm of each other rate within RES << AGREE_SHIFT
+    def cover_left_out(self, window, others, checked):
+        s = window.settings
+        left = [rate for rate in others if rate not in checked]
+        starved = [rate for rate in others if self.misses[rate]]
+        if left:
+            self.cover("rate_left_out" if checked else "both_left_out")
+            if any(self.history[rate] is not None for rate in left):
+                self.cover("left_out_valid_entry")
+            if s.hold_limit == HOLD_LIMIT_MAX:
+                self.cover("hold_limit_longest")
+        elif starved and s.hold_limit == 0 and any(self.misses[rate] == MISS_MAX for rate in starved):
+            self.cover("hold_limit_zero_starved")
+        elif starved and any(self.misses[rate] == s.hold_limit - 1 for rate in starved):
+            self.cover("hold_limit_short_by_one")
+
+    def count_miss(self, window, accepted):
+        rate = window.rate
+        if accepted:
+            if self.misses[rate] >= max(window.settings.hold_limit, 1):
+                self.cover("starved_rate_returns")
+            self.misses[rate] = 0
+            return
+        if self.misses[rate] == MISS_MAX:
+            self.cover("miss_count_saturated")
+        self.misses[rate] = min(self.misses[rate] + 1, MISS_MAX)
+
+    # with intervention, the skew norm of each valid entry of the other rates within RES << AGREE_SHIFT
     def steady(self, window):
         s = window.settings
         if not s.intv_en:
             return True
         bound = window.residue << s.agree_shift
-        return all(self.history[rate][0] <= bound for rate in range(RATES) if rate != window.rate)
+        return all(self.history[rate][0] <= bound for rate in range(RATES)
+                   if rate != window.rate and self.history[rate] is not None)
 
     def cover_steady(self, window, jump):
         s = window.settings
@@ -182,43 +223,57 @@ class Supervisor:
         else:
             self.cover("growth_history_over_one" if over == 1 else "growth_history_over_both")
 
-    def cover_rise(self, window, rise, rise_bound):
-        residue = window.residue
-        if rise and residue <= 2 * self.reference:
+    def cover_rise(self, window, rise, climb, bounds):
+        scaled = window.residue << REF_FRAC
+        reference = self.reference
+        rise_bound, climb_bound = bounds
+        if rise and scaled <= reference << 1:
             self.cover("rise_blocks_good")
-        if residue == rise_bound and window.dir_pos:
+        if climb and not rise:
+            self.cover("climb")
+            if self.good_run:
+                self.cover("climb_blocks_good")
+        if scaled == rise_bound and window.dir_pos:
             self.cover("rise_bound_met")
-        if residue > rise_bound and not window.dir_pos:
+        if scaled == climb_bound and window.dir_pos:
+            self.cover("climb_bound_met")
+        if scaled > rise_bound and not window.dir_pos:
             self.cover("rise_without_direction")
-        if rise_bound > WORD_MAX and window.dir_pos:
+        if rise_bound > WORD_MAX << REF_FRAC and window.dir_pos:
             self.cover("rise_bound_over_word")
-        if rise and self.growth_run and residue <= self.reference << window.settings.growth_shift:
+        if rise and self.growth_run and scaled <= reference << window.settings.growth_shift:
             self.cover("rise_breaks_growth_run")
+        if reference < (2 << window.settings.ref_shift) << REF_FRAC:
+            self.cover(f"ref_small_shift_{window.settings.ref_shift}")
+            if rise:
+                self.cover("ref_small_rise")
 
     def watch(self, window):
         s = window.settings
-        residue = window.residue
+        scaled = window.residue << REF_FRAC
         if not self.reference_valid:
-            self.reference, self.reference_valid = residue, True
+            self.reference, self.reference_valid = scaled, True
             self.cover("reference_set")
             return False, False
 
         reference = self.reference
-        jump = residue > (reference << s.growth_shift)
+        jump = scaled > (reference << s.growth_shift)
         growth = jump and bool(window.dir_pos) and self.steady(window)
         self.cover_steady(window, jump)
         if jump and not growth:
             if self.rise_run:
                 self.cover("rise_run_cleared_by_jump")
-            self.reference, self.good_run, self.growth_run, self.rise_run = residue, 0, 0, 0
+            self.reference, self.good_run, self.growth_run, self.rise_run = scaled, 0, 0, 0
             self.cover("jump_without_direction" if self.gear == 0 else "jump_without_direction_gear_kept")
             return False, False
 
-        # a rise window is above REF + (REF >> 1) with a positive direction
+        # a climb window is above REF + (REF >> 3) with a positive direction, a rise window above REF + (REF >> 1)
+        climb_bound = reference + (reference >> 3)
         rise_bound = reference + (reference >> 1)
-        rise = residue > rise_bound and bool(window.dir_pos)
-        self.cover_rise(window, rise, rise_bound)
-        good = residue <= 2 * reference and not rise
+        climb = scaled > climb_bound and bool(window.dir_pos)
+        rise = climb and scaled > rise_bound
+        self.cover_rise(window, rise, climb, (rise_bound, climb_bound))
+        good = scaled <= reference << 1 and not climb
 
         snapshot = rollback = False
         self.good_run = self.good_run + 1 if good else 0
@@ -254,7 +309,7 @@ class Supervisor:
             self.cover("growth_keeps_gear_run")
 
         # each gear needs GEAR_RUN << gear counted windows
-        if not growth and residue >= reference:
+        if not growth and scaled >= reference:
             self.gear_run += 1
             limit = s.gear_run << self.gear
             if self.gear_run >= limit:
@@ -271,7 +326,13 @@ class Supervisor:
                 else:
                     self.cover("gear_at_limit")
 
-        self.reference = reference + ((residue - reference) >> s.ref_shift)
+        # rounded toward R, so a steady residue is reached exactly
+        if scaled > reference:
+            self.reference = reference + ((scaled - reference + (1 << s.ref_shift) - 1) >> s.ref_shift)
+            if scaled - reference < 1 << s.ref_shift:
+                self.cover("ref_reaches_residue")
+        else:
+            self.reference = reference + ((scaled - reference) >> s.ref_shift)
         return snapshot, rollback
 
     def decide(self, window):
@@ -310,7 +371,21 @@ class Supervisor:
 
         snapshot = rollback = False
         if skew_applied:
+            if self.saturation_run:
+                self.cover("saturation_run_cleared")
+            self.saturation_run = 0
             snapshot, rollback = self.watch(window)
+        elif ready[0]:
+            self.saturation_run += 1
+            if self.saturation_run >= s.roll_run:
+                if self.saturation_run > s.roll_run:
+                    self.cover("saturation_run_limit_lowered")
+                if ready[1] or ready[2]:
+                    self.cover("saturation_rollback_over_updates")
+                rollback, self.saturation_run = True, 0
+                self.cover("saturation_rollback")
+        elif self.saturation_run:
+            self.cover("saturation_run_kept")
         applies = [ready[loop] and not saturate[loop] and not rollback for loop in range(len(LOOPS))]
         held = not rollback and any(ready[loop] and saturate[loop] for loop in range(len(LOOPS)))
 
@@ -336,6 +411,7 @@ class Supervisor:
 
         if accepted:
             self.history[window.rate] = (window.residue, window.norm_ofs, window.norm_gain)
+        self.count_miss(window, accepted)
         if rollback:
             self.restart_watch()
 
@@ -364,6 +440,8 @@ class Supervisor:
                 self.cover("load_resets_state")
             if self.rise_run:
                 self.cover("load_clears_rise_run")
+            if self.saturation_run:
+                self.cover("load_clears_saturation_run")
             self.restart_watch()
         window.expected = expected
 
@@ -431,9 +509,22 @@ class Sequence:
         for _ in range(count):
             self.emit(self.window(**changes))
 
+    # REF in residue units, rounded up
+    def reference_units(self):
+        return -(-self.supervisor.reference >> REF_FRAC)
+
+    # the smallest residue whose R exceeds a bound on the REF scale, and the largest that does not
+    @staticmethod
+    def above(bound):
+        return min(WORD_MAX, (bound >> REF_FRAC) + 1)
+
+    @staticmethod
+    def at_most(bound):
+        return min(WORD_MAX, bound >> REF_FRAC)
+
     # residue within the good band of REF, neither a jump nor a growth
     def near_reference(self, window):
-        reference = self.supervisor.reference
+        reference = self.reference_units()
         if not self.supervisor.reference_valid or reference == 0:
             return self.rng.randint(1000, 4000)
         return min(WORD_MAX, max(0, int(reference * self.rng.uniform(0.8, 1.6))))
@@ -520,8 +611,8 @@ class Sequence:
 
     def growth_window(self, direction):
         reference = self.supervisor.reference
-        residue = min(WORD_MAX, (reference << self.settings.growth_shift) + 1 + self.rng.randint(0, reference))
-        return self.window(residue=residue, dir_pos=direction)
+        residue = self.above(reference << self.settings.growth_shift) + self.rng.randint(0, self.reference_units())
+        return self.window(residue=min(WORD_MAX, residue), dir_pos=direction)
 
     def rollbacks(self):
         before = self.mark()
@@ -558,7 +649,7 @@ class Sequence:
         self.settings.ref_shift = 3
         before = self.mark()
         self.run(6)
-        residue = self.supervisor.reference
+        residue = self.reference_units()
         for _ in range(12):
             residue = min(WORD_MAX, residue * 7 // 5)
             self.emit(self.window(residue=residue, dir_pos=1, norm_ofs=1, norm_gain=1))
@@ -567,16 +658,25 @@ class Sequence:
         self.settings.ref_shift = RESET.ref_shift
         self.expect("case_rollback", before)
 
-    # above REF + (REF >> 1) by at least one and below a jump
-    def rise_window(self, direction=1, **changes):
+    # above REF + (REF >> 1) and below a jump
+    def rise_window(self, direction=1, even=False, **changes):
         reference = self.supervisor.reference
-        low = reference + (reference >> 1) + 1
-        high = max(low, min(2 * reference, reference << self.settings.growth_shift))
-        return self.window(residue=min(WORD_MAX, self.rng.randint(low, high)), dir_pos=direction, **changes)
+        low = self.above(reference + (reference >> 1))
+        high = max(low, min(self.at_most(reference << 1), self.at_most(reference << self.settings.growth_shift)))
+        residue = self.rng.randint(low, high)
+        if even and residue & 1:
+            residue = residue + 1 if residue < high else residue - 1
+        return self.window(residue=min(WORD_MAX, residue), dir_pos=direction, **changes)
 
-    def rise_run_to(self, count):
-        for _ in range(count):
-            self.emit(self.rise_window())
+    # with exact, the last window runs at REF_SHIFT 0 with an even residue, so REF + (REF >> 1) is a residue
+    def rise_run_to(self, count, exact=False):
+        for number in range(count):
+            last = exact and number == count - 1
+            shift = self.settings.ref_shift
+            if last:
+                self.settings.ref_shift = 0
+            self.emit(self.rise_window(even=last))
+            self.settings.ref_shift = shift
             if self.records[-1].expected["exp_applied"] != 1:
                 raise SystemExit("FAIL supervisor vectors: rise window not applied")
 
@@ -599,9 +699,9 @@ class Sequence:
         self.run(4)
 
         # bound exactly met, no direction and a good window each break the run
-        self.rise_run_to(3)
+        self.rise_run_to(3, exact=True)
         reference = self.supervisor.reference
-        self.emit(self.window(residue=reference + (reference >> 1), dir_pos=1))
+        self.emit(self.window(residue=(reference + (reference >> 1)) >> REF_FRAC, dir_pos=1))
         self.rise_run_to(3)
         self.emit(self.rise_window(direction=0))
         self.rise_run_to(3)
@@ -668,15 +768,17 @@ class Sequence:
             self.expect(name, before)
         self.reset()
 
-    # a jump with a positive direction after two windows whose skew is not
-    # applied, so their residues reach the history but not REF
+    # a jump with a positive direction after two windows with the skew loop
+    # disabled, so their residues reach the history but not REF
     def history_growth_window(self, norms, steady):
         reference = self.supervisor.reference
-        residue = (reference << self.settings.growth_shift) + 1 + self.rng.randint(0, 15)
+        residue = self.above(reference << self.settings.growth_shift) + self.rng.randint(0, 15)
         bound = residue << self.settings.agree_shift
         for scale in norms:
             norm = bound + 1 if scale < 0 else bound * scale // 4
-            self.emit(self.window(residue=min(WORD_MAX, norm), saturate=1))
+            self.settings.skew_en = 0
+            self.emit(self.window(residue=min(WORD_MAX, norm)))
+            self.settings.skew_en = 1
         growth = self.supervisor.coverage.get("growth", 0)
         self.emit(self.window(residue=residue, dir_pos=1))
         if self.records[-1].expected["exp_applied"] != 1:
@@ -695,9 +797,9 @@ class Sequence:
         # a gear above zero and a gear run in progress
         self.settings.gear_run = 1
         for _ in range(3):
-            self.emit(self.window(residue=self.supervisor.reference + 1))
+            self.emit(self.window(residue=self.reference_units() + 1))
         self.settings.gear_run = 3
-        self.emit(self.window(residue=self.supervisor.reference + 1))
+        self.emit(self.window(residue=self.reference_units() + 1))
         if self.supervisor.gear == 0 or self.supervisor.gear_run == 0:
             raise SystemExit("FAIL supervisor vectors: gear and gear run not raised before the growth windows")
 
@@ -731,25 +833,22 @@ class Sequence:
         for _ in range(3):
             self.emit(self.growth_window(0))
             self.run(2)
-        # exact bounds of the jump and good comparisons
-        reference = self.supervisor.reference
-        self.emit(self.window(residue=reference << self.settings.growth_shift, dir_pos=1))
-        reference = self.supervisor.reference
-        self.emit(self.window(residue=(reference << self.settings.growth_shift) + 1, dir_pos=0))
-        reference = self.supervisor.reference
-        self.emit(self.window(residue=2 * reference))
-        reference = self.supervisor.reference
-        self.emit(self.window(residue=2 * reference + 1))
-        reference = self.supervisor.reference
-        self.emit(self.window(residue=reference))
-        reference = self.supervisor.reference
-        self.emit(self.window(residue=max(0, reference - 1)))
+        # exact bounds of the jump and good comparisons, at REF_SHIFT 0 so that REF is the last residue
+        self.settings.ref_shift = 0
+        self.run(1)
+        growth = self.settings.growth_shift
+        for residue in (lambda ref: ref << growth, lambda ref: (ref << growth) + 1, lambda ref: 2 * ref,
+                        lambda ref: 2 * ref + 1, lambda ref: ref, lambda ref: max(0, ref - 1)):
+            reference = self.reference_units()
+            direction = 0 if residue(1) == (1 << growth) + 1 else 1
+            self.emit(self.window(residue=min(WORD_MAX, residue(reference)), dir_pos=direction))
+        self.settings.ref_shift = RESET.ref_shift
         self.settings.gear_run = RESET.gear_run
         self.expect("jump_without_direction_gear_kept", before)
 
     # a window whose residue is at least REF and no jump, counted by the gear run
     def counted_window(self, step=1):
-        window = self.window(residue=self.supervisor.reference + step)
+        window = self.window(residue=self.reference_units() + step)
         self.emit(window)
         if window.expected["exp_applied"] != 1:
             raise SystemExit("FAIL supervisor vectors: counted gear window not applied")
@@ -877,6 +976,236 @@ class Sequence:
         self.settings.intv_en = 1
 
     # ------------------------------------------------------------------------
+    # Starved rates, small residues, climb windows and the saturation run
+    # ------------------------------------------------------------------------
+    def expect_field(self, field, wanted, what):
+        got = self.records[-1].expected[field]
+        if got != wanted:
+            raise SystemExit(f"FAIL supervisor vectors: {what} ({field} {got}, expected {wanted})")
+
+    def expect_none(self, field, first, what):
+        if any(window.expected.get(field) for window in self.records[first:] if window.kind == 0):
+            raise SystemExit(f"FAIL supervisor vectors: {what}")
+
+    # one window, rejected by its derivative when its rate is starved
+    def starved_window(self, starved, **changes):
+        if self.index % RATES in starved:
+            changes.setdefault("deriv_pos", 0)
+            changes.setdefault("deriv_exp", 0)
+        self.emit(self.window(**changes))
+
+    def starved_rates(self):
+        self.reset()
+        before = self.mark()
+        self.settings.intv_en = 1
+        self.settings.hold_limit = 2
+
+        # rate 1 rejected from reset: held until its count reaches HOLD_LIMIT, then left out
+        holds = []
+        for _ in range(6):
+            self.starved_window({1})
+            holds.append(self.records[-1].expected["exp_hold"])
+        if holds != [1, 0, 1, 1, 0, 0]:
+            raise SystemExit(f"FAIL supervisor vectors: starved rate 1 holds {holds}")
+        for _ in range(45):
+            self.starved_window({1})
+            self.expect_field("exp_hold", 0, "a loop held with rate 1 left out")
+
+        # rate 1 returns with small norms, so its entry holds the others until it starves again
+        self.run(3)
+        self.run(1)
+        self.emit(self.window(residue=1, norm_ofs=1, norm_gain=1))
+        self.starved_window({1})
+        self.expect_field("exp_hold", 1, "the returned rate's small entry held nothing")
+        for _ in range(6):
+            self.starved_window({1})
+        self.expect_field("exp_hold", 0, "a starved rate's valid entry still holds")
+
+        # a carried-out load and a settings change clear the history but keep the counts
+        self.starved_window({1}, load_pending=1, load_carried=1)
+        self.starved_window({1})
+        self.starved_window({1})
+        self.expect_field("exp_hold", 1, "the rate that measures was not waited for after the load")
+        self.starved_window({1})
+        self.starved_window({1})
+        self.expect_field("exp_hold", 0, "the starved rate was not left out after the load")
+        self.settings.log2_l = 12
+        self.starved_window({1})
+        self.settings.log2_l = 13
+        for _ in range(3):
+            self.starved_window({1})
+
+        # both other rates starved: rate 0 agrees with nothing compared
+        for _ in range(9):
+            self.starved_window({1, 2})
+        self.expect_field("exp_hold", 0, "both other rates left out and a loop held")
+
+        # HOLD_LIMIT 0 leaves no rate out, whatever the count
+        self.settings.hold_limit = 0
+        for _ in range(48):
+            self.starved_window({1})
+        self.expect_field("exp_hold", 1, "HOLD_LIMIT 0 left a starved rate out")
+
+        # HOLD_LIMIT 15: the fifteenth miss leaves the rate out, and a lowered limit acts at once
+        self.settings.hold_limit = HOLD_LIMIT_MAX
+        self.run(4)
+        self.settings.log2_l = 12
+        self.starved_window({1})
+        self.settings.log2_l = 13
+        for misses, wanted in ((HOLD_LIMIT_MAX - 1, 1), (HOLD_LIMIT_MAX, 0)):
+            while self.supervisor.misses[1] < misses:
+                self.starved_window({1})
+            if self.index % RATES == 1:
+                self.starved_window({1})
+            self.starved_window({1})
+            self.expect_field("exp_hold", wanted, f"HOLD_LIMIT 15 after {misses} misses")
+        self.run(4)
+        for _ in range(12):
+            self.starved_window({2})
+        self.settings.hold_limit = 1
+        self.starved_window({2})
+        self.starved_window({2})
+        self.settings.hold_limit = RESET.hold_limit
+
+        # reset clears the counts, so the starved rate holds the loops again
+        self.reset()
+        self.settings.intv_en = 1
+        for _ in range(4):
+            self.starved_window({2})
+        self.expect_field("exp_hold", 1, "reset kept the miss counts")
+        self.run(6)
+        for name in ("rate_left_out", "both_left_out", "left_out_valid_entry", "hold_limit_longest",
+                     "hold_limit_zero_starved", "hold_limit_short_by_one", "starved_rate_returns",
+                     "miss_count_saturated"):
+            self.expect(name, before)
+        self.reset()
+
+    def small_residues(self):
+        before = self.mark()
+        for shift, lead, residues in ((2, [1], [3] * 12), (15, [6] + [1] * 5, [2] * 12),
+                                      (2, [4, 5, 6, 5, 4, 3], [4] * 6 + [6] * 6)):
+            self.reset()
+            self.settings.intv_en = 0
+            self.settings.ref_shift = shift
+            first = len(self.records)
+            for residue in lead:
+                self.emit(self.window(residue=residue, dir_pos=0))
+            for residue in residues:
+                self.emit(self.window(residue=residue, dir_pos=1))
+            self.expect_none("exp_rollback", first, f"small residues at REF_SHIFT {shift} rolled back")
+            for _ in range(30):
+                self.emit(self.window(residue=self.rng.randint(0, 6), dir_pos=self.rng.randint(0, 1)))
+        self.settings.ref_shift = RESET.ref_shift
+        self.settings.intv_en = 1
+        for name in ("ref_small_shift_2", "ref_small_shift_15", "ref_small_rise", "ref_reaches_residue", "climb"):
+            self.expect(name, before)
+        self.reset()
+
+    def climbs(self):
+        self.reset()
+        before = self.mark()
+        self.settings.intv_en = 0
+        self.settings.snap_run = 4
+
+        # at REF_SHIFT 0 REF is the last residue, so the climb bound of 8000 is exactly 9000
+        self.settings.ref_shift = 0
+        for _ in range(4):
+            self.emit(self.window(residue=8000))
+        self.emit(self.window(residue=9001, dir_pos=1))
+        self.expect_field("exp_snapshot", 0, "a climb window completed a good run")
+        for _ in range(3):
+            self.emit(self.window(residue=8000))
+        self.emit(self.window(residue=9000, dir_pos=1))
+        self.expect_field("exp_snapshot", 1, "a window at the climb bound did not complete the good run")
+
+        # growth by 1.05 a window at REF_SHIFT 2 takes no snapshot and orders no rollback
+        self.settings.ref_shift = RESET.ref_shift
+        first = len(self.records)
+        residue = 8000.0
+        for _ in range(40):
+            residue *= 1.05
+            self.emit(self.window(residue=int(residue), dir_pos=1))
+        self.expect_none("exp_snapshot", first + 4, "growth by 1.05 took a snapshot")
+        self.expect_none("exp_rollback", first, "growth by 1.05 rolled back")
+
+        # growth by 1.02 stays within the margin and is taken as good
+        first = len(self.records)
+        for _ in range(20):
+            residue *= 1.02
+            self.emit(self.window(residue=int(residue), dir_pos=1))
+        if not any(window.expected["exp_snapshot"] for window in self.records[first:]):
+            raise SystemExit("FAIL supervisor vectors: growth by 1.02 took no snapshot")
+        self.settings.intv_en = 1
+        for name in ("climb", "climb_blocks_good", "climb_bound_met"):
+            self.expect(name, before)
+        self.reset()
+
+    def saturated(self, count, **changes):
+        for _ in range(count):
+            self.emit(self.window(saturate=1, **changes))
+
+    def saturation_runs(self):
+        self.reset()
+        before = self.mark()
+        self.settings.intv_en = 0
+        self.settings.ofs_en = self.settings.gain_en = 0
+        self.run(6)
+
+        # ROLL_RUN held skew updates order a rollback, one fewer does not
+        self.saturated(2)
+        self.expect_field("exp_rollback", 0, "saturation run rolled back early")
+        self.saturated(1)
+        self.expect_field("exp_rollback", 1, "saturation run did not roll back at ROLL_RUN")
+        self.run(6)
+
+        # an applied window clears the run; frozen, rejected, held and refused-load windows leave it
+        self.saturated(2)
+        self.run(1)
+        self.saturated(2)
+        self.settings.freeze = 1
+        self.saturated(1)
+        self.settings.freeze = 0
+        self.saturated(1, bad=1)
+        self.saturated(1, load_pending=1, load_carried=0)
+        self.settings.skew_en = 0
+        self.settings.ofs_en = 1
+        self.saturated(1)
+        self.settings.skew_en = 1
+        self.settings.ofs_en = 0
+        self.expect_field("exp_rollback", 0, "a window that kept the run rolled back")
+        self.saturated(1)
+        self.expect_field("exp_rollback", 1, "a kept run did not roll back")
+        self.run(4)
+
+        # a carried-out load clears the run
+        self.saturated(2)
+        self.emit(self.window(load_pending=1, load_carried=1))
+        self.run(3)
+        self.saturated(2)
+        self.expect_field("exp_rollback", 0, "the run outlived a carried-out load")
+        self.run(2)
+
+        # a lowered ROLL_RUN below the running count fires at the next held update
+        self.settings.roll_run = ROLL_RUN_MAX
+        self.saturated(9)
+        self.settings.roll_run = 2
+        self.saturated(1)
+        self.expect_field("exp_rollback", 1, "lowered ROLL_RUN did not fire")
+        self.settings.roll_run = RESET.roll_run
+        self.run(4)
+
+        # the rollback outranks offset and gain updates that would apply
+        self.settings.ofs_en = self.settings.gain_en = 1
+        self.saturated(3)
+        self.expect_field("exp_ofs", 0, "an offset update applied over a saturation rollback")
+        self.run(4)
+        self.settings.intv_en = 1
+        for name in ("saturation_rollback", "saturation_run_cleared", "saturation_run_kept",
+                     "saturation_run_limit_lowered", "saturation_rollback_over_updates", "load_clears_saturation_run"):
+            self.expect(name, before)
+        self.reset()
+
+    # ------------------------------------------------------------------------
     # Random windows
     # ------------------------------------------------------------------------
     def random_settings(self):
@@ -900,6 +1229,7 @@ class Sequence:
             s.snap_run, s.roll_run, s.gear_run = rng.randint(1, 15), rng.randint(1, 15), rng.randint(1, 15)
         elif choice == 7:
             s.agree_shift = rng.randint(0, 15)
+            s.hold_limit = rng.choice((0, 1, 2, 2, 3, HOLD_LIMIT_MAX))
         elif choice == 8:
             s.pwr_min_exp = rng.randint(0, 30)
             s.dexp_min = rng.randint(0, 40)
@@ -914,12 +1244,16 @@ class Sequence:
 
     def random_residue(self, window):
         rng = self.rng
-        reference = self.supervisor.reference
-        grown = reference << window.settings.growth_shift
+        scaled = self.supervisor.reference
+        reference = self.reference_units()
+        grown = self.at_most(scaled << window.settings.growth_shift)
+        climb = self.at_most(scaled + (scaled >> 3))
+        rise = self.at_most(scaled + (scaled >> 1))
         options = (reference, max(0, reference - 1), reference + 1, 2 * reference, 2 * reference + 1, grown,
                    grown + 1, int(reference * rng.uniform(0.1, 3.0)), grown + rng.randint(1, 1 << 20),
-                   rng.randint(0, WORD_MAX), rng.randint(0, 1 << 12), 0, WORD_MAX)
-        weights = (2, 1, 2, 1, 1, 1, 1, 8, 3, 1, 1, 1, 1)
+                   rng.randint(0, WORD_MAX), rng.randint(0, 1 << 12), 0, WORD_MAX, climb, climb + 1, rise, rise + 1,
+                   rng.randint(0, 6))
+        weights = (2, 1, 2, 1, 1, 1, 1, 8, 3, 1, 1, 1, 1, 1, 1, 1, 1, 1)
         return min(WORD_MAX, rng.choices(options, weights)[0])
 
     def random_norm(self, window, loop):
@@ -933,7 +1267,7 @@ class Sequence:
             value = rng.choice((rng.randint(0, 1 << 16), rng.randint(0, WORD_MAX), WORD_MAX, 0))
         return min(WORD_MAX, value)
 
-    def random_window(self):
+    def random_window(self, starved):
         rng = self.rng
         if rng.random() < 0.08:
             self.random_settings()
@@ -964,6 +1298,8 @@ class Sequence:
         window.saturate = rng.choice((0,) * 12 + (1, 2, 4, 7))
         window.load_pending = int(rng.random() < 0.05)
         window.load_carried = int(rng.random() < 0.7)
+        if window.rate in starved:
+            window.deriv_pos, window.deriv_exp = 0, 0
         self.emit(window)
 
     def growth_burst(self):
@@ -973,13 +1309,19 @@ class Sequence:
             window.saturate = self.rng.choice((0,) * 6 + (1, 2))
             self.emit(window)
 
+    # stretches in which every window of one or two rates is rejected
     def random_run(self, count):
+        starved, left = set(), 0
         for _ in range(count):
             if self.rng.random() < (0.1 if self.rot_fault else 0.004):
                 self.reset()
             if self.rng.random() < 0.01:
                 self.growth_burst()
-            self.random_window()
+            if not left and self.rng.random() < 0.01:
+                starved = set(self.rng.sample(range(RATES), self.rng.choice((1, 1, 2))))
+                left = self.rng.randint(3, 60)
+            left = max(0, left - 1)
+            self.random_window(starved if left else set())
 
 
 COVERAGE = ["cause_alone_%d" % bit for bit in range(6)] + [
@@ -993,7 +1335,11 @@ COVERAGE = ["cause_alone_%d" % bit for bit in range(6)] + [
     "saturation_held", "rollback_over_saturation", "load_resets_state", "reset", "reference_set",
     "rise", "rise_rollback", "rise_blocks_good", "rise_bound_met", "rise_without_direction", "rise_bound_over_word",
     "rise_breaks_growth_run", "rise_run_broken", "rise_run_cleared_by_jump", "rise_limit_lowered", "rise_longest",
-    "load_clears_rise_run"]
+    "load_clears_rise_run", "rate_left_out", "both_left_out", "left_out_valid_entry", "hold_limit_longest",
+    "hold_limit_zero_starved", "hold_limit_short_by_one", "starved_rate_returns", "miss_count_saturated", "climb",
+    "climb_blocks_good", "climb_bound_met", "ref_small_shift_2", "ref_small_shift_15", "ref_small_rise",
+    "ref_reaches_residue", "saturation_rollback", "saturation_run_cleared", "saturation_run_kept",
+    "saturation_run_limit_lowered", "saturation_rollback_over_updates", "load_clears_saturation_run"]
 
 
 def build(m, n, seed, windows):
@@ -1009,6 +1355,10 @@ def build(m, n, seed, windows):
     sequence.gear_ladder()
     sequence.agreement()
     sequence.full_width()
+    sequence.starved_rates()
+    sequence.small_residues()
+    sequence.climbs()
+    sequence.saturation_runs()
     sequence.reset()
     sequence.random_run(windows)
     return sequence
