@@ -15,7 +15,8 @@ from skw_model_arith import (bank_value, clipped, clog2, direction, dither_state
                              tau_first, tau_second, unresolved_bits)
 from skw_model_filters import DEFAULT_PACKAGE, FilterSet, load_filters
 from skw_model_loop import REF_FRAC, Coefficients, Loop, Measurement, diag_words, measure
-from skw_model_regs import FIELD_MASKS, EventSet, Operation, Settings, Timeline, apply_writes, reset_values, schedule_operations
+from skw_model_regs import (FIELD_MASKS, EventSet, Operation, Settings, Timeline, apply_writes, reset_values,
+                            schedule_operations)
 
 RESULTS = {"passed": 0, "failed": 0}
 
@@ -275,7 +276,8 @@ def test_supervisor():
     grown = measurement([-10000, -30000, -20000, -40000])
     loop.decide(3, 3, skew_only, grown, False, NO_LOAD)
     check("growth window", (loop.supervisor.growth_run, loop.supervisor.gear, loop.supervisor.gear_run,
-                            loop.supervisor.good_run, loop.supervisor.reference), (1, 2, 1, 0, (2000 + (18000 >> 2)) << REF_FRAC))
+                            loop.supervisor.good_run, loop.supervisor.reference),
+          (1, 2, 1, 0, (2000 + (18000 >> 2)) << REF_FRAC))
 
     # gear run counts windows at or above REF whether consecutive or not
     counting = Loop(4)
