@@ -253,11 +253,12 @@ def project_skews(staged, m):
     return projected, in_range(projected, SKEW_WIDTH)
 
 
-def inner_half(staged):
-    return all(-LOAD_LIMIT <= int(s) < LOAD_LIMIT for s in staged)
+def inner_half(staged, m):
+    # the sum of M entries inside the inner half of the range of M entries
+    return -m * LOAD_LIMIT <= sum(int(s) for s in staged) < m * LOAD_LIMIT
 
 
 def judge_load(staged, m):
-    # projected skews inside the store, staged offsets and gains inside the inner half of their fields
+    # projected skews inside the store, sums of the staged offsets and gains inside the inner half
     projected, inside = project_skews(staged[0], m)
-    return projected, inside and inner_half(staged[1]) and inner_half(staged[2])
+    return projected, inside and inner_half(staged[1], m) and inner_half(staged[2], m)

@@ -573,8 +573,9 @@ def project_skews(staged, m):
 
 
 def load_accepted(skew, offset, gain, m):
-    """Whether a host load is carried out: projected skews in the store, offsets and gains in the inner half."""
-    inner = all(-LOAD_LIMIT <= value < LOAD_LIMIT for value in [*offset, *gain])
+    """Whether a host load is carried out: projected skews in the store, sums of the offsets and of the gains in the
+    inner half of the range of M entries."""
+    inner = all(-m * LOAD_LIMIT <= sum(values) < m * LOAD_LIMIT for values in (offset, gain))
     return project_skews(skew, m)[1] and inner
 
 

@@ -244,15 +244,18 @@ def test_projection():
     check("projection negative", project_skews([-5, 0, 0, 0], 4), ([-4, 1, 1, 2], True))
     check("projection edge", project_skews([2**21 - 1, 2**21 - 1], 2), ([0, 0], True))
 
-    # offsets and gains load only from the inner half of their fields
+    # the sums of the staged offsets and gains must lie in the inner half of the range of M entries
     skews = [0, 0, 0, 0]
     edge = [2**14 - 1, -(2**14), 0, 1]
     check("load at the inner-half limit", judge_load([skews, edge, edge], 4), (skews, True))
-    for name, value in (("offset", 2**14), ("offset", -(2**14) - 1), ("gain", 2**14), ("gain", -(2**14) - 1),
-                        ("offset", 2**15 - 1), ("gain", -(2**15))):
-        outside = [0, value, 0, 0]
-        staged = [skews, outside, [0] * 4] if name == "offset" else [skews, [0] * 4, outside]
-        check(f"load refused for {name} {value}", judge_load(staged, 4)[1], False)
+    top = [2**15 - 1, -(2**15), 2**14 - 1, 2**14]
+    check("entries past the inner half with the sum inside", judge_load([skews, top, top], 4), (skews, True))
+    check("sums at the limits", (judge_load([skews, [2**14 - 1] * 4, [-(2**14)] * 4], 4)[1],
+                                 judge_load([skews, [-(2**14)] * 4, [2**14 - 1] * 4], 4)[1]), (True, True))
+    for name, values in (("offset", [2**14] * 4), ("offset", [-(2**14)] * 3 + [-(2**14) - 1]),
+                         ("gain", [2**15 - 1] * 2 + [2**14, 1]), ("gain", [-(2**15)] * 4)):
+        staged = [skews, values, [0] * 4] if name == "offset" else [skews, [0] * 4, values]
+        check(f"load refused for the {name} sum {sum(values)}", judge_load(staged, 4)[1], False)
     check("load refused for the skew projection", judge_load([[1677722, -1677722, -1677722, -1677722], edge, edge],
                                                              4)[1], False)
 
@@ -384,11 +387,11 @@ def test_supervisor():
     bounded = Loop(4)
     bounded.decide(0, 0, frozen, measurement([1, 2, 3, 4]), True, [[8, 0, 0, 0], [1, 2, 3, 4], [5, 6, 7, 8]])
     kept = bounded.store.copy()
-    for name, staged in (("offset", [[0] * 4, [2**14, 0, 0, -(2**14)], [0] * 4]),
-                         ("gain", [[0] * 4, [0] * 4, [0, -(2**14) - 1, 0, 0]])):
+    for name, staged in (("offset", [[0] * 4, [2**14] * 4, [0] * 4]),
+                         ("gain", [[0] * 4, [0] * 4, [-(2**14)] * 3 + [-(2**14) - 1]])):
         snapshot = bounded.snapshot.copy()
         decision = bounded.decide(7, 7, frozen, measurement([1, 2, 3, 4]), True, staged)
-        check(f"load with a {name} outside the inner half refused",
+        check(f"load with a {name} sum outside the inner half refused",
               (decision.action, "LOAD_REFUSED" in decision.events, decision.changed, bounded.store, bounded.snapshot),
               ("refused", True, False, kept, snapshot))
     limit = [[0] * 4, [2**14 - 1, -(2**14), 2**14 - 1, -(2**14)], [-(2**14), 2**14 - 1, 0, 0]]

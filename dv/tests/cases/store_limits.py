@@ -68,11 +68,11 @@ def build(m, n, seed):
     _, true_offset, _ = scenario.array.staged_values()
     skew = [0] * m
 
-    # Loads whose offsets or gains leave the inner half of the field are refused whole: first every entry at the
-    # top of the field, then one offset and then one gain just outside, beside entries at the other limit.
+    # Loads whose sum of offsets or of gains leaves the inner half of the range of M entries are refused whole:
+    # first every entry at the top of the field, then offsets and then gains whose mean lies just outside.
     # Offsets at the upper limit and gains at the lower one are then taken, which pins both means at the limit.
-    offset_outside = [HIGH + 1] + [LOW] * (m - 1)
-    gain_outside = [HIGH] * (m - 1) + [LOW - 1]
+    offset_outside = [HIGH + 1] * m
+    gain_outside = [LOW] * (m - 1) + [LOW - 1]
     loads = {0: ([TOP] * m, [TOP] * m), 1: (offset_outside, [0] * m), 2: ([0] * m, gain_outside),
              AT_LIMIT: ([HIGH] * m, [LOW] * m), OFFSET_PHASE: ([HIGH] * m, [0] * m),
              GAIN_PHASE: (true_offset, [HIGH] * m)}
