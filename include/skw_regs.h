@@ -136,7 +136,9 @@
  * ============================================================================ */
 #define SKW_AGREE_SHIFT_SHIFT           0u
 #define SKW_AGREE_SHIFT_MASK            0x0000000Fu
-#define SKW_AGREE_RESET                 0x00000001u
+#define SKW_AGREE_HOLD_LIMIT_SHIFT      4u
+#define SKW_AGREE_HOLD_LIMIT_MASK       0x000000F0u
+#define SKW_AGREE_RESET                 0x00000021u
 
 /* ============================================================================
  * Status and interrupt enables

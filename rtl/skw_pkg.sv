@@ -149,11 +149,12 @@ package skw_pkg;
   // Register fields as seen by the units
   // ==========================================================================
   // verilog_format: off
-  localparam int LOG2_W    = 5;
-  localparam int PHASE_W   = 16;
-  localparam int SHIFT_W   = 4;
-  localparam int RUN_LEN_W = 4;
-  localparam int GROWTH_W  = 3;
+  localparam int LOG2_W       = 5;
+  localparam int PHASE_W      = 16;
+  localparam int SHIFT_W      = 4;
+  localparam int RUN_LEN_W    = 4;
+  localparam int GROWTH_W     = 3;
+  localparam int MISS_COUNT_W = 4;
   // verilog_format: on
 
   typedef struct packed {
@@ -164,24 +165,25 @@ package skw_pkg;
   } skw_sched_cfg_t;
 
   typedef struct packed {
-    logic                  skew_en;
-    logic                  ofs_en;
-    logic                  gain_en;
-    logic                  freeze;
-    logic [SHIFT_W-1:0]    skew_shift;
-    logic [SHIFT_W-1:0]    skew_shift_max;
-    logic [SHIFT_W-1:0]    ofs_shift;
-    logic [SHIFT_W-1:0]    gain_shift;
-    logic [EXP_W-1:0]      pwr_min_exp;
-    logic [EXP_W-1:0]      dexp_min;
-    logic [EXP_W-1:0]      dexp_max;
-    logic [CLIP_MAX_W-1:0] clip_max;
-    logic [SHIFT_W-1:0]    ref_shift;
-    logic [RUN_LEN_W-1:0]  snap_run;
-    logic [RUN_LEN_W-1:0]  roll_run;
-    logic [GROWTH_W-1:0]   growth_shift;
-    logic [RUN_LEN_W-1:0]  gear_run;
-    logic [SHIFT_W-1:0]    agree_shift;
+    logic                    skew_en;
+    logic                    ofs_en;
+    logic                    gain_en;
+    logic                    freeze;
+    logic [SHIFT_W-1:0]      skew_shift;
+    logic [SHIFT_W-1:0]      skew_shift_max;
+    logic [SHIFT_W-1:0]      ofs_shift;
+    logic [SHIFT_W-1:0]      gain_shift;
+    logic [EXP_W-1:0]        pwr_min_exp;
+    logic [EXP_W-1:0]        dexp_min;
+    logic [EXP_W-1:0]        dexp_max;
+    logic [CLIP_MAX_W-1:0]   clip_max;
+    logic [SHIFT_W-1:0]      ref_shift;
+    logic [RUN_LEN_W-1:0]    snap_run;
+    logic [RUN_LEN_W-1:0]    roll_run;
+    logic [GROWTH_W-1:0]     growth_shift;
+    logic [RUN_LEN_W-1:0]    gear_run;
+    logic [SHIFT_W-1:0]      agree_shift;
+    logic [MISS_COUNT_W-1:0] hold_limit;
   } skw_loop_cfg_t;
 
   // ==========================================================================
@@ -321,6 +323,7 @@ package skw_pkg;
   localparam int SUPV_GROWTH_SHIFT   = 24;
   localparam int SUPV_GEAR_RUN       = 28;
   localparam int AGREE_SHIFT_FIELD   = 0;
+  localparam int AGREE_HOLD_LIMIT    = 4;
   localparam int STATE_LOCKED        = 0;
   localparam int STATE_LOAD_PENDING  = 1;
   localparam int STATE_BANK          = 2;

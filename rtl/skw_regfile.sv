@@ -89,7 +89,8 @@ module skw_regfile
       roll_run:       RUN_LEN_W'(3),
       growth_shift:   GROWTH_W'(2),
       gear_run:       RUN_LEN_W'(1),
-      agree_shift:    SHIFT_W'(1)
+      agree_shift:    SHIFT_W'(1),
+      hold_limit:     MISS_COUNT_W'(2)
   };
   // verilog_format: on
 
@@ -117,49 +118,50 @@ module skw_regfile
   skw_reg_words_t                               words;
 
   always_comb begin
-    words                                    = '0;
-    words.ctrl[CTRL_SKEW_EN]                 = loop_cfg_q.skew_en;
-    words.ctrl[CTRL_OFS_EN]                  = loop_cfg_q.ofs_en;
-    words.ctrl[CTRL_GAIN_EN]                 = loop_cfg_q.gain_en;
-    words.ctrl[CTRL_INTV_EN]                 = sched_cfg_q.intv_en;
-    words.ctrl[CTRL_FREEZE]                  = loop_cfg_q.freeze;
+    words                                       = '0;
+    words.ctrl[CTRL_SKEW_EN]                    = loop_cfg_q.skew_en;
+    words.ctrl[CTRL_OFS_EN]                     = loop_cfg_q.ofs_en;
+    words.ctrl[CTRL_GAIN_EN]                    = loop_cfg_q.gain_en;
+    words.ctrl[CTRL_INTV_EN]                    = sched_cfg_q.intv_en;
+    words.ctrl[CTRL_FREEZE]                     = loop_cfg_q.freeze;
 
-    words.window[WINDOW_LOG2_L+:LOG2_W]      = sched_cfg_q.log2_l;
+    words.window[WINDOW_LOG2_L+:LOG2_W]         = sched_cfg_q.log2_l;
 
-    words.intv[INTV_LOG2_PERIOD+:LOG2_W]     = sched_cfg_q.log2_period;
-    words.intv[INTV_PHASE+:PHASE_W]          = sched_cfg_q.phase;
+    words.intv[INTV_LOG2_PERIOD+:LOG2_W]        = sched_cfg_q.log2_period;
+    words.intv[INTV_PHASE+:PHASE_W]             = sched_cfg_q.phase;
 
-    words.step[STEP_SKEW_SHIFT+:SHIFT_W]     = loop_cfg_q.skew_shift;
-    words.step[STEP_SKEW_SHIFT_MAX+:SHIFT_W] = loop_cfg_q.skew_shift_max;
-    words.step[STEP_OFS_SHIFT+:SHIFT_W]      = loop_cfg_q.ofs_shift;
-    words.step[STEP_GAIN_SHIFT+:SHIFT_W]     = loop_cfg_q.gain_shift;
+    words.step[STEP_SKEW_SHIFT+:SHIFT_W]        = loop_cfg_q.skew_shift;
+    words.step[STEP_SKEW_SHIFT_MAX+:SHIFT_W]    = loop_cfg_q.skew_shift_max;
+    words.step[STEP_OFS_SHIFT+:SHIFT_W]         = loop_cfg_q.ofs_shift;
+    words.step[STEP_GAIN_SHIFT+:SHIFT_W]        = loop_cfg_q.gain_shift;
 
-    words.reject[REJECT_PWR_MIN_EXP+:EXP_W]  = loop_cfg_q.pwr_min_exp;
-    words.reject[REJECT_DEXP_MIN+:EXP_W]     = loop_cfg_q.dexp_min;
-    words.reject[REJECT_DEXP_MAX+:EXP_W]     = loop_cfg_q.dexp_max;
+    words.reject[REJECT_PWR_MIN_EXP+:EXP_W]     = loop_cfg_q.pwr_min_exp;
+    words.reject[REJECT_DEXP_MIN+:EXP_W]        = loop_cfg_q.dexp_min;
+    words.reject[REJECT_DEXP_MAX+:EXP_W]        = loop_cfg_q.dexp_max;
 
-    words.clip[CLIP_MAX_FIELD+:CLIP_MAX_W]   = loop_cfg_q.clip_max;
+    words.clip[CLIP_MAX_FIELD+:CLIP_MAX_W]      = loop_cfg_q.clip_max;
 
-    words.supv[SUPV_REF_SHIFT+:SHIFT_W]      = loop_cfg_q.ref_shift;
-    words.supv[SUPV_SNAP_RUN+:RUN_LEN_W]     = loop_cfg_q.snap_run;
-    words.supv[SUPV_ROLL_RUN+:RUN_LEN_W]     = loop_cfg_q.roll_run;
-    words.supv[SUPV_GROWTH_SHIFT+:GROWTH_W]  = loop_cfg_q.growth_shift;
-    words.supv[SUPV_GEAR_RUN+:RUN_LEN_W]     = loop_cfg_q.gear_run;
+    words.supv[SUPV_REF_SHIFT+:SHIFT_W]         = loop_cfg_q.ref_shift;
+    words.supv[SUPV_SNAP_RUN+:RUN_LEN_W]        = loop_cfg_q.snap_run;
+    words.supv[SUPV_ROLL_RUN+:RUN_LEN_W]        = loop_cfg_q.roll_run;
+    words.supv[SUPV_GROWTH_SHIFT+:GROWTH_W]     = loop_cfg_q.growth_shift;
+    words.supv[SUPV_GEAR_RUN+:RUN_LEN_W]        = loop_cfg_q.gear_run;
 
-    words.agree[AGREE_SHIFT_FIELD+:SHIFT_W]  = loop_cfg_q.agree_shift;
+    words.agree[AGREE_SHIFT_FIELD+:SHIFT_W]     = loop_cfg_q.agree_shift;
+    words.agree[AGREE_HOLD_LIMIT+:MISS_COUNT_W] = loop_cfg_q.hold_limit;
 
-    words.status                             = DATA_W'(cnt_reg_status);
-    words.irq_en                             = DATA_W'(irq_en_q);
+    words.status                                = DATA_W'(cnt_reg_status);
+    words.irq_en                                = DATA_W'(irq_en_q);
 
-    words.state[STATE_LOCKED]                = sched_reg_locked;
-    words.state[STATE_LOAD_PENDING]          = load_pending_q;
-    words.state[STATE_BANK]                  = sched_reg_bank;
-    words.state[STATE_ROT_FAULT]             = cap_reg_rot_fault;
-    words.state[STATE_ROT+:ROT_W]            = sched_reg_rot;
-    words.state[STATE_GEAR+:GEAR_W]          = sup_reg_gear;
+    words.state[STATE_LOCKED]                   = sched_reg_locked;
+    words.state[STATE_LOAD_PENDING]             = load_pending_q;
+    words.state[STATE_BANK]                     = sched_reg_bank;
+    words.state[STATE_ROT_FAULT]                = cap_reg_rot_fault;
+    words.state[STATE_ROT+:ROT_W]               = sched_reg_rot;
+    words.state[STATE_GEAR+:GEAR_W]             = sup_reg_gear;
 
-    words.deriv[DIAG_DERIV_EXP+:EXP_W]       = cnt_reg_deriv_exp;
-    words.deriv[DIAG_DERIV_POS]              = cnt_reg_deriv_pos;
+    words.deriv[DIAG_DERIV_EXP+:EXP_W]          = cnt_reg_deriv_exp;
+    words.deriv[DIAG_DERIV_POS]                 = cnt_reg_deriv_pos;
   end
 
   // ==========================================================================
@@ -326,6 +328,7 @@ module skw_regfile
         end
         REG_AGREE[ADDR_W-1:2]: begin
           loop_cfg_q.agree_shift <= agree_next[AGREE_SHIFT_FIELD+:SHIFT_W];
+          loop_cfg_q.hold_limit  <= agree_next[AGREE_HOLD_LIMIT+:MISS_COUNT_W];
         end
         default: ;
       endcase

@@ -76,7 +76,7 @@ module skw_regfile_checker
 
   localparam logic [CONFIG_NUM-1:0][31:0] CONFIG_MASK = {
     32'h0000_1FFF,
-    32'h0000_000F,
+    32'h0000_00FF,
     32'hF70F_0F0F,
     32'h0001_FFFF,
     32'h003F_3F3F,
@@ -88,7 +88,7 @@ module skw_regfile_checker
 
   localparam logic [CONFIG_NUM-1:0][31:0] CONFIG_RESET = {
     32'h0000_0000,
-    32'h0000_0001,
+    32'h0000_0021,
     32'h1203_0402,
     32'h0000_0040,
     32'h003F_0800 | 32'(2 * N - 14),
@@ -446,7 +446,8 @@ module skw_regfile_checker
         roll_run: config_q[CFG_SUPV][19:16],
         growth_shift: config_q[CFG_SUPV][26:24],
         gear_run: config_q[CFG_SUPV][31:28],
-        agree_shift: config_q[CFG_AGREE][3:0]
+        agree_shift: config_q[CFG_AGREE][3:0],
+        hold_limit: config_q[CFG_AGREE][7:4]
     };
     irq_expected = |(status_q & config_q[CFG_IRQ_EN][STATUS_W-1:0]);
   end

@@ -239,6 +239,7 @@ module skw_capture_tb
     cfg.growth_shift   = 3'd2;
     cfg.gear_run       = 4'd4;
     cfg.agree_shift    = 4'd1;
+    cfg.hold_limit     = 4'd2;
     return cfg;
   endfunction
 

@@ -446,7 +446,7 @@ module skw_regs_tb
   localparam logic [31:0] REJECT_MASK = 32'h003F_3F3F;
   localparam logic [31:0] CLIP_MASK   = 32'h0001_FFFF;
   localparam logic [31:0] SUPV_MASK   = 32'hF70F_0F0F;
-  localparam logic [31:0] AGREE_MASK  = 32'h0000_000F;
+  localparam logic [31:0] AGREE_MASK  = 32'h0000_00FF;
   localparam logic [31:0] STATUS_MASK = 32'h0000_1FFF;
   // verilog_format: on
 
@@ -600,7 +600,7 @@ module skw_regs_tb
     model_reject = (32'd63 << 16) | (32'd8 << 8) | 32'(2 * N - 14);
     model_clip   = 32'd64;
     model_supv   = 32'h1203_0402;
-    model_agree  = 32'd1;
+    model_agree  = 32'h0000_0021;
     model_irq_en = '0;
     for (int m = 0; m < M; m++) begin
       model_stage_skew[m] = 0;
@@ -878,11 +878,12 @@ module skw_regs_tb
     model_write(REG_CLIP_MAX, 32'hFFFF_FFFF, 4'hF, "CLIP_MAX reserved bits");
     model_write(REG_CTRL, 32'hFFFF_FFE0, 4'hF, "CTRL reserved bits only");
     model_write(REG_CMD, 32'hFFFF_FFFC, 4'hF, "CMD reserved bits only");
-    model_write(REG_AGREE, 32'h0000_0000, 4'hF, "AGREE_SHIFT 0");
+    model_write(REG_AGREE, 32'h0000_0000, 4'hF, "AGREE_SHIFT and HOLD_LIMIT 0");
     model_write(REG_AGREE, 32'h0000_000F, 4'hF, "AGREE_SHIFT 15");
-    model_write(REG_AGREE, 32'hFFFF_FFF3, 4'hF, "AGREE reserved bits");
+    model_write(REG_AGREE, 32'h0000_00F0, 4'hF, "HOLD_LIMIT 15");
+    model_write(REG_AGREE, 32'hFFFF_FF3C, 4'hF, "AGREE reserved bits");
     model_write(REG_AGREE, 32'h0000_0007, 4'hE, "AGREE without the byte 0 strobe");
-    model_write(REG_AGREE, 32'h0000_0001, 4'h1, "AGREE_SHIFT reset value by byte 0");
+    model_write(REG_AGREE, 32'h0000_0021, 4'h1, "AGREE reset value by byte 0");
     check(load_pending == 1'b0, "CMD reserved bits set no request");
 
     // byte strobes merge with the current value before the check
@@ -917,7 +918,8 @@ module skw_regs_tb
         roll_run: model_supv[19:16],
         growth_shift: model_supv[26:24],
         gear_run: model_supv[31:28],
-        agree_shift: model_agree[3:0]
+        agree_shift: model_agree[3:0],
+        hold_limit: model_agree[7:4]
     };
     check(reg_loop_cfg == expected, $sformatf(
           "%s: loop configuration port %h, expected %h", what, reg_loop_cfg, expected));
@@ -1528,7 +1530,7 @@ module skw_regs_tb
 
     model_write(REG_AGREE, 32'd9, 4'hF, "AGREE before a reset");
     reset_block();
-    expect_read(REG_AGREE, 32'd1, "AGREE read in the first clock after reset");
+    expect_read(REG_AGREE, 32'h0000_0021, "AGREE read in the first clock after reset");
 
     reset_block();
     expect_read(REG_ID, {ID_MAGIC, 8'(M), 8'(N)}, "ID read in the first clock after reset");
