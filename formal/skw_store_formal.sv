@@ -48,11 +48,12 @@ module skw_store_formal
   localparam int USUM_W    = TAU_UPD_W + LM;
   localparam int OUSUM_W   = OFS_UPD_W + LM;
   localparam int GUSUM_W   = GAIN_UPD_W + LM;
+  localparam int STAGE_W   = OFS_W + LM;
 
   localparam logic signed [ENTRY_W-1:0] TAU_LIMIT  = ENTRY_W'(1) <<< (TAU_W - 1);
   localparam logic signed [ENTRY_W-1:0] OFS_LIMIT  = ENTRY_W'(1) <<< (OFS_STORE_W - 1);
   localparam logic signed [ENTRY_W-1:0] GAIN_LIMIT = ENTRY_W'(1) <<< (GAIN_STORE_W - 1);
-  localparam logic signed [ENTRY_W-1:0] STAGE_HALF = ENTRY_W'(1) <<< (OFS_W - 2);
+  localparam logic signed [ENTRY_W-1:0] STAGE_HALF = ENTRY_W'(M) <<< (OFS_W - 2);
 
   // property groups, one proof task each
   localparam int ZERO_SUM  = 0;
@@ -280,20 +281,19 @@ module skw_store_formal
     return outside;
   endfunction
 
-  // a staged offset or gain outside -2^14 to 2^14 - 1
+  // a sum of the staged offsets or of the staged gains outside -M * 2^14 to M * 2^14 - 1
   function automatic bit stage_beyond_half(input logic [M-1:0][OFS_W-1:0] ofs,
                                            input logic [M-1:0][GAIN_W-1:0] gain);
-    logic signed [ENTRY_W-1:0] ofs_value;
-    logic signed [ENTRY_W-1:0] gain_value;
-    bit                        beyond;
-    beyond = 1'b0;
+    logic signed [ENTRY_W-1:0] ofs_total;
+    logic signed [ENTRY_W-1:0] gain_total;
+    ofs_total  = '0;
+    gain_total = '0;
     for (int m = 0; m < M; m++) begin
-      ofs_value  = ENTRY_W'($signed(ofs[m]));
-      gain_value = ENTRY_W'($signed(gain[m]));
-      beyond |= (ofs_value < -STAGE_HALF) || (ofs_value >= STAGE_HALF);
-      beyond |= (gain_value < -STAGE_HALF) || (gain_value >= STAGE_HALF);
+      ofs_total  = ofs_total + ENTRY_W'($signed(ofs[m]));
+      gain_total = gain_total + ENTRY_W'($signed(gain[m]));
     end
-    return beyond;
+    return (ofs_total < -STAGE_HALF) || (ofs_total >= STAGE_HALF) ||
+        (gain_total < -STAGE_HALF) || (gain_total >= STAGE_HALF);
   endfunction
 
   // ==========================================================================
@@ -456,17 +456,15 @@ module skw_store_formal
     end
   end
 
-  // From the step after the staged values are taken, the registered offset
-  // and gain flag stands for them.
+  // In the last step of a load the registered offset and gain sum flags
+  // stand for the staged values.
   logic stage_beyond;
 
   assign stage_beyond = stage_beyond_half(u_store.load_ofs_q, u_store.load_gain_q);
 
   always_comb begin
-    if (GROUP == WHOLE && rst_ni && started_q) begin
-      for (int i = 2; i <= LM + 1; i++) begin
-        assert (!u_store.load_step_q[i] || (u_store.stage_outside_q == stage_beyond));
-      end
+    if (GROUP == WHOLE && rst_ni && started_q && u_store.load_step_q[LM+1]) begin
+      assert (u_store.stage_sum_outside == stage_beyond);
     end
   end
 
@@ -476,18 +474,28 @@ module skw_store_formal
     localparam int COUNT = M >> DEPTH;
     localparam int FIRST = (i - (1 << DEPTH)) * COUNT;
 
-    logic [NODE_W-1:0] leaves;
+    logic [ NODE_W-1:0] leaves;
+    logic [STAGE_W-1:0] ofs_leaves;
+    logic [STAGE_W-1:0] gain_leaves;
 
     always_comb begin
-      leaves = '0;
+      leaves      = '0;
+      ofs_leaves  = '0;
+      gain_leaves = '0;
       for (int k = FIRST; k < FIRST + COUNT; k++) begin
-        leaves = leaves + NODE_W'($signed(u_store.load_skew_q[k]));
+        leaves      = leaves + NODE_W'($signed(u_store.load_skew_q[k]));
+        ofs_leaves  = ofs_leaves + STAGE_W'($signed(u_store.load_ofs_q[k]));
+        gain_leaves = gain_leaves + STAGE_W'($signed(u_store.load_gain_q[k]));
       end
     end
 
     always_comb begin
       if (GROUP == ZERO_SUM && rst_ni && started_q && (|u_store.load_step_q[LM+1:LEVEL])) begin
         assert (u_store.sum_node_q[i] == leaves);
+      end
+      if (GROUP == WHOLE && rst_ni && started_q && (|u_store.load_step_q[LM+1:LEVEL])) begin
+        assert (u_store.ofs_node_q[i] == ofs_leaves);
+        assert (u_store.gain_node_q[i] == gain_leaves);
       end
     end
   end
@@ -515,7 +523,7 @@ module skw_store_formal
   assign checked = rst_ni && started_q && past_valid_q;
 
   always_comb begin
-    // a load is carried out only with every staged offset and gain in the inner half
+    // a load is carried out only with the offset and gain sums in the inner half
     if (GROUP == WHOLE && rst_ni && started_q && u_store.load_commit) begin
       assert (!stage_beyond);
     end
@@ -620,8 +628,11 @@ module skw_store_formal
   always_comb begin
     if (rst_ni && started_q) begin
       cover (u_store.load_commit);
-      cover (u_store.load_commit && (u_store.load_ofs_q[0] == OFS_W'(-STAGE_HALF)));
-      cover (u_store.load_refuse && !(|u_store.proj_out_of_range_q));
+      cover (u_store.load_commit && (u_store.load_ofs_q[0] == OFS_W'(1 << (OFS_W - 1))));
+      cover (u_store.load_refuse && !(|u_store.proj_out_of_range_q) &&
+             u_store.ofs_sum_outside_q && !u_store.gain_sum_outside_q);
+      cover (u_store.load_refuse && !(|u_store.proj_out_of_range_q) &&
+             u_store.gain_sum_outside_q && !u_store.ofs_sum_outside_q);
       cover (checked && past_apply_q[0] && (past_tau_update_q != '0));
       cover (checked && past_apply_q[1] && (past_ofs_update_q != '0));
       cover (checked && past_apply_q[2] && (past_gain_update_q != '0));

@@ -46,6 +46,7 @@ module skw_coef_store
   localparam int LM         = $clog2(M);
   localparam int INDEX_W    = LM;
   localparam int SUM_W      = TAU_W + LM;
+  localparam int STAGE_SUM_W = OFS_W + LM;
   localparam int PROJ_W     = TAU_W + 2;
   localparam int TAU1_SH    = TAU_FRAC - TAU1_FRAC;
   localparam int TAU2_SH    = 2 * TAU_FRAC + 1 - TAU2_FRAC;
@@ -103,28 +104,44 @@ module skw_coef_store
   end
 
   // ==========================================================================
-  // Skew sum, one tree level per clock
+  // Staged sums, one tree level per clock
   // ==========================================================================
   // node i sums nodes 2i and 2i+1
-  logic [M-1:1][SUM_W-1:0] sum_node_q;
+  logic [M-1:1][      SUM_W-1:0] sum_node_q;
+  logic [M-1:1][STAGE_SUM_W-1:0] ofs_node_q;
+  logic [M-1:1][STAGE_SUM_W-1:0] gain_node_q;
 
   for (genvar i = 1; i < M; i++) begin : g_sum_node
     localparam int LEVEL = LM + 1 - $clog2(i + 1);
 
-    logic signed [SUM_W-1:0] left_operand;
-    logic signed [SUM_W-1:0] right_operand;
+    logic signed [      SUM_W-1:0] left_operand;
+    logic signed [      SUM_W-1:0] right_operand;
+    logic signed [STAGE_SUM_W-1:0] ofs_left;
+    logic signed [STAGE_SUM_W-1:0] ofs_right;
+    logic signed [STAGE_SUM_W-1:0] gain_left;
+    logic signed [STAGE_SUM_W-1:0] gain_right;
 
     if (2 * i >= M) begin : g_leaf
       assign left_operand  = SUM_W'($signed(reg_store_stage_skew[2*i-M]));
       assign right_operand = SUM_W'($signed(reg_store_stage_skew[2*i+1-M]));
+      assign ofs_left      = STAGE_SUM_W'($signed(reg_store_stage_ofs[2*i-M]));
+      assign ofs_right     = STAGE_SUM_W'($signed(reg_store_stage_ofs[2*i+1-M]));
+      assign gain_left     = STAGE_SUM_W'($signed(reg_store_stage_gain[2*i-M]));
+      assign gain_right    = STAGE_SUM_W'($signed(reg_store_stage_gain[2*i+1-M]));
     end else begin : g_inner
       assign left_operand  = $signed(sum_node_q[2*i]);
       assign right_operand = $signed(sum_node_q[2*i+1]);
+      assign ofs_left      = $signed(ofs_node_q[2*i]);
+      assign ofs_right     = $signed(ofs_node_q[2*i+1]);
+      assign gain_left     = $signed(gain_node_q[2*i]);
+      assign gain_right    = $signed(gain_node_q[2*i+1]);
     end
 
     always_ff @(posedge clk_i) begin
       if (load_step[LEVEL-1]) begin
-        sum_node_q[i] <= left_operand + right_operand;
+        sum_node_q[i]  <= left_operand + right_operand;
+        ofs_node_q[i]  <= ofs_left + ofs_right;
+        gain_node_q[i] <= gain_left + gain_right;
       end
     end
   end
@@ -161,21 +178,24 @@ module skw_coef_store
   end
 
   // ==========================================================================
-  // Offset and gain range check
+  // Offset and gain sum check
   // ==========================================================================
-  // A staged value is inside the inner half of its field when its two upper
-  // bits agree.
-  logic [M-1:0] stage_outside;
-  logic         stage_outside_q;
+  // A sum of M staged values lies in -M * 2^14 to M * 2^14 - 1 when its two
+  // upper bits agree.
+  logic [STAGE_SUM_W-1:0] ofs_sum;
+  logic [STAGE_SUM_W-1:0] gain_sum;
+  logic                   ofs_sum_outside_q;
+  logic                   gain_sum_outside_q;
+  logic                   stage_sum_outside;
 
-  for (genvar m = 0; m < M; m++) begin : g_stage_range
-    assign stage_outside[m] = (load_ofs_q[m][OFS_W-1] != load_ofs_q[m][OFS_W-2]) ||
-        (load_gain_q[m][GAIN_W-1] != load_gain_q[m][GAIN_W-2]);
-  end
+  assign ofs_sum           = ofs_node_q[1];
+  assign gain_sum          = gain_node_q[1];
+  assign stage_sum_outside = ofs_sum_outside_q || gain_sum_outside_q;
 
   always_ff @(posedge clk_i) begin
-    if (load_step[1]) begin
-      stage_outside_q <= |stage_outside;
+    if (load_step[LM]) begin
+      ofs_sum_outside_q  <= ofs_sum[STAGE_SUM_W-1] != ofs_sum[STAGE_SUM_W-2];
+      gain_sum_outside_q <= gain_sum[STAGE_SUM_W-1] != gain_sum[STAGE_SUM_W-2];
     end
   end
 
@@ -188,7 +208,7 @@ module skw_coef_store
   logic load_done_q;
   logic load_refused_q;
 
-  assign load_reject = (|proj_out_of_range_q) || stage_outside_q;
+  assign load_reject = (|proj_out_of_range_q) || stage_sum_outside;
   assign load_commit = load_step[LM+1] && !load_reject;
   assign load_refuse = load_step[LM+1] && load_reject;
 

@@ -58,10 +58,10 @@ module skw_store_checker
   localparam int TAU1_SHIFT   = TAU_FRAC - TAU1_FRAC;
   localparam int TAU2_SHIFT   = 2 * TAU_FRAC + 1 - TAU2_FRAC;
 
-  localparam longint TAU_LIMIT  = longint'(1) << (TAU_W - 1);
-  localparam longint OFS_LIMIT  = longint'(1) << (OFS_STORE_W - 1);
-  localparam longint GAIN_LIMIT = longint'(1) << (GAIN_STORE_W - 1);
-  localparam longint STAGE_HALF = longint'(1) << (OFS_W - 2);
+  localparam longint TAU_LIMIT      = longint'(1) << (TAU_W - 1);
+  localparam longint OFS_LIMIT      = longint'(1) << (OFS_STORE_W - 1);
+  localparam longint GAIN_LIMIT     = longint'(1) << (GAIN_STORE_W - 1);
+  localparam longint STAGE_SUM_HALF = longint'(M) << (OFS_W - 2);
   // verilog_format: on
 
   function automatic longint skew_sum(input logic [M-1:0][TAU_W-1:0] tau);
@@ -175,24 +175,19 @@ module skw_store_checker
     return in_range;
   endfunction
 
-  // every staged offset and gain in -2^14 to 2^14 - 1
+  // sums of the staged offsets and of the staged gains each in -M * 2^14 to M * 2^14 - 1
   function automatic bit stage_inner_half(input logic [M-1:0][OFS_W-1:0] ofs,
                                           input logic [M-1:0][GAIN_W-1:0] gain);
-    bit legal;
-    legal = 1'b1;
+    longint ofs_total;
+    longint gain_total;
+    ofs_total  = 0;
+    gain_total = 0;
     for (int m = 0; m < M; m++) begin
-      legal &= (longint'($signed(
-          ofs[m]
-      )) >= -STAGE_HALF) && (longint'($signed(
-          ofs[m]
-      )) < STAGE_HALF);
-      legal &= (longint'($signed(
-          gain[m]
-      )) >= -STAGE_HALF) && (longint'($signed(
-          gain[m]
-      )) < STAGE_HALF);
+      ofs_total += longint'($signed(ofs[m]));
+      gain_total += longint'($signed(gain[m]));
     end
-    return legal;
+    return (ofs_total >= -STAGE_SUM_HALF) && (ofs_total < STAGE_SUM_HALF) &&
+        (gain_total >= -STAGE_SUM_HALF) && (gain_total < STAGE_SUM_HALF);
   endfunction
 
   // each store entry is its staged value shifted into the store format

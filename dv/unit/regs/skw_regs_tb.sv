@@ -20,8 +20,8 @@ module skw_regs_tb
   localparam int RANDOM_WRITES  = 600;
   localparam longint TAU_MIN    = -(longint'(1) << (TAU_W - 1));
   localparam longint TAU_MAX    = (longint'(1) << (TAU_W - 1)) - 1;
-  localparam longint STAGE_MIN  = -(longint'(1) << 14);
-  localparam longint STAGE_MAX  = (longint'(1) << 14) - 1;
+  localparam longint HALF_SUM   = longint'(M) << 14;
+  localparam longint HALF_ENTRY = longint'(1) << 14;
   // verilog_format: on
 
   // ==========================================================================
@@ -671,24 +671,32 @@ module skw_regs_tb
   endfunction
 
   // Projection of the staged skews into model_projected, returning 0 for a refused load. A load
-  // is also refused when a staged offset or gain lies outside the inner half of its field.
+  // is also refused when the sum of the staged offsets or of the staged gains lies outside
+  // -M * 2^14 to M * 2^14 - 1.
   longint model_projected[M];
 
   function automatic bit project();
     longint total;
     longint quotient;
     longint remainder;
+    longint ofs_total;
+    longint gain_total;
     bit     in_range;
-    total = 0;
-    for (int m = 0; m < M; m++) total += model_stage_skew[m];
-    quotient  = floor_divide(total, longint'(M));
+    total      = 0;
+    ofs_total  = 0;
+    gain_total = 0;
+    for (int m = 0; m < M; m++) begin
+      total += model_stage_skew[m];
+      ofs_total += model_stage_ofs[m];
+      gain_total += model_stage_gain[m];
+    end
+    quotient = floor_divide(total, longint'(M));
     remainder = total - quotient * M;
-    in_range  = 1'b1;
+    in_range  = (ofs_total >= -HALF_SUM) && (ofs_total < HALF_SUM) &&
+        (gain_total >= -HALF_SUM) && (gain_total < HALF_SUM);
     for (int m = 0; m < M; m++) begin
       model_projected[m] = model_stage_skew[m] - quotient - ((longint'(m) < remainder) ? 1 : 0);
       if ((model_projected[m] < TAU_MIN) || (model_projected[m] > TAU_MAX)) in_range = 1'b0;
-      if ((model_stage_ofs[m] < STAGE_MIN) || (model_stage_ofs[m] > STAGE_MAX)) in_range = 1'b0;
-      if ((model_stage_gain[m] < STAGE_MIN) || (model_stage_gain[m] > STAGE_MAX)) in_range = 1'b0;
     end
     return in_range;
   endfunction
@@ -1246,41 +1254,52 @@ module skw_regs_tb
     clear_status();
   endtask
 
-  // offsets and gains inside the inner half of their fields
-  task automatic stage_random(input int magnitude_bits);
+  // Offsets and gains of field_bits bits. At 15 bits every entry lies in the inner half of its
+  // field, so the sums always do.
+  task automatic stage_random(input int magnitude_bits, input int field_bits = OFS_W - 1);
     for (int m = 0; m < M; m++) begin
       stage_entry(m, 32'($signed(TAU_W'($urandom()))) >>> (TAU_W - magnitude_bits), 32'($signed(
-                  15'($urandom()))), 32'($signed(15'($urandom()))));
+                  OFS_W'($urandom()))) >>> (OFS_W - field_bits), 32'($signed(GAIN_W'($urandom())
+                  )) >>> (GAIN_W - field_bits));
     end
   endtask
 
-  // Loads at the edges of the inner half. Offsets and gains at -2^14 and 2^14 - 1 are loaded,
-  // and one offset at 2^14 or one gain at -2^14 - 1 refuses a load whose skews are in range.
+  // Loads at the edges of the sum limit, whose skews are all in range. Entries at the field
+  // limits with small sums are loaded, sums of M * 2^14 - 1 and -M * 2^14 are loaded, and one
+  // unit beyond either refuses the load.
   task automatic test_edge_loads();
     logic   [31:0] refused_before;
     longint        ofs_edge;
     longint        gain_edge;
     for (int m = 0; m < M; m++) begin
-      ofs_edge  = (m % 2 == 0) ? STAGE_MIN : STAGE_MAX;
-      gain_edge = (m % 2 == 0) ? STAGE_MAX : STAGE_MIN;
+      ofs_edge  = (m % 2 == 0) ? -32768 : 32767;
+      gain_edge = (m % 2 == 0) ? 32767 : -32768;
       stage_entry(m, 32'(longint'(m) * 100 - 50), 32'(ofs_edge), 32'(gain_edge));
     end
-    run_load("offsets and gains at the inner-half edges", 1'b0);
+    run_load("offsets and gains at the field limits with small sums", 1'b0);
+
+    for (int m = 0; m < M; m++) begin
+      stage_entry(m, 32'(longint'(m) * 10 - 30), 32'(HALF_ENTRY - ((m == 0) ? 1 : 0)),
+                  32'(-HALF_ENTRY));
+    end
+    run_load("offset sum M * 2^14 - 1 and gain sum -M * 2^14", 1'b0);
 
     read_value(REG_REFUSED_CNT, refused_before);
-    stage_entry(M - 1, 32'd7, 32'(STAGE_MAX + 1), 32'd0);
-    run_load("offset one above the inner half", 1'b1);
+    stage_entry(0, 32'd7, 32'(HALF_ENTRY), 32'(-HALF_ENTRY));
+    run_load("offset sum one above the limit", 1'b1);
     expect_read(REG_REFUSED_CNT, refused_before + 1, "REFUSED_CNT after the offset refusal");
 
-    stage_entry(M - 1, 32'd7, 32'd0, 32'(STAGE_MIN - 1));
-    run_load("gain one below the inner half", 1'b1);
+    stage_entry(0, 32'd7, 32'(HALF_ENTRY - 1), 32'(-HALF_ENTRY - 1));
+    run_load("gain sum one below the limit", 1'b1);
     expect_read(REG_REFUSED_CNT, refused_before + 2, "REFUSED_CNT after the gain refusal");
 
-    stage_entry(M - 1, 32'd7, 32'(-32'sd32768), 32'(32'sd32767));
-    run_load("offset and gain at the field limits", 1'b1);
+    for (int m = 0; m < M; m++) stage_entry(m, 32'd0, 32'd32767, 32'(-32'sd32768));
+    run_load("every offset and gain at a field limit", 1'b1);
     expect_read(REG_REFUSED_CNT, refused_before + 3, "REFUSED_CNT after the field-limit refusal");
 
-    stage_entry(M - 1, 32'd7, 32'(STAGE_MAX), 32'(STAGE_MIN));
+    for (int m = 0; m < M; m++) begin
+      stage_entry(m, 32'(longint'(m) - 1), 32'((m % 2 == 0) ? 32767 : -32768), 32'd5);
+    end
     run_load("legal load after the offset and gain refusals", 1'b0);
   endtask
 
@@ -1295,7 +1314,7 @@ module skw_regs_tb
     // a small random load, then one near the range limit
     stage_random(18);
     run_load("first load", 1'b0);
-    stage_random(TAU_W);
+    stage_random(TAU_W, OFS_W);
     refuse = !project();
     run_load("random full-range load", refuse);
 
