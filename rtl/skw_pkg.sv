@@ -73,6 +73,8 @@ package skw_pkg;
   localparam int EXP_W        = 6;
   localparam int POWER_EXP_W  = 7;
   localparam int RES_W        = 32;
+  localparam int REF_FRAC     = 15;
+  localparam int REF_W        = RES_W + REF_FRAC;
   localparam int NORM_W       = 32;
   localparam int E_W          = 24;
   localparam int DIR_W        = 16;

@@ -63,8 +63,8 @@ module skw_supervisor
   localparam int AGREE_MAX     = (1 << SHIFT_W) - 1;
   localparam int GROWTH_MAX    = (1 << GROWTH_W) - 1;
   localparam int BOUND_W       = NORM_W + AGREE_MAX;
-  localparam int GROWN_W       = RES_W + GROWTH_MAX;
-  localparam int DIFF_W        = RES_W + 1;
+  localparam int GROWN_W       = REF_W + GROWTH_MAX;
+  localparam int DIFF_W        = REF_W + 1;
   localparam int RISE_RUN_W    = RUN_LEN_W + 1;
   localparam int POWER_EXP_MAX = 2 * N + 2;
   localparam int POWER_EXP_MIN = -(LOG2_L_MAX + $clog2(M));
@@ -153,6 +153,24 @@ module skw_supervisor
   end
 
   // ==========================================================================
+  // Rates left out of the agreement check
+  // ==========================================================================
+  // The miss counts change only at a decision, so the comparison with
+  // HOLD_LIMIT is registered from them well before the next one.
+  logic [RATE_NUM-1:0][MISS_COUNT_W-1:0] miss_count_q;
+  logic [RATE_NUM-1:0]                   left_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      left_out_q <= '0;
+    end else begin
+      for (int r = 0; r < RATE_NUM; r++) begin
+        left_out_q[r] <= (cfg.hold_limit != '0) && (miss_count_q[r] >= cfg.hold_limit);
+      end
+    end
+  end
+
+  // ==========================================================================
   // Agreement check
   // ==========================================================================
   norm_set_t [RATE_NUM-1:0]                         history_norm_q;
@@ -160,6 +178,7 @@ module skw_supervisor
   logic      [RATE_NUM-1:0]                         history_valid;
   logic      [  RATE_W-1:0]                         rate;
   logic      [         1:0][RATE_W-1:0]             other_rate;
+  logic      [         1:0]                         other_left_out;
   logic      [LOOP_NUM-1:0][       1:0]             bound_over_q;
   logic      [LOOP_NUM-1:0][       1:0][NORM_W-1:0] bound_low_q;
   logic      [LOOP_NUM-1:0]                         agree_q;
@@ -170,6 +189,12 @@ module skw_supervisor
   assign other_rate[1] = (rate == RATE_W'(2)) ? RATE_W'(1) : RATE_W'(2);
   assign history_valid = sched_loop_window_q.restart ? '0 : history_valid_q;
 
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      other_left_out[k] = left_out_q[other_rate[k]];
+    end
+  end
+
   // entry norm << AGREE_SHIFT as overflow and low word
   for (genvar l = 0; l < LOOP_NUM; l++) begin : g_agree_loop
     logic [1:0] bound_ok;
@@ -178,8 +203,8 @@ module skw_supervisor
       logic [BOUND_W-1:0] bound;
 
       assign bound = BOUND_W'(history_norm_q[other_rate[k]][l]) << cfg.agree_shift;
-      assign bound_ok[k] = history_valid[other_rate[k]] &&
-          (bound_over_q[l][k] || (norm_now[l] <= bound_low_q[l][k]));
+      assign bound_ok[k] = other_left_out[k] || (history_valid[other_rate[k]] &&
+          (bound_over_q[l][k] || (norm_now[l] <= bound_low_q[l][k])));
 
       always_ff @(posedge clk_i) begin
         bound_over_q[l][k] <= |bound[BOUND_W-1:NORM_W];
@@ -199,57 +224,90 @@ module skw_supervisor
   // ==========================================================================
   // Residue comparisons
   // ==========================================================================
-  logic        [  RES_W-1:0] ref_q;
+  // R = RES << REF_FRAC has REF_FRAC zero bits, so R > X holds exactly when
+  // RES > (X >> REF_FRAC), and each bound is compared above its fraction.
   logic        [  RES_W-1:0] residue;
-  logic        [GROWN_W-1:0] ref_grown;
+  logic        [  REF_W-1:0] residue_scaled;
+  logic        [  REF_W-1:0] ref_q;
   logic                      ref_grown_over_q;
   logic        [  RES_W-1:0] ref_grown_low_q;
   logic signed [ DIFF_W-1:0] ref_diff_q;
-  logic        [  RES_W-1:0] ref_step_q;
-  logic        [  RES_W-1:0] ref_average_q;
-  logic        [    RES_W:0] ref_rise_q;
+  // the fraction bits of the bounds only carry into the compared part
+  // verilator lint_off UNUSEDSIGNAL
+  logic        [GROWN_W-1:0] ref_grown;
+  logic        [    REF_W:0] ref_climb_q;
+  logic        [    REF_W:0] ref_rise_q;
+  // verilator lint_on UNUSEDSIGNAL
   logic                      res_jump_q;
   logic                      res_good_q;
   logic                      res_not_below_q;
+  logic                      res_climb_q;
   logic                      res_rise_q;
 
-  assign residue   = solver_sup_residue_q;
-  assign ref_grown = GROWN_W'(ref_q) << cfg.growth_shift;
+  assign residue        = solver_sup_residue_q;
+  assign residue_scaled = {residue, REF_FRAC'(0)};
+  assign ref_grown      = GROWN_W'(ref_q) << cfg.growth_shift;
 
-  // REF << GROWTH_SHIFT, RES - REF and REF + (REF >> 1)
+  // REF << GROWTH_SHIFT, R - REF, REF + (REF >> 3) and REF + (REF >> 1)
   always_ff @(posedge clk_i) begin
-    ref_grown_over_q <= |ref_grown[GROWN_W-1:RES_W];
-    ref_grown_low_q  <= ref_grown[RES_W-1:0];
-    ref_diff_q       <= $signed({1'b0, residue}) - $signed({1'b0, ref_q});
-    ref_rise_q       <= {1'b0, ref_q} + {2'b00, ref_q[RES_W-1:1]};
+    ref_grown_over_q <= |ref_grown[GROWN_W-1:REF_W];
+    ref_grown_low_q  <= ref_grown[REF_W-1:REF_FRAC];
+    ref_diff_q       <= $signed({1'b0, residue_scaled}) - $signed({1'b0, ref_q});
+    ref_climb_q      <= {1'b0, ref_q} + {4'b0000, ref_q[REF_W-1:3]};
+    ref_rise_q       <= {1'b0, ref_q} + {2'b00, ref_q[REF_W-1:1]};
   end
 
-  // jump, good, not-below and rise flags
+  // jump, good, not-below, climb and rise flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       res_jump_q      <= 1'b0;
       res_good_q      <= 1'b0;
       res_not_below_q <= 1'b0;
+      res_climb_q     <= 1'b0;
       res_rise_q      <= 1'b0;
     end else begin
       res_jump_q      <= !ref_grown_over_q && (residue > ref_grown_low_q);
-      res_good_q      <= ({1'b0, residue} <= {ref_q, 1'b0});
+      res_good_q      <= ({1'b0, residue} <= ref_q[REF_W-1:REF_FRAC-1]);
       res_not_below_q <= !ref_diff_q[DIFF_W-1];
-      res_rise_q      <= !ref_rise_q[RES_W] && (residue > ref_rise_q[RES_W-1:0]);
+      res_climb_q     <= ({1'b0, residue} > ref_climb_q[REF_W:REF_FRAC]);
+      res_rise_q      <= ({1'b0, residue} > ref_rise_q[REF_W:REF_FRAC]);
     end
   end
 
-  // REF + ((RES - REF) >>> REF_SHIFT) lies between REF and RES, so it fits RES_W
+  // ==========================================================================
+  // REF step toward R
+  // ==========================================================================
+  // A positive R - REF is raised by 2^REF_SHIFT - 1 before the shift, so the
+  // step rounds toward R. Either way the new REF lies between REF and R and
+  // fits REF_W.
+  logic                     ref_raise_q;
+  logic        [ REF_W-1:0] ref_round_mask;
+  logic        [   REF_W:0] ref_diff_up_q;
+  logic        [DIFF_W-1:0] ref_step_up;
+  logic signed [DIFF_W-1:0] ref_step_down;
+  logic        [ REF_W-1:0] ref_step_q;
+  logic        [ REF_W-1:0] ref_average_q;
+
+  assign ref_round_mask = ~({REF_W{1'b1}} << cfg.ref_shift);
+  assign ref_step_up    = ref_diff_up_q >> cfg.ref_shift;
+  assign ref_step_down  = ref_diff_q >>> cfg.ref_shift;
+
+  // R > REF and R - REF + 2^REF_SHIFT - 1
   always_ff @(posedge clk_i) begin
-    ref_step_q    <= RES_W'(ref_diff_q >>> cfg.ref_shift);
+    ref_raise_q   <= !ref_diff_q[DIFF_W-1] && (|ref_diff_q);
+    ref_diff_up_q <= {1'b0, ref_diff_q[REF_W-1:0]} + {1'b0, ref_round_mask};
+  end
+
+  always_ff @(posedge clk_i) begin
+    ref_step_q    <= REF_W'(ref_raise_q ? ref_step_up : ref_step_down);
     ref_average_q <= ref_q + ref_step_q;
   end
 
   // ==========================================================================
   // Growth agreement
   // ==========================================================================
-  // The skew loop agrees only with both other entries valid, so an applied
-  // window with intervention enabled always finds them valid here.
+  // An applied skew update with intervention enabled agreed with every entry
+  // that is not left out, so the entries compared here are valid.
   logic [BOUND_W-1:0] res_bound;
   logic               res_bound_over_q;
   logic [ NORM_W-1:0] res_bound_low_q;
@@ -266,7 +324,7 @@ module skw_supervisor
 
   // other skew norms within the bound
   for (genvar k = 0; k < 2; k++) begin : g_res_other
-    assign res_bound_ok[k] = res_bound_over_q ||
+    assign res_bound_ok[k] = other_left_out[k] || res_bound_over_q ||
         (history_norm_q[other_rate[k]][LOOP_SKEW] <= res_bound_low_q);
   end
 
@@ -323,6 +381,7 @@ module skw_supervisor
   logic [     LOOP_NUM-1:0] apply_held;
   logic [     LOOP_NUM-1:0] apply;
   logic                     skew_applied;
+  logic                     skew_held;
   logic                     loops_open;
 
   always_comb begin
@@ -343,11 +402,12 @@ module skw_supervisor
   assign apply_held   = apply_ready & store_sup_saturate;
   assign apply        = apply_ready & ~store_sup_saturate;
   assign skew_applied = apply[LOOP_SKEW];
+  assign skew_held    = apply_held[LOOP_SKEW];
 
   // ==========================================================================
   // Residue watch
   // ==========================================================================
-  logic [     RES_W-1:0] ref_next;
+  logic [     REF_W-1:0] ref_next;
   logic                  ref_valid_q;
   logic                  ref_valid_next;
   logic [ RUN_LEN_W-1:0] good_run_q;
@@ -356,31 +416,39 @@ module skw_supervisor
   logic [ RUN_LEN_W-1:0] growth_run_next;
   logic [RISE_RUN_W-1:0] rise_run_q;
   logic [RISE_RUN_W-1:0] rise_run_next;
+  logic [ RUN_LEN_W-1:0] saturate_run_q;
+  logic [ RUN_LEN_W-1:0] saturate_run_next;
   logic [GEAR_RUN_W-1:0] gear_run_next;
   logic [    GEAR_W-1:0] gear_next;
   logic [   RUN_LEN_W:0] good_count;
   logic [   RUN_LEN_W:0] growth_count;
   logic [  RISE_RUN_W:0] rise_count;
   logic [  RISE_RUN_W:0] rise_limit;
+  logic [   RUN_LEN_W:0] saturate_count;
   logic [      GEAR_W:0] shift_sum;
   logic                  growth;
+  logic                  climb;
   logic                  rise;
   logic                  good;
   logic                  growth_reach;
   logic                  rise_reach;
+  logic                  saturate_reach;
   logic                  snapshot;
   logic                  rollback;
 
-  assign growth       = res_jump_q && solver_sup_dir_pos_q && res_steady_q;
-  assign rise         = res_rise_q && solver_sup_dir_pos_q;
-  assign good         = res_good_q && !rise;
-  assign good_count   = good ? ({1'b0, good_run_q} + 1'b1) : '0;
-  assign growth_count = growth ? ({1'b0, growth_run_q} + 1'b1) : '0;
-  assign rise_count   = rise ? ({1'b0, rise_run_q} + 1'b1) : '0;
-  assign rise_limit   = {1'b0, cfg.roll_run, 1'b0};
-  assign growth_reach = growth && (growth_count >= {1'b0, cfg.roll_run});
-  assign rise_reach   = rise && (rise_count >= rise_limit);
-  assign shift_sum    = {1'b0, cfg.skew_shift} + {1'b0, gear_base};
+  assign growth         = res_jump_q && solver_sup_dir_pos_q && res_steady_q;
+  assign climb          = res_climb_q && solver_sup_dir_pos_q;
+  assign rise           = climb && res_rise_q;
+  assign good           = res_good_q && !climb;
+  assign good_count     = good ? ({1'b0, good_run_q} + 1'b1) : '0;
+  assign growth_count   = growth ? ({1'b0, growth_run_q} + 1'b1) : '0;
+  assign rise_count     = rise ? ({1'b0, rise_run_q} + 1'b1) : '0;
+  assign rise_limit     = {1'b0, cfg.roll_run, 1'b0};
+  assign growth_reach   = growth && (growth_count >= {1'b0, cfg.roll_run});
+  assign rise_reach     = rise && (rise_count >= rise_limit);
+  assign saturate_count = {1'b0, saturate_run_q} + 1'b1;
+  assign saturate_reach = skew_held && (saturate_count >= {1'b0, cfg.roll_run});
+  assign shift_sum      = {1'b0, cfg.skew_shift} + {1'b0, gear_base};
 
   always_comb begin
     ref_next        = ref_q;
@@ -395,10 +463,10 @@ module skw_supervisor
 
     if (skew_applied) begin
       if (!ref_valid_q) begin
-        ref_next       = residue;
+        ref_next       = residue_scaled;
         ref_valid_next = 1'b1;
       end else if (res_jump_q && !growth) begin
-        ref_next        = residue;
+        ref_next        = residue_scaled;
         good_run_next   = '0;
         growth_run_next = '0;
         rise_run_next   = '0;
@@ -426,6 +494,10 @@ module skw_supervisor
 
         ref_next = ref_average_q;
       end
+    end
+
+    if (saturate_reach) begin
+      rollback = 1'b1;
     end
 
     if (rollback) begin
@@ -462,6 +534,49 @@ module skw_supervisor
       rise_run_q   <= '0;
       gear_run_q   <= '0;
       gear_q       <= '0;
+    end
+  end
+
+  // ==========================================================================
+  // Saturation run
+  // ==========================================================================
+  always_comb begin
+    saturate_run_next = saturate_run_q;
+    if (skew_applied || rollback) begin
+      saturate_run_next = '0;
+    end else if (skew_held) begin
+      saturate_run_next = saturate_count[RUN_LEN_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saturate_run_q <= '0;
+    end else if (sched_store_decide) begin
+      saturate_run_q <= saturate_run_next;
+    end else if (store_reg_load_done) begin
+      saturate_run_q <= '0;
+    end
+  end
+
+  // ==========================================================================
+  // Miss counts
+  // ==========================================================================
+  // Loads, rollbacks and settings changes leave the counts alone, because the
+  // input, not the loop, starves a rate.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      miss_count_q <= '0;
+    end else if (sched_store_decide) begin
+      for (int r = 0; r < RATE_NUM; r++) begin
+        if (rate == RATE_W'(r)) begin
+          if (accepted) begin
+            miss_count_q[r] <= '0;
+          end else if (miss_count_q[r] != '1) begin
+            miss_count_q[r] <= miss_count_q[r] + 1'b1;
+          end
+        end
+      end
     end
   end
 

@@ -7,36 +7,51 @@ module skw_supervisor_checker
     parameter int GEAR_RUN_W = 19,
     parameter int RISE_RUN_W = 5
 ) (
-    input logic                           clk_i,
-    input logic                           rst_ni,
-    input logic                           sched_store_decide,
+    input logic                                                         clk_i,
+    input logic                                                         rst_ni,
+    input logic                                                         sched_store_decide,
     // only the enables, FREEZE, the skew steps, GEAR_RUN and the change flags are checked
     // verilator lint_off UNUSEDSIGNAL
-    input skw_window_t                    sched_loop_window_q,
+    input skw_window_t                                                  sched_loop_window_q,
     // verilator lint_on UNUSEDSIGNAL
-    input logic                           reg_store_load_pending,
-    input logic                           store_reg_load_done,
-    input logic                           cap_sup_stats_valid,
-    input logic                           solver_sup_done_q,
-    input logic                           og_sup_done_q,
-    input logic          [  LOOP_NUM-1:0] store_sup_saturate,
-    input logic          [     RES_W-1:0] solver_sup_residue_q,
-    input skw_decision_t                  sup_store_decision_q,
-    input logic          [    GEAR_W-1:0] sup_solver_gear,
-    input logic                           sup_solver_applied,
-    input logic                           sup_reg_window_done,
-    input logic                           sup_reg_reject,
-    input logic                           sup_reg_hold,
-    input logic          [   CAUSE_W-1:0] sup_reg_cause,
-    input logic          [    GEAR_W-1:0] sup_reg_gear,
-    input logic                           sup_reg_snapshot,
+    input logic                                                         reg_store_load_pending,
+    input logic                                                         store_reg_load_done,
+    input logic                                                         cap_sup_stats_valid,
+    input logic                                                         solver_sup_done_q,
+    input logic                                                         og_sup_done_q,
+    input logic          [  LOOP_NUM-1:0]                               store_sup_saturate,
+    input logic          [     RES_W-1:0]                               solver_sup_residue_q,
+    input logic                                                         solver_sup_dir_pos_q,
+    input logic          [    NORM_W-1:0]                               og_sup_norm_ofs_q,
+    input logic          [    NORM_W-1:0]                               og_sup_norm_gain_q,
+    input skw_decision_t                                                sup_store_decision_q,
+    input logic          [    GEAR_W-1:0]                               sup_solver_gear,
+    input logic                                                         sup_solver_applied,
+    input logic                                                         sup_reg_window_done,
+    input logic                                                         sup_reg_reject,
+    input logic                                                         sup_reg_hold,
+    input logic          [   CAUSE_W-1:0]                               sup_reg_cause,
+    input logic          [    GEAR_W-1:0]                               sup_reg_gear,
+    input logic                                                         sup_reg_snapshot,
     // gear run and its registered comparison inside the supervisor
-    input logic          [GEAR_RUN_W-1:0] gear_run_q,
-    input logic                           gear_reach_q,
-    // reference, rise flag and rise run inside the supervisor
-    input logic          [     RES_W-1:0] ref_q,
-    input logic                           res_rise_q,
-    input logic          [RISE_RUN_W-1:0] rise_run_q
+    input logic          [GEAR_RUN_W-1:0]                               gear_run_q,
+    input logic                                                         gear_reach_q,
+    // reference, its step, the climb and rise flags and the runs inside the supervisor
+    input logic          [     REF_W-1:0]                               ref_q,
+    input logic                                                         ref_valid_q,
+    input logic          [     REF_W-1:0]                               ref_average_q,
+    input logic                                                         res_climb_q,
+    input logic                                                         res_rise_q,
+    input logic                                                         res_steady_q,
+    input logic          [ RUN_LEN_W-1:0]                               good_run_q,
+    input logic          [RISE_RUN_W-1:0]                               rise_run_q,
+    input logic          [ RUN_LEN_W-1:0]                               saturate_run_q,
+    // miss counts, left-out rates, agreement history and its outcome
+    input logic          [  RATE_NUM-1:0][MISS_COUNT_W-1:0]             miss_count_q,
+    input logic          [  RATE_NUM-1:0]                               left_out_q,
+    input logic          [  RATE_NUM-1:0][    LOOP_NUM-1:0][NORM_W-1:0] history_norm_q,
+    input logic          [  RATE_NUM-1:0]                               history_valid_q,
+    input logic          [  LOOP_NUM-1:0]                               agree_q
 );
   import skw_tb_report_pkg::report_failure;
 
@@ -47,21 +62,54 @@ module skw_supervisor_checker
   localparam int GEAR_RUN_MAX = 15;
   localparam int GEAR_TOP     = 14;
   localparam int ROLL_RUN_MAX = 15;
+  localparam int MISS_MAX     = 15;
   // verilog_format: on
 
   // verilator lint_off UNUSEDSIGNAL
   skw_loop_cfg_t cfg;
   // verilator lint_on UNUSEDSIGNAL
+  longint        residue_scaled;
   logic          any_action;
   logic          gear_in_range;
   logic          solver_gear_in_range;
 
   assign cfg = sched_loop_window_q.loop;
+  assign residue_scaled = longint'(solver_sup_residue_q) << REF_FRAC;
   assign any_action = sup_store_decision_q.rollback || sup_store_decision_q.snapshot ||
       sup_store_decision_q.skew || sup_store_decision_q.ofs || sup_store_decision_q.gain;
   assign gear_in_range = (int'(sup_reg_gear) + int'(cfg.skew_shift)) <= int'(cfg.skew_shift_max);
   assign solver_gear_in_range =
       (int'(sup_solver_gear) + int'(cfg.skew_shift)) <= int'(cfg.skew_shift_max);
+
+  // step 7 at full width, rounded toward R
+  function automatic longint ref_step(input longint reference, input longint target,
+                                      input int shift);
+    longint difference;
+    difference = target - reference;
+    if (difference > 0) begin
+      return reference + ((difference + (longint'(1) << shift) - 1) >>> shift);
+    end
+    return reference + (difference >>> shift);
+  endfunction
+
+  // ==========================================================================
+  // Skew update held by saturation
+  // ==========================================================================
+  // It shows one clock after its decision as an accepted window that agrees,
+  // with the skew loop open and its candidate saturating.
+  logic skew_saturate_q;
+  logic skew_held_seen;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skew_saturate_q <= 1'b0;
+    end else begin
+      skew_saturate_q <= !reg_store_load_pending && store_sup_saturate[LOOP_SKEW];
+    end
+  end
+
+  assign skew_held_seen = sup_reg_window_done && !sup_reg_reject && skew_saturate_q &&
+      cfg.skew_en && !cfg.freeze && !sup_reg_cause[CAUSE_SKEW_HOLD];
 
   // ==========================================================================
   // Capture statistics seen in this window, and how long ago
@@ -188,8 +236,9 @@ module skw_supervisor_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sup_store_decision_q.rollback |-> !sup_store_decision_q.snapshot &&
       !sup_store_decision_q.saturate && !sup_store_decision_q.skew && !sup_store_decision_q.ofs &&
-      !sup_store_decision_q.gain && sup_solver_applied)
-  else report_failure("supervisor: rollback ordered beside another action");
+      !sup_store_decision_q.gain && (sup_solver_applied || skew_held_seen))
+  else
+    report_failure("supervisor: rollback ordered beside another action or without a skew update");
 
   a_saturated_loop_still :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_window_done |-> !($past(
@@ -296,7 +345,7 @@ module skw_supervisor_checker
   logic   res_rise_now;
 
   assign ref_rise_now = longint'(ref_q) + (longint'(ref_q) >> 1);
-  assign res_rise_now = longint'(solver_sup_residue_q) > ref_rise_now;
+  assign res_rise_now = residue_scaled > ref_rise_now;
 
   a_rise_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -322,6 +371,221 @@ module skw_supervisor_checker
   ) && (rise_run_q == '0)))
   else report_failure("supervisor: rise run changed outside a decision or carried-out load");
 
+  // ==========================================================================
+  // REF step toward R
+  // ==========================================================================
+  longint ref_step_now;
+
+  assign ref_step_now = ref_step(longint'(ref_q), residue_scaled, int'(cfg.ref_shift));
+
+  a_ref_step_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide |-> longint'(ref_average_q) == ref_step_now)
+  else report_failure("supervisor: REF step is not the rounded step toward R at the decision");
+
+  // every R that differs from REF moves it, and no step passes R
+  a_ref_step_toward_r :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide && (residue_scaled != longint'(ref_q)) |->
+      (longint'(ref_average_q) != longint'(ref_q)) &&
+      ((residue_scaled > longint'(ref_q)) ? (longint'(ref_average_q) <= residue_scaled) :
+                                            (longint'(ref_average_q) >= residue_scaled)))
+  else report_failure("supervisor: REF step stands still or passes R");
+
+  a_ref_held_unless_applied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_window_done && !sup_solver_applied |-> ref_q == $past(
+      ref_q
+  ))
+  else report_failure("supervisor: REF changed at a decision without an applied skew update");
+
+  a_ref_set_or_stepped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_solver_applied && ref_valid_q |-> (longint'(ref_q) == $past(
+      residue_scaled
+  )) || (ref_q == $past(
+      ref_average_q
+  )))
+  else
+    report_failure("supervisor: REF after an applied window is neither R nor the step toward it");
+
+  // ==========================================================================
+  // Climb window
+  // ==========================================================================
+  longint ref_climb_now;
+  logic   res_climb_now;
+
+  assign ref_climb_now = longint'(ref_q) + (longint'(ref_q) >> 3);
+  assign res_climb_now = residue_scaled > ref_climb_now;
+
+  a_climb_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide |-> res_climb_q == res_climb_now)
+  else report_failure("supervisor: registered climb comparison stale at the decision");
+
+  // a climb window clears the good run and takes no snapshot, whatever step it stops at
+  a_climb_blocks_good_run :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_solver_applied && $past(
+      ref_valid_q && res_climb_now && solver_sup_dir_pos_q
+  ) |-> (good_run_q == '0) && !sup_reg_snapshot)
+  else report_failure("supervisor: climb window counted in the good run or took a snapshot");
+
+  // ==========================================================================
+  // Saturation run
+  // ==========================================================================
+  logic [RUN_LEN_W-1:0] saturate_before_q;
+  int                   saturate_count;
+
+  assign saturate_count = int'(saturate_before_q) + 1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saturate_before_q <= '0;
+    end else if (sched_store_decide) begin
+      saturate_before_q <= saturate_run_q;
+    end
+  end
+
+  a_saturate_run_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    skew_held_seen |-> (sup_store_decision_q.rollback == (saturate_count >= int'(cfg.roll_run))) &&
+      (int'(saturate_run_q) == ((saturate_count >= int'(cfg.roll_run)) ? 0 : saturate_count)))
+  else report_failure("supervisor: saturation run did not count a held skew update or roll back");
+
+  a_saturate_run_applied :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_solver_applied |-> saturate_run_q == '0)
+  else report_failure("supervisor: saturation run not cleared by an applied skew update");
+
+  a_saturate_run_other :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_window_done && !sup_solver_applied && !skew_held_seen |->
+      (saturate_run_q == saturate_before_q) && !sup_store_decision_q.rollback)
+  else
+    report_failure("supervisor: saturation run moved at a decision that neither applied nor held");
+
+  a_saturate_run_moves_at_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      saturate_run_q
+  ) |-> sup_reg_window_done || ($past(
+      store_reg_load_done
+  ) && (saturate_run_q == '0)))
+  else report_failure("supervisor: saturation run changed outside a decision or carried-out load");
+
+  a_saturate_run_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      store_reg_load_done
+  ) |-> saturate_run_q == '0)
+  else report_failure("supervisor: saturation run not cleared by a carried-out load");
+
+  a_saturate_run_below_top :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(saturate_run_q) < ROLL_RUN_MAX)
+  else report_failure("supervisor: saturation run at or above ROLL_RUN_MAX");
+
+  // ==========================================================================
+  // Miss counts
+  // ==========================================================================
+  logic [  RATE_W-1:0]                   decide_rate_q;
+  logic [RATE_NUM-1:0][MISS_COUNT_W-1:0] miss_before_q;
+  logic [RATE_NUM-1:0][MISS_COUNT_W-1:0] miss_expected;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decide_rate_q <= '0;
+      miss_before_q <= '0;
+    end else if (sched_store_decide) begin
+      decide_rate_q <= sched_loop_window_q.rate;
+      miss_before_q <= miss_count_q;
+    end
+  end
+
+  // a rejected window adds one up to 15, an accepted one clears, other rates keep theirs
+  always_comb begin
+    miss_expected = miss_before_q;
+    for (int r = 0; r < RATE_NUM; r++) begin
+      if (int'(decide_rate_q) == r) begin
+        if (!sup_reg_reject) begin
+          miss_expected[r] = '0;
+        end else if (int'(miss_before_q[r]) < MISS_MAX) begin
+          miss_expected[r] = miss_before_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_miss_count_update :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_window_done |-> miss_count_q == miss_expected)
+  else report_failure("supervisor: miss count not counted or cleared by the window of its rate");
+
+  a_miss_count_moves_at_decisions :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      miss_count_q
+  ) |-> sup_reg_window_done)
+  else report_failure("supervisor: miss count changed outside a decision");
+
+  // ==========================================================================
+  // Left-out rates and agreement
+  // ==========================================================================
+  logic [RATE_NUM-1:0] left_out_now;
+  logic [LOOP_NUM-1:0] agree_now;
+  logic                steady_now;
+  logic                nothing_compared;
+
+  always_comb begin
+    longint norms[LOOP_NUM];
+    norms[LOOP_SKEW] = longint'(solver_sup_residue_q);
+    norms[LOOP_OFS]  = longint'(og_sup_norm_ofs_q);
+    norms[LOOP_GAIN] = longint'(og_sup_norm_gain_q);
+
+    for (int r = 0; r < RATE_NUM; r++) begin
+      left_out_now[r] = (cfg.hold_limit != '0) && (miss_count_q[r] >= cfg.hold_limit);
+    end
+
+    // every entry not left out is valid and within its bound
+    agree_now        = '1;
+    steady_now       = 1'b1;
+    nothing_compared = 1'b1;
+    for (int r = 0; r < RATE_NUM; r++) begin
+      if ((r != int'(sched_loop_window_q.rate)) && !left_out_now[r]) begin
+        nothing_compared = 1'b0;
+        for (int l = 0; l < LOOP_NUM; l++) begin
+          if (sched_loop_window_q.restart || !history_valid_q[r] ||
+              (norms[l] > (longint'(history_norm_q[r][l]) << cfg.agree_shift))) begin
+            agree_now[l] = 1'b0;
+          end
+        end
+        if (longint'(history_norm_q[r][LOOP_SKEW]) > (norms[LOOP_SKEW] << cfg.agree_shift)) begin
+          steady_now = 1'b0;
+        end
+      end
+    end
+    if (!sched_loop_window_q.intv_en) begin
+      agree_now  = '1;
+      steady_now = 1'b1;
+    end
+  end
+
+  a_left_out_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide |-> left_out_q == left_out_now)
+  else report_failure("supervisor: left-out rates differ from the miss counts and HOLD_LIMIT");
+
+  a_agree_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_store_decide |-> agree_q == agree_now)
+  else report_failure("supervisor: agreement differs from the entries that are not left out");
+
+  a_nothing_compared_agrees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide && nothing_compared |-> &agree_q)
+  else report_failure("supervisor: a loop held with both other rates left out");
+
+  // the growth condition reads only the compared entries, so a left-out entry of any norm holds nothing
+  a_steady_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide && agree_q[LOOP_SKEW] |-> res_steady_q == steady_now)
+  else report_failure("supervisor: growth condition read an entry that is left out");
+
 endmodule
 
 bind skw_supervisor skw_supervisor_checker #(
@@ -339,6 +603,9 @@ bind skw_supervisor skw_supervisor_checker #(
     .og_sup_done_q         (og_sup_done_q),
     .store_sup_saturate    (store_sup_saturate),
     .solver_sup_residue_q  (solver_sup_residue_q),
+    .solver_sup_dir_pos_q  (solver_sup_dir_pos_q),
+    .og_sup_norm_ofs_q     (og_sup_norm_ofs_q),
+    .og_sup_norm_gain_q    (og_sup_norm_gain_q),
     .sup_store_decision_q  (sup_store_decision_q),
     .sup_solver_gear       (sup_solver_gear),
     .sup_solver_applied    (sup_solver_applied),
@@ -351,6 +618,17 @@ bind skw_supervisor skw_supervisor_checker #(
     .gear_run_q            (gear_run_q),
     .gear_reach_q          (gear_reach_q),
     .ref_q                 (ref_q),
+    .ref_valid_q           (ref_valid_q),
+    .ref_average_q         (ref_average_q),
+    .res_climb_q           (res_climb_q),
     .res_rise_q            (res_rise_q),
-    .rise_run_q            (rise_run_q)
+    .res_steady_q          (res_steady_q),
+    .good_run_q            (good_run_q),
+    .rise_run_q            (rise_run_q),
+    .saturate_run_q        (saturate_run_q),
+    .miss_count_q          (miss_count_q),
+    .left_out_q            (left_out_q),
+    .history_norm_q        (history_norm_q),
+    .history_valid_q       (history_valid_q),
+    .agree_q               (agree_q)
 );

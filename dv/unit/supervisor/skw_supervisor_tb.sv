@@ -237,6 +237,7 @@ module skw_supervisor_tb
     window.loop.growth_shift   = 3'(value("growth_shift"));
     window.loop.gear_run       = 4'(value("gear_run"));
     window.loop.agree_shift    = 4'(value("agree_shift"));
+    window.loop.hold_limit     = 4'(value("hold_limit"));
     window.log2_l              = 5'(value("log2_l"));
     window.intv_en             = 1'(value("intv_en"));
     window.rate                = RATE_W'(value("rate"));
