@@ -249,15 +249,23 @@ Name                         A hit shows                                        
                              point each
 ``hold_*``                   Each of the three hold causes in the DIAG_CAUSE of a decision, one    Supervisor
                              point each
+``rate_left_out``            An accepted window with intervention whose check leaves out exactly   Supervisor
+                             one other rate
+``nothing_compared``         An accepted window with intervention whose check leaves out both      Supervisor
+                             other rates
 ``rollback``                 A rollback carried out                                                Store
 ``snapshot``                 A snapshot taken                                                      Supervisor
 ``gear_rise``                The gear grows at a decision                                          Supervisor
+``climb_window``             An applied skew update in a climb window that is not a rise window    Supervisor
+``saturation_rollback``      A rollback ordered by the saturation run                              Supervisor
 ``gear_return``              The gear returns to 0 from a higher gear                              Supervisor
 ``saturate``                 An update held by saturation (SATURATE)                               Store
 ``saturate_*``               An update of the skew, offset or gain store leaving its range at a    Store
                              decision, one point each
 ``load_done``                A host load carried out                                               Store
 ``load_refused``             A host load refused                                                   Store
+``load_refused_*_sum``       A host load refused by the offset sum or by the gain sum alone, with  Store
+                             every projected skew in range, one point each
 ``bank_swap``                The bank bit toggling at a swap frame                                 Scheduler
 ``act_read_at_swap``         An ACT read whose setup clock is the swap clock                       APB, scheduler
 ``act_read_before_swap``     An ACT read whose setup clock is the clock before the swap clock      APB, scheduler

@@ -38,6 +38,16 @@ module skw_cover
     input logic                                 store_reg_rollback,
     input logic                                 store_reg_load_done,
     input logic                                 store_reg_load_refused,
+    // agreement, residue watch and load check inside the supervisor and store
+    input logic        [            1:0]        sup_other_left_out,
+    input logic                                 sup_skew_applied,
+    input logic                                 sup_ref_valid,
+    input logic                                 sup_climb,
+    input logic                                 sup_rise,
+    input logic                                 sup_saturate_reach,
+    input logic                                 store_ofs_sum_outside,
+    input logic                                 store_gain_sum_outside,
+    input logic        [          M-1:0]        store_proj_outside,
     // stream
     input logic                                 skw_axis_tvalid_o,
     input logic                                 axis_skw_tready_i,
@@ -243,6 +253,22 @@ module skw_cover
     sup_reg_window_done && sup_reg_cause[CAUSE_GAIN_HOLD]);
 
   // ==========================================================================
+  // Left-out rates
+  // ==========================================================================
+  logic decide_intervention;
+
+  assign decide_intervention = sched_store_decide && sched_loop_window_q.intv_en;
+
+  rate_left_out :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    decide_intervention && (^sup_other_left_out) ##1
+      (sup_reg_cause[REJECT_CAUSES-1:0] == '0));
+
+  nothing_compared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    decide_intervention && (&sup_other_left_out) ##1 (sup_reg_cause[REJECT_CAUSES-1:0] == '0));
+
+  // ==========================================================================
   // Residue watch, store and banks
   // ==========================================================================
   logic              bank_last_q;
@@ -270,6 +296,14 @@ module skw_cover
   gear_rise :
   cover property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_gear > gear_last_q);
 
+  // a climb window below the rise margin
+  climb_window :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide && sup_skew_applied && sup_ref_valid && sup_climb && !sup_rise);
+
+  saturation_rollback :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) sched_store_decide && sup_saturate_reach);
+
   gear_return :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
     (sup_reg_gear == '0) && (gear_last_q != '0));
@@ -294,6 +328,17 @@ module skw_cover
 
   load_refused :
   cover property (@(posedge clk_i) disable iff (!rst_ni) store_reg_load_refused);
+
+  // refused by one sum alone, with every projected skew in range
+  load_refused_offset_sum :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    store_reg_load_refused && store_ofs_sum_outside && !store_gain_sum_outside &&
+      !(|store_proj_outside));
+
+  load_refused_gain_sum :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    store_reg_load_refused && store_gain_sum_outside && !store_ofs_sum_outside &&
+      !(|store_proj_outside));
 
   bank_swap :
   cover property (@(posedge clk_i) disable iff (!rst_ni) bank_toggled);
@@ -424,6 +469,15 @@ bind skw_top skw_cover #(
     .store_reg_rollback    (store_reg_rollback),
     .store_reg_load_done   (store_reg_load_done),
     .store_reg_load_refused(store_reg_load_refused),
+    .sup_other_left_out    (u_supervisor.other_left_out),
+    .sup_skew_applied      (u_supervisor.skew_applied),
+    .sup_ref_valid         (u_supervisor.ref_valid_q),
+    .sup_climb             (u_supervisor.climb),
+    .sup_rise              (u_supervisor.rise),
+    .sup_saturate_reach    (u_supervisor.saturate_reach),
+    .store_ofs_sum_outside (u_coef_store.ofs_sum_outside_q),
+    .store_gain_sum_outside(u_coef_store.gain_sum_outside_q),
+    .store_proj_outside    (u_coef_store.proj_out_of_range_q),
     .skw_axis_tvalid_o     (skw_axis_tvalid_o),
     .axis_skw_tready_i     (axis_skw_tready_i),
     .out_reg_overflow      (out_reg_overflow),
