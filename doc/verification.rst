@@ -86,6 +86,12 @@ Case                      Purpose
 ``loop_rollback``         A drifting input whose residue grows, rolled back to the snapshot
 ``loop_growth_gradual``   Input skews that run away by 1.2 per window with the supervisor fields at reset, a rollback
                           required
+``loop_growth_slow``      Input skews that grow by 1.05 per window from nothing after convergence, followed with no
+                          rollback while the snapshot keeps a bank from before the growth, then skews past the store's
+                          range, where the saturation run rolls back to the loaded snapshot
+``loop_starved_rate``     Silence in every window, then in every window of one rate, so that rate is left out after
+                          HOLD_LIMIT misses and the loops converge on the other two, every loop held at HOLD_LIMIT 0,
+                          then another rate starved with a valid entry and a skew step that the loops follow
 ``loop_snapshots``        Tone, a 20 dB level drop, back, then low-passed noise, snapshots in every phase
 ``loop_step_range``       Convergence at both ends of the legal SKEW_SHIFT range and a write of 0 refused
 ``loop_noise_spread``     Low-passed noise after a tone, skew spread and gear
@@ -253,6 +259,13 @@ Name                         A hit shows                                        
                              one other rate
 ``nothing_compared``         An accepted window with intervention whose check leaves out both      Supervisor
                              other rates
+``left_out_valid_entry``     An accepted window with intervention whose check leaves out a rate    Supervisor
+                             that holds a valid entry
+``starved_hold``             A loop held at HOLD_LIMIT 0 while the miss count of another rate is   Supervisor
+                             not zero
+``miss_count_full``          A rejected window whose rate's miss count is already at 15            Supervisor
+``starved_return``           An accepted window of a rate whose miss count is at least HOLD_LIMIT  Supervisor
+                             and not zero
 ``rollback``                 A rollback carried out                                                Store
 ``snapshot``                 A snapshot taken                                                      Supervisor
 ``gear_rise``                The gear grows at a decision                                          Supervisor

@@ -20,7 +20,7 @@ def written_values(n):
         ("REJECT", {"PWR_MIN_EXP": 2 * n - 16, "DEXP_MIN": 7, "DEXP_MAX": 62}),
         ("CLIP_MAX", {"CLIP_MAX": 100}),
         ("SUPV", {"REF_SHIFT": 3, "SNAP_RUN": 5, "ROLL_RUN": 4, "GROWTH_SHIFT": 3, "GEAR_RUN": 2}),
-        ("AGREE", {"AGREE_SHIFT": 2}),
+        ("AGREE", {"AGREE_SHIFT": 2, "HOLD_LIMIT": 5}),
         ("IRQ_EN", {}),
     )
 
