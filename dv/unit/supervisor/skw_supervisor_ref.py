@@ -987,12 +987,22 @@ class Sequence:
         if any(window.expected.get(field) for window in self.records[first:] if window.kind == 0):
             raise SystemExit(f"FAIL supervisor vectors: {what}")
 
-    # one window, rejected by its derivative when its rate is starved
+    # one window, rejected by its derivative when its rate is starved, with norms that agree with the rates that
+    # are checked and exceed twice those of the rates left out
     def starved_window(self, starved, **changes):
         if self.index % RATES in starved:
             changes.setdefault("deriv_pos", 0)
             changes.setdefault("deriv_exp", 0)
-        self.emit(self.window(**changes))
+        window = self.window(**changes)
+        supervisor = self.supervisor
+        for loop, name in enumerate(("residue", "norm_ofs", "norm_gain")):
+            if name in changes:
+                continue
+            checked = [entry[loop] << window.settings.agree_shift for rate, entry in enumerate(supervisor.history)
+                       if entry is not None and rate != window.rate and not supervisor.left_out(window, rate)]
+            value = min(checked) if checked else self.rng.randint(1000, 4000)
+            setattr(window, name, min(WORD_MAX, max(value, 3)))
+        self.emit(window)
 
     def starved_rates(self):
         self.reset()
