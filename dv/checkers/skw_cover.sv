@@ -7,58 +7,60 @@ module skw_cover
     parameter int M = 16,
     parameter int N = 12
 ) (
-    input logic                                 clk_i,
-    input logic                                 rst_ni,
+    input logic                                           clk_i,
+    input logic                                           rst_ni,
     // capture and scheduler
-    input logic                                 cap_sched_lock,
+    input logic                                           cap_sched_lock,
     // only the frame valid, skip, rate and rotation fields are covered
     // verilator lint_off UNUSEDSIGNAL
-    input skw_frame_t                           cap_og_frame_q,
-    input skw_mark_t   [          M-1:0]        cap_og_mark_q,
+    input skw_frame_t                                     cap_og_frame_q,
+    input skw_mark_t   [                    M-1:0]        cap_og_mark_q,
     // verilator lint_on UNUSEDSIGNAL
-    input logic        [          M-1:0][N-1:0] cap_og_word_q,
-    input logic        [$clog2(M+1)-1:0]        cap_reg_missing,
-    input logic                                 cap_reg_et_err,
-    input logic                                 cap_reg_rot_err,
-    input logic                                 cap_reg_lock_timeout,
-    input logic                                 sched_store_decide,
-    input logic                                 sched_store_swap,
-    input logic                                 sched_reg_bank,
+    input logic        [                    M-1:0][N-1:0] cap_og_word_q,
+    input logic        [          $clog2(M+1)-1:0]        cap_reg_missing,
+    input logic                                           cap_reg_et_err,
+    input logic                                           cap_reg_rot_err,
+    input logic                                           cap_reg_lock_timeout,
+    input logic                                           sched_store_decide,
+    input logic                                           sched_store_swap,
+    input logic                                           sched_reg_bank,
     // only the window length is covered
     // verilator lint_off UNUSEDSIGNAL
-    input skw_window_t                          sched_loop_window_q,
+    input skw_window_t                                    sched_loop_window_q,
     // verilator lint_on UNUSEDSIGNAL
     // supervisor and store
-    input logic        [            2:0]        store_sup_saturate,
-    input logic                                 sup_reg_window_done,
-    input logic        [    CAUSE_W-1:0]        sup_reg_cause,
-    input logic        [     GEAR_W-1:0]        sup_reg_gear,
-    input logic                                 sup_reg_snapshot,
-    input logic                                 store_reg_saturate,
-    input logic                                 store_reg_rollback,
-    input logic                                 store_reg_load_done,
-    input logic                                 store_reg_load_refused,
+    input logic        [                      2:0]        store_sup_saturate,
+    input logic                                           sup_reg_window_done,
+    input logic        [              CAUSE_W-1:0]        sup_reg_cause,
+    input logic        [               GEAR_W-1:0]        sup_reg_gear,
+    input logic                                           sup_reg_snapshot,
+    input logic                                           store_reg_saturate,
+    input logic                                           store_reg_rollback,
+    input logic                                           store_reg_load_done,
+    input logic                                           store_reg_load_refused,
     // agreement, residue watch and load check inside the supervisor and store
-    input logic        [            1:0]        sup_other_left_out,
-    input logic                                 sup_skew_applied,
-    input logic                                 sup_ref_valid,
-    input logic                                 sup_climb,
-    input logic                                 sup_rise,
-    input logic                                 sup_saturate_reach,
-    input logic                                 store_ofs_sum_outside,
-    input logic                                 store_gain_sum_outside,
-    input logic        [          M-1:0]        store_proj_outside,
+    input logic        [             RATE_NUM-1:0]        sup_left_out,
+    input logic        [RATE_NUM*MISS_COUNT_W-1:0]        sup_miss_count,
+    input logic        [             RATE_NUM-1:0]        sup_history_valid,
+    input logic                                           sup_skew_applied,
+    input logic                                           sup_ref_valid,
+    input logic                                           sup_climb,
+    input logic                                           sup_rise,
+    input logic                                           sup_saturate_reach,
+    input logic                                           store_ofs_sum_outside,
+    input logic                                           store_gain_sum_outside,
+    input logic        [                    M-1:0]        store_proj_outside,
     // stream
-    input logic                                 skw_axis_tvalid_o,
-    input logic                                 axis_skw_tready_i,
-    input logic                                 out_reg_overflow,
+    input logic                                           skw_axis_tvalid_o,
+    input logic                                           axis_skw_tready_i,
+    input logic                                           out_reg_overflow,
     // APB
-    input logic                                 apb_skw_psel_i,
-    input logic                                 apb_skw_penable_i,
-    input logic                                 apb_skw_pwrite_i,
-    input logic        [     ADDR_W-1:0]        apb_skw_paddr_i,
-    input logic                                 skw_apb_pready_o,
-    input logic                                 skw_apb_pslverr_o
+    input logic                                           apb_skw_psel_i,
+    input logic                                           apb_skw_penable_i,
+    input logic                                           apb_skw_pwrite_i,
+    input logic        [               ADDR_W-1:0]        apb_skw_paddr_i,
+    input logic                                           skw_apb_pready_o,
+    input logic                                           skw_apb_pslverr_o
 );
 
   // ==========================================================================
@@ -253,20 +255,53 @@ module skw_cover
     sup_reg_window_done && sup_reg_cause[CAUSE_GAIN_HOLD]);
 
   // ==========================================================================
-  // Left-out rates
+  // Miss counts and left-out rates
   // ==========================================================================
-  logic decide_intervention;
+  logic                    decide_intervention;
+  logic                    accepted_next;
+  logic [    RATE_NUM-1:0] other_left_out;
+  logic [    RATE_NUM-1:0] other_missed;
+  logic [MISS_COUNT_W-1:0] own_miss;
 
   assign decide_intervention = sched_store_decide && sched_loop_window_q.intv_en;
+  assign accepted_next       = sup_reg_window_done && (sup_reg_cause[REJECT_CAUSES-1:0] == '0);
+  assign own_miss            = sup_miss_count[sched_loop_window_q.rate*MISS_COUNT_W+:MISS_COUNT_W];
+
+  always_comb begin
+    for (int r = 0; r < RATE_NUM; r++) begin
+      other_left_out[r] = sup_left_out[r] && (r != int'(sched_loop_window_q.rate));
+      other_missed[r]   = (sup_miss_count[r*MISS_COUNT_W+:MISS_COUNT_W] != '0) &&
+          (r != int'(sched_loop_window_q.rate));
+    end
+  end
 
   rate_left_out :
-  cover property (@(posedge clk_i) disable iff (!rst_ni)
-    decide_intervention && (^sup_other_left_out) ##1
-      (sup_reg_cause[REJECT_CAUSES-1:0] == '0));
+  cover property (@(posedge clk_i) disable iff (!rst_ni) decide_intervention && ($countones(
+      other_left_out
+  ) == 1) ##1 accepted_next);
 
   nothing_compared :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) decide_intervention && ($countones(
+      other_left_out
+  ) == 2) ##1 accepted_next);
+
+  left_out_valid_entry :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-    decide_intervention && (&sup_other_left_out) ##1 (sup_reg_cause[REJECT_CAUSES-1:0] == '0));
+    decide_intervention && (|(other_left_out & sup_history_valid)) ##1 accepted_next);
+
+  starved_hold :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    decide_intervention && (sched_loop_window_q.loop.hold_limit == '0) && (|other_missed) ##1
+      accepted_next && (sup_reg_cause[CAUSE_W-1:REJECT_CAUSES] != '0));
+
+  miss_count_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide && (&own_miss) ##1 sup_reg_window_done && !accepted_next);
+
+  starved_return :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide && (own_miss != '0) && (own_miss >= sched_loop_window_q.loop.hold_limit) ##1
+      accepted_next);
 
   // ==========================================================================
   // Residue watch, store and banks
@@ -469,7 +504,9 @@ bind skw_top skw_cover #(
     .store_reg_rollback    (store_reg_rollback),
     .store_reg_load_done   (store_reg_load_done),
     .store_reg_load_refused(store_reg_load_refused),
-    .sup_other_left_out    (u_supervisor.other_left_out),
+    .sup_left_out          (u_supervisor.left_out_q),
+    .sup_miss_count        (u_supervisor.miss_count_q),
+    .sup_history_valid     (u_supervisor.history_valid),
     .sup_skew_applied      (u_supervisor.skew_applied),
     .sup_ref_valid         (u_supervisor.ref_valid_q),
     .sup_climb             (u_supervisor.climb),
