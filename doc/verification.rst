@@ -86,6 +86,12 @@ Case                      Purpose
 ``loop_rollback``         A drifting input whose residue grows, rolled back to the snapshot
 ``loop_growth_gradual``   Input skews that run away by 1.2 per window with the supervisor fields at reset, a rollback
                           required
+``loop_growth_slow``      Input skews that grow by 1.05 per window from nothing after convergence, followed with no
+                          rollback while the snapshot keeps a bank from before the growth, then skews past the store's
+                          range, where the saturation run rolls back to the loaded snapshot
+``loop_starved_rate``     Silence in every window, then in every window of one rate, so that rate is left out after
+                          HOLD_LIMIT misses and the loops converge on the other two, every loop held at HOLD_LIMIT 0,
+                          then another rate starved with a valid entry and a skew step that the loops follow
 ``loop_snapshots``        Tone, a 20 dB level drop, back, then low-passed noise, snapshots in every phase
 ``loop_step_range``       Convergence at both ends of the legal SKEW_SHIFT range and a write of 0 refused
 ``loop_noise_spread``     Low-passed noise after a tone, skew spread and gear
@@ -249,15 +255,30 @@ Name                         A hit shows                                        
                              point each
 ``hold_*``                   Each of the three hold causes in the DIAG_CAUSE of a decision, one    Supervisor
                              point each
+``rate_left_out``            An accepted window with intervention whose check leaves out exactly   Supervisor
+                             one other rate
+``nothing_compared``         An accepted window with intervention whose check leaves out both      Supervisor
+                             other rates
+``left_out_valid_entry``     An accepted window with intervention whose check leaves out a rate    Supervisor
+                             that holds a valid entry
+``starved_hold``             A loop held at HOLD_LIMIT 0 while the miss count of another rate is   Supervisor
+                             not zero
+``miss_count_full``          A rejected window whose rate's miss count is already at 15            Supervisor
+``starved_return``           An accepted window of a rate whose miss count is at least HOLD_LIMIT  Supervisor
+                             and not zero
 ``rollback``                 A rollback carried out                                                Store
 ``snapshot``                 A snapshot taken                                                      Supervisor
 ``gear_rise``                The gear grows at a decision                                          Supervisor
+``climb_window``             An applied skew update in a climb window that is not a rise window    Supervisor
+``saturation_rollback``      A rollback ordered by the saturation run                              Supervisor
 ``gear_return``              The gear returns to 0 from a higher gear                              Supervisor
 ``saturate``                 An update held by saturation (SATURATE)                               Store
 ``saturate_*``               An update of the skew, offset or gain store leaving its range at a    Store
                              decision, one point each
 ``load_done``                A host load carried out                                               Store
 ``load_refused``             A host load refused                                                   Store
+``load_refused_*_sum``       A host load refused by the offset sum or by the gain sum alone, with  Store
+                             every projected skew in range, one point each
 ``bank_swap``                The bank bit toggling at a swap frame                                 Scheduler
 ``act_read_at_swap``         An ACT read whose setup clock is the swap clock                       APB, scheduler
 ``act_read_before_swap``     An ACT read whose setup clock is the clock before the swap clock      APB, scheduler
