@@ -258,20 +258,14 @@ module skw_supervisor
   end
 
   // jump, good, not-below, climb and rise flags
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      res_jump_q      <= 1'b0;
-      res_good_q      <= 1'b0;
-      res_not_below_q <= 1'b0;
-      res_climb_q     <= 1'b0;
-      res_rise_q      <= 1'b0;
-    end else begin
-      res_jump_q      <= !ref_grown_over_q && (residue > ref_grown_low_q);
-      res_good_q      <= ({1'b0, residue} <= ref_q[REF_W-1:REF_FRAC-1]);
-      res_not_below_q <= !ref_diff_q[DIFF_W-1];
-      res_climb_q     <= ({1'b0, residue} > ref_climb_q[REF_W:REF_FRAC]);
-      res_rise_q      <= ({1'b0, residue} > ref_rise_q[REF_W:REF_FRAC]);
-    end
+  // The flags are pipeline registers of the compares above, loaded in every
+  // clock and read only at a decision, so they carry no reset.
+  always_ff @(posedge clk_i) begin
+    res_jump_q      <= !ref_grown_over_q && (residue > ref_grown_low_q);
+    res_good_q      <= ({1'b0, residue} <= ref_q[REF_W-1:REF_FRAC-1]);
+    res_not_below_q <= !ref_diff_q[DIFF_W-1];
+    res_climb_q     <= ({1'b0, residue} > ref_climb_q[REF_W:REF_FRAC]);
+    res_rise_q      <= ({1'b0, residue} > ref_rise_q[REF_W:REF_FRAC]);
   end
 
   // ==========================================================================

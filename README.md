@@ -32,7 +32,7 @@ The table below lists what the repository holds today.
 | Correlator bank: M adjacent-pair correlators with Mitchell's multiplier and the derivative correlator, every pair of every measured frame | Built |
 | Skew solver: differences, power-of-two normalization, serial circulant U-pseudo-inverse product, residue and direction | Built |
 | Offset and gain loops: per-tag sums at full rate, exactly zero-sum updates on stores with 16 extra fraction bits | Built |
-| Loop supervisor: reject causes, three-rate agreement check, residue watch with snapshot, rollback on jumps and on steady rise, and gear | Built |
+| Loop supervisor: reject causes, three-rate agreement check with per-rate miss counts that leave a starved rate out, residue watch with snapshot, rollback on jumps, on steady rise and on a run of saturated updates, and gear | Built |
 | Coefficient store: zero-sum LMS update, whole-or-nothing saturation, snapshot, rollback, host load with zero-mean projection | Built |
 | APB4 register file with registered responses, status, interrupt, counters, staging bank, two coefficient banks | Built |
 
@@ -226,14 +226,21 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   shows skew errors above the converged spread and spur rises of 3 to 15 dB.
 - `loop_noise_spread` fails at every configuration. At L = 2^10 a tone leaves the gear at zero, and the first
   wideband window moves the skews by the estimator noise of about 0.015 Ts at a step of 1/2.
-- A residue that grows by less than 1 + 2^-(REF_SHIFT+1) per window (1.125 at the reset values) orders no rollback,
-  because RES then stays below 1.5 times REF, and snapshots follow the growth. Growth just above that rate can
-  complete a good run, and so a snapshot, before its windows count as rise windows, and the rollback then restores
-  that snapshot.
-- With REF below 2^(REF_SHIFT+1) the REF update rounds to zero, so residues of 4 and 5 over a REF of 2 count as rise
-  windows and order a rollback. Such residues were not seen through the ports (the smallest was about 50 at M = 2).
-- A tone that is stationary at one rate and gives S <= 0 there rejects every window of that rate, so its history entry
-  never becomes valid and every loop holds for as long as the tone plays.
+- A residue that grows by less than 1 + 2^-(REF_SHIFT+1) per window (1.125 at the reset values) is followed as drift
+  and orders no rollback until the skews reach the edge of their range, where the saturation run rolls back. Growth
+  faster than about 1.03 per window takes no snapshot, but slower growth still completes good runs, so the snapshot
+  follows it. The specification, Section 10.2, gives the reason: such growth cannot be told from the residue creep of
+  a tone near an interleaving spur by the residue and its direction alone.
+- When both other rates are starved, a loop adapts on one rate with nothing compared, so the stationary-tone
+  protection lapses until another rate measures again (Section 9.7). At M = 2, where an early-terminated word keeps
+  only 6 bits, such a word within 64 codes of a rail counts as clipped, and a sine with a peak of 2016 LSB gives 58 to
+  230 clipped samples per window. The reset CLIP_MAX of 64 then rejects the windows of the faster skip rates, which
+  HOLD_LIMIT leaves out of the check after two windows.
+- The 17-tap coarse differentiator meets its own bound, which gives the coarse stage the whole quantization-noise
+  budget that the skew paper's bounds already give the fine filters. At (16, 14) and (8, 14), on the 98th-percentile
+  part with tones at 0.84 to 0.88 pi, the coarse stage adds 0.22 to 0.34 of the quantization noise on top of h1's
+  share, so the total reaches about 1.15 times the quantization noise there (study runs of the review, not a make
+  target).
 - The capture proof runs at N = 8, because N = 12 did not converge within five minutes. The proof that the solver's
   update sums to zero is bounded (depth 16) at M = 2, because at M = 4 it had not finished after 15 minutes. At other
   sizes that property is checked by a simulation assertion only. The store proofs take the supervisor's verdict one
@@ -241,5 +248,7 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
 - A sub-ADC whose own offset or gain error lies further from the mean than the half range that a load leaves drives
   its entry to the edge of the store. Every later update of that store is then held whole for as long as the entry
   wants to move outward, and SAT_CNT counts every such window (`store_limits`).
-- Recovery and removal of the reset tree, KLayout DRC and LVS have not been run on the unit layouts, and the whole
-  block has not been laid out.
+- `make pnr` checks recovery and removal on every asynchronous reset pin, but it was run only on `skw_output`,
+  `skw_capture` and `skw_sched`, all positive at both corners, and before the hold-still and coarse-filter changes.
+  The other units have no recovery or removal figure. KLayout DRC and LVS have not been run on the unit layouts, and
+  the whole block has not been laid out.
