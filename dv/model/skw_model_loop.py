@@ -105,14 +105,14 @@ class Coefficients:
 
 @dataclass
 class Supervisor:
-    reference:   int = 0
-    valid:       bool = False
-    good_run:    int = 0
-    growth_run:  int = 0
-    rise_run:    int = 0
-    gear_run:    int = 0
-    gear:        int = 0
-    vector:      list = None
+    reference:      int = 0
+    valid:          bool = False
+    good_run:       int = 0
+    growth_run:     int = 0
+    rise_run:       int = 0
+    gear_run:       int = 0
+    gear:           int = 0
+    vector:         list = None
     saturation_run: int = 0
 
 
@@ -141,7 +141,6 @@ class Decision:
     updates:      dict = None
     restart:      bool = False
     step_change:  bool = False
-    saturation_rollback: bool = False
 
 
 # ============================================================================
@@ -314,7 +313,6 @@ class Loop:
             state.saturation_run += 1
             if state.saturation_run >= settings.roll_run:
                 rollback, state.saturation_run = True, 0
-                decision.saturation_rollback = True
 
         if load_pending:
             projected, legal = judge_load(staged, m)
