@@ -10,9 +10,10 @@ from stimulus import (STATUS_BITS, STORE_FRACTION, STORE_WIDTH, Scenario, SkewDr
 DRIFT    = 24
 EDGE     = 56
 WINDOWS  = 68
-SIZE     = 0.0002
+SIZE     = 0.0006
 GROWTH   = 1.05
 SNAP_RUN = 15
+GEAR_RUN = 15
 BEYOND   = 0.14
 INSIDE   = 4096
 ROLLBACK = 1 << STATUS_BITS["ROLLBACK"]
@@ -25,8 +26,10 @@ SNAPS    = ("SNAP_SKEW", "SNAP_OFS", "SNAP_GAIN")
 # residue's noise, every window lies more than an eighth above REF with a consistent direction and completes no good
 # run, so the snapshot keeps a bank from before the growth while the active bank travels with it. In the first windows
 # the growth is still within the noise, where no rule tells it from a converged loop, so SNAP_RUN 15 asks for a good run
-# longer than that onset. The other supervisor and agreement fields keep their reset values, and up to window EDGE
-# the skews stay far inside the store's range.
+# longer than that onset. Every growth window also counts toward the gear, and at GEAR_RUN 1 each gear step halves the
+# loop gain, so the residue outruns the growth and the rise run orders a rollback. GEAR_RUN 15 keeps the gear within
+# one step of zero through the growth. The other supervisor and agreement fields keep their reset values, and up to
+# window EDGE the skews stay far inside the store's range.
 #
 # Followed growth ends at the edge of the range. From window EDGE the input skews step out by BEYOND, past the range,
 # and a host load puts the skews INSIDE store units within its edge, so every skew update saturates. ROLL_RUN held
@@ -37,7 +40,7 @@ def build(m, n, seed):
     scenario = Scenario(m, n, seed, clocks=loop_clocks(WINDOWS))
     tone = Tone(skip_aligned_frequency(0.29), amplitude=0.891, phase=1.7)
     scenario.configure(log2_l=10, intervention=True, loops=True)
-    scenario.write("SUPV", SNAP_RUN=SNAP_RUN)
+    scenario.write("SUPV", SNAP_RUN=SNAP_RUN, GEAR_RUN=GEAR_RUN)
     plan = scenario.windows()[:WINDOWS]
 
     # two drifts from one clock, growing and constant, cancel at the start
