@@ -333,18 +333,18 @@ testbench replays every case named in ``NETLIST_CASES``. The default cases are `
 skews, no skips and no loop adaptation, and ``latency_skips``, whose skips, down to one in every frame, exercise the
 skip request, the rotation and the early-terminated words on the netlist.
 
-The table below gives the results at (2, 12), on two cores of a shared machine, from a run that replayed
-``host_load`` alone.
+The table below gives the results at (2, 12) from the last run, on a shared machine of eight cores, with both default
+cases. That run was made on the RTL before the hold-still rules and the 17-tap coarse differentiator, and has not
+been repeated since.
 
 =================  ==============  ==========================================================================
 Step               Time            Result
 =================  ==============  ==========================================================================
-Synthesis          5 to 6 min      78,467 cells
-Reset              15 to 50 s      Pass
-``host_load``      3 to 5 min      Pass, 2,432 beats, 19 APB accesses and the interrupt equal to the model
+Synthesis          14 min          78,467 cells
+Reset              44 s            Pass, 214 clocks
+``host_load``      9.5 min         Pass, 2,432 beats, 19 APB accesses and the interrupt equal to the model
+``latency_skips``  10 min          Pass, 2,712 beats, 961 skips, 8 APB accesses equal to the model
 =================  ==============  ==========================================================================
-
-The checks were run at (2, 12) only, with one top-level case.
 
 8 Not yet covered
 =================

@@ -181,9 +181,10 @@ it stands, in runs made before the reset input was timed, so the table has no re
 with the ASAP7 cell models. The netlist is reset from unknown state, and then each top-level case named in
 `NETLIST_CASES` is replayed into it and compared with the transaction model. The default cases are `host_load`, with
 host-loaded skews and no skips, and `latency_skips`, with skips down to every frame and the early-terminated words
-that follow each skip. The simulation has zero delay. In the last recorded run, which replayed `host_load` alone in 8
-to 12 minutes on two cores, the netlist left reset with every control output known, and `host_load` matched the
-transaction model in all 2,432 beats, 19 APB accesses and the interrupt.
+that follow each skip. The simulation has zero delay. In the last run, made on the RTL before the hold-still rules
+and the 17-tap coarse differentiator, the netlist left reset with every control output known, `host_load` matched the
+transaction model in all 2,432 beats, 19 APB accesses and the interrupt, and `latency_skips` in all 2,712 beats and
+961 skips, in about 35 minutes on a shared machine.
 
 ## Known issues
 
