@@ -4,7 +4,7 @@
 
 BUILD   ?= $(CURDIR)/../build/formal
 SBY     ?= sby
-TIMEOUT ?= 180
+TIMEOUT ?= 600
 
 PROOFS = capture_prove capture_cover sched_prove sched_cover
 STORE_PROOFS  = store_zero_sum store_whole store_offset_sum store_gain_sum store_freeze store_update store_cover
