@@ -590,7 +590,8 @@ residue at that scale. Step 7 rounds toward R, so a steady residue is reached ex
 1. If REF is invalid, REF is set to R and made valid, and the remaining steps are skipped.
 2. The window is a jump when ``R > REF << GROWTH_SHIFT``. It is a growth window when it is a jump, the direction
    product D of its residue vector with that of the last applied window is positive (Section 9.3), and, with
-   intervention enabled, the skew norm of each other rate's valid history entry is at most ``RES << AGREE_SHIFT``.
+   intervention enabled, the skew norm of each other rate's valid history entry that is not left out (Section 9.7)
+   is at most ``RES << AGREE_SHIFT``.
 3. A jump that is not a growth window sets REF to R, clears the good run, the growth run and the rise run, and
    skips the remaining steps. The gear and the gear run are left alone.
 4. The window is a climb window when ``R > REF + (REF >> 3)`` and D is positive, and a rise window when it is a climb
@@ -612,7 +613,8 @@ Every applied window keeps its residue vector as the last applied one, including
 
 The supervisor also keeps a saturation run. A decision in which the skew loop would apply its update but is held by
 saturation (Section 9.4) adds one to it, a decision that applies the skew update clears it, and other decisions leave
-it alone. When it reaches ROLL_RUN, a rollback is ordered (Section 11) and the run restarts from zero. Followed growth
+it alone. When it reaches ROLL_RUN, a rollback is ordered (Section 11) and the run restarts from zero. The decision
+of that rollback sets ROLLBACK and not SATURATE. Followed growth
 therefore ends at the edge of the skew range with a return to the snapshot taken before it began. The saturation run
 is zero after reset, a rollback and a carried-out host load.
 A run reaches its limit when its count, after the window's own increment, is at least the limit, so lowering a limit
@@ -629,11 +631,14 @@ A residue that grows by a steady factor r per applied window settles at ``(r - 1
 ``a = 2^-REF_SHIFT``. At the reset values that stays below the growth factor for every r that the agreement check lets
 through, so while every window is applied such growth makes no jump. It keeps RES above 1.5 times REF when r exceeds
 ``1 + a/2`` (1.125 at the reset values), so the rise run orders the rollback. Slower growth is treated as drift of the
-part and followed, with no rollback until the skews reach the edge of their range. It cannot be told apart from the slow residue creep of a tone near an interleaving
+part and followed, and orders no rollback by itself. It cannot be told apart from the slow residue creep of a tone near an interleaving
 spur by RES and D alone, and a rollback on such a tone would return the gear to zero and move the coefficients more
 than the tone does. Every window of a steady growth by r > 1 + a/8 (1.03 at the reset values) settles more than REF/8 above REF and,
 with a consistent direction, is a climb window, so it completes no good run. The snapshot therefore stays at the last coefficients before the
-growth began, whether the growth is later rolled back or not.
+growth rose out of the residue noise, whether the growth is later rolled back or not. Growth that is still inside
+the noise can complete a good run. Note that climb windows count toward the gear run, so at a small GEAR_RUN the
+gear rises during a slow growth and the loop follows it ever more slowly. The residue then grows faster than the
+input, and the rise run or, at the edge of the skew range, the saturation run orders a rollback to that snapshot.
 
 11 Decision order
 =================

@@ -594,9 +594,9 @@ class CalibrationLoop:
         for step in range(1, self.rates):
             other = (rate + step) % self.rates
             entry = self.history[other]
-            if entry is not None:
-                valid.append(entry)
             starved = limit and self.misses[other] >= limit
+            if entry is not None and not starved:
+                valid.append(entry)
             if starved and (entry is None or not s.starved_entry_kept):
                 continue
             if entry is None:

@@ -210,7 +210,7 @@ class Loop:
             return False, False
         reference = state.reference
 
-        # growth also needs every valid entry of the other rates within the agreement factor of RES
+        # growth also needs every compared entry of the other rates within the agreement factor of RES
         jump = scaled > reference << settings.growth_shift
         consistent = not settings.intervention or all(
             entry is None or entry[0] <= residue << settings.agree_shift for entry in others)
@@ -290,7 +290,7 @@ class Loop:
 
         # agreement, read before this window writes its own entry
         agree = [True] * len(LOOPS)
-        others = [self.history[r] for r in range(RATES) if r != window % RATES]
+        others = [self.history[r] for r in range(RATES) if r != window % RATES and not self.left_out(settings, r)]
         if accepted:
             norms = (solution["res"], store_norm(offsets), store_norm(gains))
             agree = self.agreement(settings, window % RATES, norms)

@@ -196,14 +196,14 @@ class Supervisor:
             self.cover("miss_count_saturated")
         self.misses[rate] = min(self.misses[rate] + 1, MISS_MAX)
 
-    # with intervention, the skew norm of each valid entry of the other rates within RES << AGREE_SHIFT
+    # with intervention, the skew norm of each compared entry of the other rates within RES << AGREE_SHIFT
     def steady(self, window):
         s = window.settings
         if not s.intv_en:
             return True
         bound = window.residue << s.agree_shift
         return all(self.history[rate][0] <= bound for rate in range(RATES)
-                   if rate != window.rate and self.history[rate] is not None)
+                   if rate != window.rate and self.history[rate] is not None and not self.left_out(window, rate))
 
     def cover_steady(self, window, jump):
         s = window.settings

@@ -227,11 +227,12 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   shows skew errors above the converged spread and spur rises of 3 to 15 dB.
 - `loop_noise_spread` fails at every configuration. At L = 2^10 a tone leaves the gear at zero, and the first
   wideband window moves the skews by the estimator noise of about 0.015 Ts at a step of 1/2.
-- A residue that grows by less than 1 + 2^-(REF_SHIFT+1) per window (1.125 at the reset values) is followed as drift
-  and orders no rollback until the skews reach the edge of their range, where the saturation run rolls back. Growth
-  faster than about 1.03 per window takes no snapshot, but slower growth still completes good runs, so the snapshot
-  follows it. The specification, Section 10.2, gives the reason: such growth cannot be told from the residue creep of
-  a tone near an interleaving spur by the residue and its direction alone.
+- A residue that grows by less than 1 + 2^-(REF_SHIFT+1) per window (1.125 at the reset values) orders no rollback by
+  itself and is followed as drift, because it cannot be told from the residue creep of a tone near an interleaving
+  spur by the residue and its direction alone (specification, Section 10.2). Growth slower than about 1.03 per window,
+  or still inside the residue noise, completes good runs, so the snapshot can follow its start. At the reset GEAR_RUN
+  the gear rises during such growth, so the rise run or the saturation run usually ends it with a rollback, and
+  `loop_growth_slow` sets GEAR_RUN and SNAP_RUN to 15 to check the followed growth and the snapshot alone.
 - When both other rates are starved, a loop adapts on one rate with nothing compared, so the stationary-tone
   protection lapses until another rate measures again (Section 9.7). At M = 2, where an early-terminated word keeps
   only 6 bits, such a word within 64 codes of a rail counts as clipped, and a sine with a peak of 2016 LSB gives 58 to
