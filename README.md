@@ -85,19 +85,20 @@ The loop targets of the requirements are measured at full length (L = 2^13, regi
 compared bit for bit with the transaction model: two parts (skews of standard deviation 0.01 Ts, offset and gain
 errors, noise that limits the ENOB to 11 bits) with tones at 0.1467, 0.2444, 0.3422 and 0.44 fs for 100 windows,
 low-passed noise for 600 windows, the three AM carriers at M = 2, and 50 silent and 50 clipped windows. `make
-targets-model` runs the wider Monte Carlo breadth (nine tones, 800 noise windows) in the floating-point model of the
-same rules. Both parts were run on the RTL and models as they stand, in about 27 minutes for `targets-rtl` on two
-cores. The table below compares both with the targets.
+targets-model` runs the wider Monte Carlo breadth (two parts of nine tones, 800 noise windows) in the floating-point
+model of the same rules with ideal filters. Both parts were run on the RTL and models as they stand, `targets-rtl` in
+25 minutes with four jobs. The table below compares both with the targets. A mean is taken over the runs in dB, and
+the lowest run of each mean is given beside it.
 
 | Target | Required | RTL subset (`make targets-rtl`) | Floating-point model (`make targets-model`) |
 | --- | --- | --- | --- |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | 65.1 dB | 65.6 dB |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 63.5 dB (missed) | 64.9 dB |
-| Convergence of a sinusoid to within 1 dB, M = 8 | 40 cycles | 62 cycles (missed) | 71 cycles (missed) |
-| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 40 cycles | 44 cycles (missed) |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | 65.2 dB, lowest 61.8 dB at 0.44 fs | 65.6 dB, lowest 63.3 dB |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 63.9 dB (missed), lowest 59.5 dB at 0.44 fs | 64.9 dB, lowest 59.4 dB |
+| Convergence of a sinusoid to within 1 dB, M = 8 | 40 cycles | 63 cycles (missed), 0.44 fs | 71 cycles (missed) |
+| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 63 cycles (missed), 0.44 fs | 44 cycles (missed) |
 | Convergence of low-passed noise to within 1 dB, M = 8 | 400 cycles | 250 cycles | 250 cycles |
 | Convergence of low-passed noise to within 1 dB, M = 16 | 400 cycles | 300 cycles over 600 windows | 500 cycles over 800 windows (missed) |
-| Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -69.5 dBc (-38.7 dBc before) | not run |
+| Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -69.6 dBc (-38.7 dBc before) | -96.3 dBc on the probe spur |
 | Coefficient movement under silence and under clipping, M = 8 and 16 | 1 LSB over 50 windows | 0 LSB, every window rejected | not run |
 
 At L = 2^10 `make test` checks the same input classes at every configuration: the AM carriers at M = 2 reach
@@ -191,31 +192,28 @@ transaction model in all 2,432 beats, 19 APB accesses and the interrupt, and `la
 Every check that fails, every target not yet met and every feature not yet built is listed below. The tests named here
 stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are reported without failing the run.
 
-- The mean SNDR after 100 cycles at M = 16 on the RTL subset of `make targets-rtl` is 63.5 dB against 64.5 dB. The two
-  runs at 0.44 fs end at 56.5 and 58.8 dB. Their SNDR peaks near 61 dB around window 40 and then falls as the skews
-  walk to about 5e-4 Ts from the truth, and the floating-point model gives 59.4 and 60.0 dB on the same parts. The
-  subset, with a quarter of its runs at the band edge, weighs that tone more heavily than the nine tones of the
-  floating-point model (64.9 dB, met). These figures were taken with the 9-tap coarse differentiator, and
-  `make targets` has not been run with the 17-tap one. Study runs of the transaction model found two causes. The skips
-  cut the part of the pair products and squares at twice the input frequency, which drifts slowly on each sub-ADC near
-  0.44 fs, so its residue keeps its phase for tens of windows instead of averaging out (floating-point model with
-  ideal filters, 59.4 and 60.0 dB with intervention on against 65.2 and 64.3 dB with it off). The 9-tap coarse
-  differentiator was 33% in error at 0.44 fs. The 17-tap one of the specification, Section 6.4, is 2.5% in error
-  there. With it the floating-point model gives 65.0 dB at M = 16 and 65.5 dB at M = 8 at 0.44 fs with intervention
-  off (64.5 and 64.7 dB with an ideal coarse filter), and 61.6 and 63.3 dB with it on (60.0 and 63.9 dB), for one part
-  over 100 windows (`dv/model/loop_study.py sine --filters package`). Frame weights tapered over 32 frames from each
-  skip met 64.5 dB in the transaction model but broke the stationary-tone protection of the skip periods, and are not
-  in the design.
-- Convergence of a sinusoid to within 1 dB of its final SNDR takes 62 cycles at M = 8 on the RTL subset (the 0.44 fs
-  runs, the others take 16 to 34) and 71 at M = 8 and 44 at M = 16 in the floating-point model, against 40 cycles.
-  The first loop rules and the revised rules (dither, wider offset and gain stores, gear in the offset and gain
-  steps) both miss it, and the revised figures are the best ones.
+- The mean SNDR after 100 cycles at M = 16 on the RTL subset of `make targets-rtl` is 63.9 dB against 64.5 dB. The
+  two runs at 0.44 fs end at 59.5 dB, where the other six are between 65.1 and 65.7 dB. The subset, with a quarter of
+  its runs at the band edge, weighs that tone more heavily than the nine tones of the floating-point model (64.9 dB,
+  met). The 17-tap coarse differentiator raised the two band-edge runs from 56.5 and 58.8 dB and the mean from
+  63.5 dB. What remains comes from the skips. Each skip cuts the part of the pair products and squares at twice the
+  input frequency, which near 0.44 fs drifts slowly on each sub-ADC, so its residue keeps its phase for tens of
+  windows. With intervention off the same runs reach about 65 dB in the floating-point model. A study of the loop
+  rules in that model found that two skip periods (PERIOD and PERIOD/2) in place of three lift the 0.44 fs tone at
+  M = 16 to 65.3 and 63.5 dB and the mean to 65.3 dB, but let a tone that drifts by half a cycle per window at both
+  periods through the agreement check, where offsets then moved by 90 LSB and skews by 0.12 Ts. A direction-product
+  gear costs 3 to 9 dB at the band edge. Neither is in the design. The fixed-point formats were measured against the
+  floating-point model and lose less than 0.2 dB there.
+- Convergence of a sinusoid to within 1 dB of its final SNDR takes 63 cycles at M = 8 and at M = 16 on the RTL subset
+  (the 0.44 fs runs, the others take 15 to 40) and 71 at M = 8 and 44 at M = 16 in the floating-point model, against
+  40 cycles. The earlier rule revisions and the hold-still rules leave these figures as they were, and the two-skip
+  period set makes them 87 and 84 cycles in the model.
 - Low-passed noise at M = 16 comes within 1 dB of its final 55.3 dB only after 500 cycles in the floating-point
   model over 800 windows, against 400. The RTL run of 600 windows settles at 300 cycles, and M = 8 takes 250 in
   both. The skew spread keeps falling after convergence at both sizes.
-- `make targets-model` reports its misses as failed checks: the sinusoid and noise settling above, the
-  stationary-tone run at M = 16 and k = 1, and four runs of the C2 sweep (see `loop_stationary` below).
-- A tone stationary at one rate at M = 16 and 0.0625 fs, followed by a sinusoid, converges in 43 cycles in the
+- `make targets-model` reports its misses as failed checks (8 of 54): the sinusoid and noise settling above, the
+  stationary-tone run at M = 16 and k = 1, and the four C2 sweeps (see `loop_stationary` below).
+- A tone stationary at one rate at M = 16 and 0.0625 fs, followed by a sinusoid, converges in 46 cycles in the
   floating-point model against 40, because at low frequency the skew estimate takes up part of the gain residue.
 - Tones just off k*fs/(2M) near the band edge under intervention lose SNDR, by more than 10 dB at M = 8 in study runs
   of the floating-point model (`dv/model/loop_study.py`, not part of `make targets`), because the segments between
@@ -223,10 +221,16 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   reach the full SNDR.
 - `loop_stationary` fails at every configuration but (2, 12). A tone that drifts by a fraction of a cycle per window
   keeps that fraction at all three skip periods, so the agreement check lets a biased window through, and the
-  offsets and gains move by more than 1 LSB in the short run. The floating-point C2 sweep (`make targets`) also
-  shows skew errors above the converged spread and spur rises of 3 to 15 dB.
+  offsets and gains move by more than 1 LSB in the short run. In the floating-point C2 sweep of `make targets-model`
+  (a -20 dBFS tone near k*fs/M for 50 windows after a converged sinusoid) offsets move by up to 2.7 LSB at M = 8,
+  skew errors reach 2.0e-2 Ts against a converged spread of 1.3e-4 Ts at M = 16, and spurs rise by up to 14.6 dB.
+  The rules studied for it (two skip periods, a direction-product gear, a gear raised at a residue jump, a rollback on
+  any steady rise) either did not hold the loop still or cost more elsewhere, as the first item says.
 - `loop_noise_spread` fails at every configuration. At L = 2^10 a tone leaves the gear at zero, and the first
-  wideband window moves the skews by the estimator noise of about 0.015 Ts at a step of 1/2.
+  wideband window moves the skews by the estimator noise of about 0.015 Ts at a step of 1/2. In the floating-point
+  model the throw is 1.2e-3 to 3.1e-3 Ts at L = 2^13 and 2^10. A direction-product gear removes it (4.5e-5 to
+  3.6e-4 Ts) but costs 3 to 9 dB at the band edge, and a gear raised at a residue jump fired in one of four changes,
+  because the noise residue is often under four times REF.
 - A residue that grows by less than 1 + 2^-(REF_SHIFT+1) per window (1.125 at the reset values) orders no rollback by
   itself and is followed as drift, because it cannot be told from the residue creep of a tone near an interleaving
   spur by the residue and its direction alone (specification, Section 10.2). Growth slower than about 1.03 per window,
