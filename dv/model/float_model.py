@@ -689,45 +689,43 @@ class CalibrationLoop:
             if state["gear"] < s.side_gear_max:
                 state["gear"] += 1
 
-    def rise_gear_step(self, direction, rise, growth, not_falling):
-        """Gear that rises on sign changes and on residues that stop falling, and falls through rise runs."""
+    def gear_down_count(self):
+        """One more window toward a lower gear; the gear falls after gear_down_run of them."""
+        self.agree_run += 1
+        if self.agree_run >= self.settings.gear_down_run:
+            self.agree_run = 0
+            if self.gear > 0:
+                self.gear -= 1
+                self.gear_run = 0
+
+    def gear_up_count(self):
+        """One more counted window toward a higher gear, as in the residue rule."""
         s = self.settings
-        if growth:
-            return
-        if rise:
-            self.agree_run += 1
-            if self.agree_run >= s.gear_down_run:
-                self.agree_run = 0
-                if self.gear > 0:
-                    self.gear -= 1
-                    self.gear_run = 0
-            return
-        self.agree_run = 0
-        if direction and not not_falling:
-            return
         self.gear_run += 1
         if self.gear_run >= s.gear_run << (self.gear if s.doubling_gear else 0):
             self.gear_run = 0
             if s.skew_shift + self.gear < s.skew_shift_max:
                 self.gear += 1
 
-    def sign_gear_step(self, direction, growth):
-        """Gear from the direction product: consistent directions lower it, sign changes raise it."""
-        s = self.settings
-        if direction:
-            self.agree_run += 1
-            if self.agree_run >= s.gear_down_run:
-                self.agree_run = 0
-                if self.gear > 0:
-                    self.gear -= 1
-                    self.gear_run = 0
+    def rise_gear_step(self, direction, rise, growth, not_falling):
+        """Gear that rises on sign changes and on residues that stop falling, and falls through rise runs."""
+        if growth:
+            return
+        if rise:
+            self.gear_down_count()
             return
         self.agree_run = 0
-        self.gear_run += 1
-        if self.gear_run >= s.gear_run << (self.gear if s.doubling_gear else 0):
-            self.gear_run = 0
-            if s.skew_shift + self.gear < s.skew_shift_max:
-                self.gear += 1
+        if direction and not not_falling:
+            return
+        self.gear_up_count()
+
+    def sign_gear_step(self, direction, growth):
+        """Gear from the direction product: consistent directions lower it, sign changes raise it."""
+        if direction:
+            self.gear_down_count()
+            return
+        self.agree_run = 0
+        self.gear_up_count()
 
     # ------------------------------------------------------------------------
     # One window
