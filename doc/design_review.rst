@@ -319,13 +319,15 @@ in the same way before the RTL followed it. The table below lists its cases.
      - Medium
      - None. A word whose retained bits are at the rail cannot be told from a clipped one. The rejected rates are
        left out after HOLD_LIMIT windows (H1), so the loops keep adapting. Listed among the known issues.
-     - ``make test``: ``clip_early_rail``.
+     - ``make test``: ``clip_early_rail`` for the rail count under intervention. The near-rail sine at M = 2 was
+       counted in the review only.
    * - H6
      - A flagged word outside the schedule at 0x7FE. The clip rule could be read by the received flag or by the
        schedule.
      - Low
      - The rule names the received flag (Section 4.5).
-     - ``make test``: the capture unit test and ``lane_errors``.
+     - ``make test``: the capture unit test, whose clip marks follow the received flags, and the capture checker
+       assertion on the clip mark of every position in every simulation.
    * - H7
      - An offset converged to 300 LSB is read back and loaded again, and the per-entry limit refuses it.
      - Medium
