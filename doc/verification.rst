@@ -292,15 +292,15 @@ Name                         A hit shows                                        
 6.4 Results
 -----------
 
-The figures below come from ``make coverage`` over the 33 top-level cases at the six configurations and the register
+The figures below come from ``make coverage`` over the 36 top-level cases at the six configurations and the register
 unit test at three.
 
 ============  ===========================  ===========================
 Figure        Before exclusions            After exclusions
 ============  ===========================  ===========================
-Lines         92.3% (1477 of 1601)         100.0% (1478 of 1478)
-Branch arms   97.4% (518 of 532)           100.0% (518 of 518)
-Cover points  88 of 88                     88 of 88
+Lines         93.3% (1526 of 1635)         100.0% (1527 of 1527)
+Branch arms   97.8% (539 of 551)           100.0% (539 of 539)
+Cover points  98 of 98                     98 of 98
 ============  ===========================  ===========================
 
 No line or branch arm is left unhit after the exclusions. The saturation of the event counters is reached only by the

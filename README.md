@@ -107,15 +107,15 @@ and 50 clipped windows (`loop_still_long`). The pipeline latency is 19 to 28 clo
 through skips (`make test`, table above).
 
 `make coverage` merges the line and user coverage of every top-level case at every configuration and of the register
-unit test. It reports 100.0% of lines (1478 of 1478) and 100.0% of branch arms (518 of 518) of `rtl/` after the listed
-exclusions, against 90%, and all 88 cover points of the test plan hit. The method and the exclusions are in `doc/verification.rst`.
+unit test. It reports 100.0% of lines (1527 of 1527) and 100.0% of branch arms (539 of 539) of `rtl/` after the listed
+exclusions, against 90%, and all 98 cover points of the test plan hit. The method and the exclusions are in `doc/verification.rst`.
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
 gives its figures at 1876 ps, before placement and with ideal clocks. Setup is taken at the slow corner and hold at
-the fast corner. No path runs from an input port to an output port. The (2, 12) and (16, 12) runs are on the RTL as
-it stands, and the (16, 14) run on an earlier RTL, before the last solver, store, correlator, datapath, rotator
-and supervisor changes.
+the fast corner. No path runs from an input port to an output port. The (2, 12) and (16, 12) runs were made before
+the clip mark, the load limit, the hold-still rules of the supervisor and the 17-tap coarse differentiator, and the
+(16, 14) run on an earlier RTL still, so none of them is on the RTL as it stands.
 
 | (M, N) | Cells | Setup, register to register | Setup, input to register | Setup, register to output | Hold |
 | --- | --- | --- | --- | --- | --- |
@@ -160,8 +160,10 @@ checked on every asynchronous reset pin at both corners. A unit passes only when
 has both checks at both corners with no negative slack. After routing, the clock insertion delay of the units is 80 to
 183 ps at the slow corner and 37 to 108 ps at the fast corner. The table below gives each unit after routing, with
 setup at the slow corner and hold at the fast corner. Every unit also meets setup at the fast corner and hold at the
-slow corner (+6 ps at least), and the router's antenna check finds no violation. Every unit was laid out on the RTL as
-it stands, in runs made before the reset input was timed, so the table has no recovery or removal figure.
+slow corner (+6 ps at least), and the router's antenna check finds no violation. The units were laid out before the
+reset input was timed, so the table has no recovery or removal figure, and all but `skw_coarse_corr` before the clip
+mark, the load limit and the hold-still rules changed `skw_capture`, `skw_coef_store`, `skw_regfile` and
+`skw_supervisor`.
 
 | Unit | Cells | Unrouted nets | Router DRC | Setup | Hold |
 | --- | --- | --- | --- | --- | --- |
