@@ -170,27 +170,33 @@ coverage: $(foreach c,$(CONFIGS),$(RESULTS)/top_$(c).done) $(foreach u,$(COV_UNI
 TARGETS        := $(BUILD)/targets
 TARGET_CONFIGS := 16_12 8_12 2_12
 
-.PHONY: targets-model targets-rtl
+.PHONY: targets-model targets-rtl targets-float
 
 # both parts run even when the first fails
 targets:
 	@status=0; $(MAKE) --no-print-directory targets-model || status=1; \
 	  $(MAKE) --no-print-directory targets-rtl || status=1; exit $$status
 
-# Monte Carlo breadth in the floating-point model; a missed target fails its result line
+# Monte Carlo breadth on the transaction model alone, with the floating-point runs beside it; a run fails when it
+# crashes or times out, and a missed target fails its own result line
 targets-model:
-	@mkdir -p $(TARGETS)/model
-	@$(PYTHON) dv/tests/test_float_model.py --group model --long --jobs $(JOBS) 2>&1 \
-	  | tee $(TARGETS)/model/targets_model.txt; \
-	  scripts/result.sh $${PIPESTATUS[0]} targets_model $(TARGETS)/model/targets_model.txt \
-	  > $(TARGETS)/model/targets_model.res
+	@$(PYTHON) scripts/run_targets.py --model --build $(BUILD) --out $(TARGETS)/model --jobs $(JOBS) --python $(PYTHON)
 	@$(PYTHON) scripts/summarize.py $(TARGETS)/model dv/tests/known_issues.txt
 
-# parts and tones of the subset on the RTL; a run fails when it crashes, times out or is not bit-exact, while a
-# missed target is reported beside its figure
+# parts and tones of the subset on the RTL; a run fails when it crashes, times out or is not bit-exact, and a missed
+# target fails its own result line
 targets-rtl: $(foreach c,$(TARGET_CONFIGS),$(BUILD)/tb_$(c)/Vskw_tb)
 	@$(PYTHON) scripts/run_targets.py --build $(BUILD) --out $(TARGETS)/rtl --jobs $(JOBS) --python $(PYTHON)
 	@$(PYTHON) scripts/summarize.py $(TARGETS)/rtl dv/tests/known_issues.txt
+
+# the floating-point model's own checks at full length, the stationary-tone and C2 studies included
+targets-float:
+	@mkdir -p $(TARGETS)/float
+	@$(PYTHON) dv/tests/test_float_model.py --group model --long --jobs $(JOBS) 2>&1 \
+	  | tee $(TARGETS)/float/targets_float.txt; \
+	  scripts/result.sh $${PIPESTATUS[0]} targets_float $(TARGETS)/float/targets_float.txt \
+	  > $(TARGETS)/float/targets_float.res
+	@$(PYTHON) scripts/summarize.py $(TARGETS)/float dv/tests/known_issues.txt
 
 # ============================================================================
 # Filters

@@ -15,9 +15,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import float_model as fm
 import loop_study
-from check import LATENCY_LIMIT, SHOWN_CASES, Checker, Expectations, Log
+from check import LATENCY, LATENCY_LIMIT, SHOWN_CASES, Checker, Expectations, Log
 from gen_long import build_case
-from skw_model import FIRST_PRESENTED, Model, Scenario
+from skw_model import FIRST_PRESENTED, Model, Readback, Scenario
 from skw_model_regs import Operation
 from stimulus import ANALOG_FRACTION, json_default, lane_checksum
 
@@ -365,11 +365,41 @@ class LongChecker(Checker):
         return figures
 
 
+class ModelLongChecker(LongChecker):
+    """The figures of a long case taken from the model's own output and register reads, with no simulation log."""
+
+    def __init__(self, model, name):
+        Checker.__init__(self, model, Log.empty(), name)
+        self.figures = {}
+
+    def run(self, meta):
+        self.notes = []
+        model = self.model
+        latency = LATENCY[(model.m, model.n)]
+        model.set_latency(latency)
+        self.metrics["LAT"] = latency
+        readback = Readback(model)
+        for op in model.operations:
+            if not op.write:
+                expected = readback.expected(op)
+                self.observations.append((op, expected.value, expected.mask))
+        self.metrics["reads"] = len(self.observations)
+        self.metrics["windows"] = sum(len(epoch.decisions) for epoch in model.epochs)
+        self.check_metrics(meta)
+        Expectations(self, meta).run()
+
+    def logged(self, epoch, first_frame, count):
+        if first_frame < FIRST_PRESENTED or first_frame + count > epoch.frames:
+            return None
+        m = self.model.m
+        return epoch.path.r[first_frame * m:(first_frame + count) * m].astype(np.int64)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Compare a long simulation log with the transaction model.")
     parser.add_argument("--scenario", required=True, type=Path)
     parser.add_argument("--lanes", type=Path, help="lane values file, NAME.lanes.npy beside the scenario by default")
-    parser.add_argument("--log", required=True, type=Path)
+    parser.add_argument("--log", type=Path, help="simulation log; without it the figures are the model's own")
     parser.add_argument("--meta", required=True, type=Path)
     parser.add_argument("--figures", type=Path, help="write the run's figures here as JSON")
     parser.add_argument("--name")
@@ -381,7 +411,10 @@ def main():
         meta = json.loads(arguments.meta.read_text())
         scenario = read_scenario(arguments.scenario, lanes)
         model = Model(scenario, estimator=meta.get("expect", {}).get("estimator", True))
-        checker = LongChecker(model, BeatLog(arguments.log, scenario.m), name)
+        if arguments.log is None:
+            checker = ModelLongChecker(model, name)
+        else:
+            checker = LongChecker(model, BeatLog(arguments.log, scenario.m), name)
         checker.run(meta)
     except Exception as error:  # a check that cannot run fails
         print(f"FAIL {name} check could not run: {type(error).__name__}: {error}")
@@ -400,7 +433,8 @@ def main():
     properties = {category: count for category, count in checker.failures.items() if category in FIGURE_CATEGORIES}
     if arguments.figures:
         record = {"name": name, "case": meta.get("case"), "options": meta.get("options", {}), "m": scenario.m,
-                  "n": scenario.n, "seed": meta.get("seed"), "bit_exact": not broken,
+                  "n": scenario.n, "seed": meta.get("seed"),
+                  "bit_exact": None if arguments.log is None else not broken,
                   "properties_failed": sum(properties.values()), "metrics": metrics, **checker.figures}
         arguments.figures.write_text(json.dumps(record, indent=1, default=json_default) + "\n")
     summary = " ".join(f"{k}={v}" for k, v in metrics.items())
