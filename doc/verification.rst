@@ -142,12 +142,16 @@ window. The capture proof runs at N = 8 because N = 12 did not converge within f
 =============================
 
 ``make targets`` measures the loop targets of the requirements outside CI, at L = 2^13 and the register reset values
-(intervention is switched off in one spur run), in two parts. ``make targets-model`` runs the floating-point model
-over the Monte Carlo breadth (two parts and nine tones at M = 8 and 16, low-passed noise for 800 windows, tone bursts,
-stationary tones and the C2 sweep). ``make targets-rtl`` runs the subset in the table below on the RTL, with every
-beat, read and skip request compared bit for bit with the transaction model. A part is one draw of the sub-ADC array
-(skews of standard deviation 0.01 Ts, offset and gain errors, and input noise that limits the ENOB to 11 bits), the
-same draw as the floating-point model's part of that number.
+(intervention is switched off in one spur run), in two parts. ``make targets-model`` runs the transaction model alone
+over the Monte Carlo breadth: parts 1 and 2 with nine tones evenly spread up to 0.44 fs at M = 8 and 16, low-passed
+noise for 800 windows, and the ``am_carriers`` and ``still`` cases below. Its figures are the design's, because the
+RTL output is bit-exact with the model. Every sinusoid and noise run is repeated in the floating-point model with
+ideal filters, and that figure is reported beside the model's. ``make targets-rtl`` runs the subset in the table
+below on the RTL, with every beat, read and skip request compared bit for bit with the transaction model. A part is
+one draw of the sub-ADC array (skews of standard deviation 0.01 Ts, offset and gain errors, and input noise that
+limits the ENOB to 11 bits), the same draw as the floating-point model's part of that number. ``make targets-float``
+runs the floating-point model's own full-length checks (tone bursts, stationary tones and the C2 sweep besides the
+sinusoids and noise) and is not part of ``make targets``.
 
 =================  ======  ==========================================================================================
 Case               M       Input and length
@@ -160,7 +164,8 @@ Case               M       Input and length
 ``still``          8, 16   The ``loop_still_long`` case at L = 2^13
 =================  ======  ==========================================================================================
 
-The figures are taken from the logged beats as the floating-point model takes them from its own output. The SNDR of
+The figures are taken from the logged beats as the floating-point model takes them from its own output. Without a
+log, ``check_long.py`` takes them from the model's output at the specified latency and from its predicted reads. The SNDR of
 a sinusoid run is computed over each window's measured frames with a Blackman-Harris window, and the settling cycle
 is the first window from which every later window stays within 1 dB of the mean of the last ten. A noise run computes
 the SNDR against the exact input at the mean skew in every fifth window and in the last one, averages it over blocks
@@ -171,8 +176,8 @@ ACT or SNAP skew, offset or gain entry over the silent windows, and over the cli
 reads of the window before it.
 
 A run fails when a step crashes, exceeds its time limit or differs from the model, and each run ends in a result line
-as a CI case does. A figure that misses its target is reported beside the target in ``figures.txt`` and does not fail
-its run. Scenario files of these lengths reach 570 MB, so ``gen_long.py`` writes them one block of clocks at a time
+as a CI case does. Each target gets a result line of its own (``targets_model_*`` or ``targets_rtl_*``), which fails
+when the target is missed, and ``figures.txt`` gives the figure beside the target. Scenario files of these lengths reach 570 MB, so ``gen_long.py`` writes them one block of clocks at a time
 with the lane words of every clock beside them, and ``check_long.py`` holds the beats in arrays. The scenario
 self-check of ``gen.py`` is not run on them. The testbench's checksum of every clock's lane words and the divider
 model's check of every skip request stand in for it.

@@ -58,9 +58,9 @@ configuration), `make elab` (Yosys reads the whole design and finds no latch, lo
 `make formal` (the SymbiYosys proofs), `make test` (Python checks, unit testbenches and the top-level cases against
 the transaction model at every configuration), `make mutants` (the planted faults of `dv/mutants/mutants.tsv`) and
 `make coverage` (line, branch and cover-point coverage of the top-level cases). `make targets` (the loop targets at
-full length, `targets-model` in the floating-point model and `targets-rtl` on the RTL, about 40 minutes on two
-cores), `make synth`, `make pnr`, `make netlist`, `make unit-cells` and `make filters` run outside CI. Python 3 with NumPy and SciPy
-is needed. The configurations built are (M, N) = (16, 12), (8, 12), (4, 12), (2, 12), (16, 10) and (16, 14).
+full length, `targets-model` on the transaction model with the floating-point model beside it and `targets-rtl` on
+the RTL, `targets-model` taking about 30 minutes on two cores), `make targets-float`, `make synth`, `make pnr`,
+`make netlist`, `make unit-cells` and `make filters` run outside CI. Python 3 with NumPy and SciPy is needed. The configurations built are (M, N) = (16, 12), (8, 12), (4, 12), (2, 12), (16, 10) and (16, 14).
 
 ## Results
 
@@ -81,25 +81,32 @@ the true coefficients. Every beat of these runs is bit-exact with the transactio
 | (16, 14) | 20 | 67.0 dB | 64.4 dB | 66.9 dB |
 
 The loop targets of the requirements are measured at full length (L = 2^13, register reset values) by
-`make targets` in two parts. `make targets-rtl` runs a subset on the RTL with every beat, read and skip request
-compared bit for bit with the transaction model: two parts (skews of standard deviation 0.01 Ts, offset and gain
-errors, noise that limits the ENOB to 11 bits) with tones at 0.1467, 0.2444, 0.3422 and 0.44 fs for 100 windows,
-low-passed noise for 600 windows, the three AM carriers at M = 2, and 50 silent and 50 clipped windows. `make
-targets-model` runs the wider Monte Carlo breadth (two parts of nine tones, 800 noise windows) in the floating-point
-model of the same rules with ideal filters. Both parts were run on the RTL and models as they stand, `targets-rtl` in
-25 minutes with four jobs. The table below compares both with the targets. A mean is taken over the runs in dB, and
-the lowest run of each mean is given beside it.
+`make targets` in two parts. A part is one draw of the sub-ADC array: skews of standard deviation 0.01 Ts, offset and
+gain errors, and noise that limits the ENOB to 11 bits. `make targets-model` runs the bit-exact transaction model
+alone over the Monte Carlo breadth: two parts with nine tones evenly spread up to 0.44 fs for 100 windows, low-passed
+noise for 800 windows, the three AM carriers at M = 2, and 50 silent and 50 clipped windows. It repeats every
+sinusoid and noise run in the floating-point model with ideal filters and reports that figure beside it. Its figures
+are the design's, because the RTL is bit-exact with the model. `make targets-rtl` runs a subset on the RTL with every
+beat, read and skip request compared bit for bit with the transaction model: the same two parts with tones at 0.1467,
+0.2444, 0.3422 and 0.44 fs, low-passed noise for 600 windows, the AM carriers and the silent and clipped windows.
+`make targets-model` was run on the design as it stands in 28 minutes with two jobs. The RTL column is from the
+last `targets-rtl` run on the same RTL, in 25 minutes with four jobs. A mean is taken over the runs in dB, and the
+lowest run of each mean is given beside it.
 
-| Target | Required | RTL subset (`make targets-rtl`) | Floating-point model (`make targets-model`) |
-| --- | --- | --- | --- |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | 65.2 dB, lowest 61.8 dB at 0.44 fs | 65.6 dB, lowest 63.3 dB |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 63.9 dB (missed), lowest 59.5 dB at 0.44 fs | 64.9 dB, lowest 59.4 dB |
-| Convergence of a sinusoid to within 1 dB, M = 8 | 40 cycles | 63 cycles (missed), 0.44 fs | 71 cycles (missed) |
-| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 63 cycles (missed), 0.44 fs | 44 cycles (missed) |
-| Convergence of low-passed noise to within 1 dB, M = 8 | 400 cycles | 250 cycles | 250 cycles |
-| Convergence of low-passed noise to within 1 dB, M = 16 | 400 cycles | 300 cycles over 600 windows | 500 cycles over 800 windows (missed) |
-| Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -69.6 dBc (-38.7 dBc before) | -96.3 dBc on the probe spur |
-| Coefficient movement under silence and under clipping, M = 8 and 16 | 1 LSB over 50 windows | 0 LSB, every window rejected | not run |
+| Target | Required | Transaction model (`make targets-model`) | Floating-point model, beside it | RTL subset (`make targets-rtl`) |
+| --- | --- | --- | --- | --- |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | 65.4 dB, lowest 61.8 dB at 0.44 fs | 65.6 dB, lowest 63.3 dB at 0.44 fs | 65.2 dB, lowest 61.8 dB at 0.44 fs |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 64.6 dB, lowest 59.5 dB at 0.44 fs | 64.7 dB, lowest 59.4 dB at 0.44 fs | 63.9 dB (missed), lowest 59.5 dB at 0.44 fs |
+| Convergence of a sinusoid to within 1 dB, M = 8 | 40 cycles | 63 cycles (missed), 0.44 fs | 71 cycles (missed), 0.44 fs | 63 cycles (missed), 0.44 fs |
+| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 65 cycles (missed), 0.0489 fs | 40 cycles | 63 cycles (missed), 0.44 fs |
+| Convergence of low-passed noise to within 1 dB, M = 8 | 400 cycles | 250 cycles | 250 cycles | 250 cycles over 600 windows |
+| Convergence of low-passed noise to within 1 dB, M = 16 | 400 cycles | 300 cycles | 500 cycles (missed) | 300 cycles over 600 windows |
+| Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -69.6 dBc (-38.7 dBc before) | not run | -69.6 dBc (-38.7 dBc before) |
+| Coefficient movement under silence and under clipping, M = 8 and 16 | 1 LSB over 50 windows | 0 LSB, every window rejected | not run | 0 LSB, every window rejected |
+
+`make targets-float` runs the floating-point model's own full-length checks (the sinusoids and noise above, tone
+bursts, stationary tones and the C2 sweep), outside `make targets`. Its probe of the spur-coincident input reaches
+-96.3 dBc.
 
 At L = 2^10 `make test` checks the same input classes at every configuration: the AM carriers at M = 2 reach
 -64.3 dBc with intervention on and -10.4 dBc without (`loop_am_carriers`), and no coefficient moves over 50 silent
@@ -196,9 +203,9 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
 
 - The mean SNDR after 100 cycles at M = 16 on the RTL subset of `make targets-rtl` is 63.9 dB against 64.5 dB. The
   two runs at 0.44 fs end at 59.5 dB, where the other six are between 65.1 and 65.7 dB. The subset, with a quarter of
-  its runs at the band edge, weighs that tone more heavily than the nine tones of the floating-point model (64.9 dB,
-  met). The 17-tap coarse differentiator raised the two band-edge runs from 56.5 and 58.8 dB and the mean from
-  63.5 dB. What remains comes from the skips. Each skip cuts the part of the pair products and squares at twice the
+  its runs at the band edge, weighs that tone more heavily than the nine tones of `make targets-model`, where the
+  transaction model meets the target at 64.6 dB with both 0.44 fs runs at 59.5 dB. The 17-tap coarse
+  differentiator raised the two band-edge runs from 56.5 and 58.8 dB and the mean from 63.5 dB. What remains comes from the skips. Each skip cuts the part of the pair products and squares at twice the
   input frequency, which near 0.44 fs drifts slowly on each sub-ADC, so its residue keeps its phase for tens of
   windows. With intervention off the same runs reach about 65 dB in the floating-point model. A study of the loop
   rules in that model found that two skip periods (PERIOD and PERIOD/2) in place of three lift the 0.44 fs tone at
@@ -207,13 +214,14 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   gear costs 3 to 9 dB at the band edge. Neither is in the design. The fixed-point formats were measured against the
   floating-point model and lose less than 0.2 dB there.
 - Convergence of a sinusoid to within 1 dB of its final SNDR takes 63 cycles at M = 8 and at M = 16 on the RTL subset
-  (the 0.44 fs runs, the others take 15 to 40) and 71 at M = 8 and 44 at M = 16 in the floating-point model, against
-  40 cycles. The earlier rule revisions and the hold-still rules leave these figures as they were, and the two-skip
+  (the 0.44 fs runs, the others take 15 to 40), against 40 cycles. Over the nine tones of `make targets-model` the
+  transaction model takes 63 cycles at M = 8 (both 0.44 fs runs above 40) and 65 at M = 16 (0.0489 fs in part 2 and
+  0.44 fs in part 1 above 40), and the floating-point model 71 at M = 8 and 40 at M = 16. The earlier rule revisions and the hold-still rules leave these figures as they were, and the two-skip
   period set makes them 87 and 84 cycles in the model.
 - Low-passed noise at M = 16 comes within 1 dB of its final 55.3 dB only after 500 cycles in the floating-point
-  model over 800 windows, against 400. The RTL run of 600 windows settles at 300 cycles, and M = 8 takes 250 in
-  both. The skew spread keeps falling after convergence at both sizes.
-- `make targets-model` reports its misses as failed checks (8 of 54): the sinusoid and noise settling above, the
+  model over 800 windows, against 400. The transaction model over the same 800 windows and the RTL run of 600 windows
+  settle at 300 cycles, and M = 8 takes 250 in all three. The skew spread keeps falling after convergence at both sizes.
+- `make targets-float` reports its misses as failed checks (8 of 54): the sinusoid and noise settling above, the
   stationary-tone run at M = 16 and k = 1, and the four C2 sweeps (see `loop_stationary` below).
 - A tone stationary at one rate at M = 16 and 0.0625 fs, followed by a sinusoid, converges in 46 cycles in the
   floating-point model against 40, because at low frequency the skew estimate takes up part of the gain residue.
@@ -223,7 +231,7 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   reach the full SNDR.
 - `loop_stationary` fails at every configuration but (2, 12). A tone that drifts by a fraction of a cycle per window
   keeps that fraction at all three skip periods, so the agreement check lets a biased window through, and the
-  offsets and gains move by more than 1 LSB in the short run. In the floating-point C2 sweep of `make targets-model`
+  offsets and gains move by more than 1 LSB in the short run. In the floating-point C2 sweep of `make targets-float`
   (a -20 dBFS tone near k*fs/M for 50 windows after a converged sinusoid) offsets move by up to 2.7 LSB at M = 8,
   skew errors reach 2.0e-2 Ts against a converged spread of 1.3e-4 Ts at M = 16, and spurs rise by up to 14.6 dB.
   The rules studied for it (two skip periods, a direction-product gear, a gear raised at a residue jump, a rollback on
