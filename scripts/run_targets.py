@@ -22,36 +22,36 @@ import loop_study
 from loop_study import band_tones
 from stimulus import loop_clocks
 
-N             = 12
-LOG2_L        = 13
-SINE_WINDOWS  = 100
-NOISE_WINDOWS = 600
+N                   = 12
+LOG2_L              = 13
+SINE_WINDOWS        = 100
+NOISE_WINDOWS       = 600
 MODEL_NOISE_WINDOWS = 800
-AM_WINDOWS    = 40
-PARTS         = (1, 2)
+AM_WINDOWS          = 40
+PARTS               = (1, 2)
 
 # windows of loop_still_long, for the memory and time estimates only
-STILL_WINDOWS = 110
+STILL_WINDOWS       = 110
 
 # the floating-point model's nine tones up to 0.44 fs; the RTL runs every second from the third, 0.34 and 0.44
 # included
-MODEL_TONES   = band_tones(9)
-TONES         = MODEL_TONES[2::2]
+MODEL_TONES         = band_tones(9)
+TONES               = MODEL_TONES[2::2]
 
 # peak memory of a check per sample (clocks times M), from measured runs with a margin
-CHECK_BYTES   = 110
-FLOAT_MEMORY  = 1 << 30
+CHECK_BYTES         = 110
+FLOAT_MEMORY        = 1 << 30
 
 # time limit of a step, from about a tenth of the rates seen on a loaded machine
-STEP_TIME     = 300
-SAMPLE_RATE   = 50e3
-CLOCK_RATE    = 2e3
+STEP_TIME           = 300
+SAMPLE_RATE         = 50e3
+CLOCK_RATE          = 2e3
 
-TARGET_SNDR   = 64.5
-SINE_SETTLE   = 40
-NOISE_SETTLE  = 400
-SPUR_DBC      = -25
-STILL_LSB     = 1
+TARGET_SNDR         = 64.5
+SINE_SETTLE         = 40
+NOISE_SETTLE        = 400
+SPUR_DBC            = -25
+STILL_LSB           = 1
 
 
 @dataclass
@@ -184,8 +184,9 @@ def float_run(job, out):
     else:
         run = loop_study.noise_run((job.m, job.seed, job.windows, {}))
         settled, final, blocks = loop_study.block_settling(run["history"])
+        history = run["history"]
         record = {"kind": "noise", "settled": settled, "final_db": final, "blocks": blocks,
-                  "gear": run["history"][-1]["gear"], "rollback_cnt": sum(entry["rollback"] for entry in run["history"])}
+                  "gear": history[-1]["gear"], "rollback_cnt": sum(entry["rollback"] for entry in history)}
     record.update(name=job.name, options=job.options, seed=job.seed, m=job.m)
     (out / f"{job.name}.json").write_text(json.dumps(record, indent=1, default=lambda value: value.item()) + "\n")
     print(f"PASS {job.name} {record['kind']} run of {job.windows} windows")
@@ -333,7 +334,8 @@ def sine_rows(jobs, figures, m):
     mean_beside = settle_beside = ""
     if twins:
         floating = sine_figures(twins)
-        mean_beside = f"{floating['mean']:.2f} dB, lowest {floating['lowest']:.2f} dB at {floating['lowest_tone']:.4f} fs"
+        mean_beside = (f"{floating['mean']:.2f} dB, lowest {floating['lowest']:.2f} dB at "
+                       f"{floating['lowest_tone']:.4f} fs")
         settle_beside = f"{floating['settled']} ({floating['slowest_tone']:.4f} fs), {floating['slow']} slower"
     return [(f"sine_mean_{m}", f"Mean SNDR after 100 cycles, {len(records)} sinusoids, M = {m}",
              f">= {TARGET_SNDR} dB", verdict(not failed and own["mean"] >= TARGET_SNDR),
