@@ -8,7 +8,7 @@ import importlib.util
 import json
 import sys
 import time
-from multiprocessing import Pool
+from concurrent.futures import ProcessPoolExecutor
 from pathlib import Path
 
 import numpy as np
@@ -232,8 +232,10 @@ def main():
         jobs = [job for job in jobs if job[2] in arguments.only]
     start = time.time()
     rows = []
-    with Pool(arguments.jobs, initializer=initialize, initargs=(arguments.inputs,)) as pool:
-        for row in pool.imap(guarded, jobs):
+    # a fresh process for every row, because a worker's memory grows from row to row
+    with ProcessPoolExecutor(arguments.jobs, initializer=initialize, initargs=(arguments.inputs,),
+                             max_tasks_per_child=1) as pool:
+        for row in pool.map(guarded, jobs):
             rows.append(row)
             print(line(row), flush=True)
             if arguments.out:
