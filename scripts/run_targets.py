@@ -392,9 +392,9 @@ def summary(jobs, figures, rows, model):
     lines += ["", "Sinusoids after 100 cycles"] + sine_table(jobs, figures, model)
     if model:
         lines += ["", "Sinusoids by tone"] + tone_table(jobs, figures)
-    beside = " Floating-point model" if model else ""
-    lines += ["", f"{'Figure':<66} {'Target':<12} {'Verdict':<7} {'Measured':<56}{beside}"]
-    lines += [f"{label:<66} {target:<12} {judged:<7} {measured:<56}" + (f" {floating}" if model else "")
+    heading = f"{'Measured':<56} Floating-point model" if model else "Measured"
+    lines += ["", f"{'Figure':<66} {'Target':<12} {'Verdict':<7} {heading}"]
+    lines += [f"{label:<66} {target:<12} {judged:<7} " + (f"{measured:<56} {floating}" if model else measured)
               for _, label, target, judged, measured, floating in rows]
     return "\n".join(lines)
 
