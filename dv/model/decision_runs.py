@@ -128,6 +128,8 @@ def worst_spur(epoch, window, m, freq):
     # skew and offset spurs clear of the tone and DC, as the floating-point model takes them
     samples = epoch.path.r[window.start * m:(window.start + window.length) * m].astype(float)
     size = len(samples)
+    freq = float(freq) % 1
+    freq = min(freq, 1 - freq)
     spectrum = fm.spectrum_metrics(samples, m, float(freq) * size, coherent=False)
     bins = spectrum["skew_spur_bins"] + fm.offset_spur_bins(size, m)
     levels = spectrum["skew_spurs_dbc"] + spectrum["offset_spurs_dbc"]
