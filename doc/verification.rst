@@ -42,7 +42,7 @@ Part                           Contents
 ``dv/unit/``                   Unit testbenches of capture with the scheduler, the datapath, the registers, the
                                correlator bank, the solver, the offset and gain loops and the supervisor
 ``formal/``                    SymbiYosys proofs of the re-sequencer, the scheduler and the coefficient store
-``dv/netlist/``                Icarus testbenches of the synthesized netlist, reset from unknown state and case replay
+``dv/netlist/``                Icarus testbench of the synthesized netlist, reset from unknown state and case replay
 ``dv/mutants/mutants.tsv``     Planted one-line faults and the test that must catch each
 =============================  =========================================================================================
 
@@ -314,10 +314,10 @@ ends in a ``return`` inside a function, so the solver's ``saturate`` function re
 synthesis step of the OpenROAD flow, in the folder that ``make synth`` uses, and is simulated in Icarus with the ASAP7
 cell models, whose flip-flops are UDP tables that keep unknown values. The simulation has zero delay and no SDF is
 annotated, so it does not check timing. The top-level testbench uses a parameterized class, which Icarus does not
-compile, so ``dv/netlist/`` holds two testbenches of its own. They share one include file with the block pins and the
-netlist instance, and each holds only its stimulus and checks.
+compile, so ``dv/netlist/`` holds a testbench of its own. It is built once per run, and the plusarg ``+check=reset``
+selects the reset check and ``+check=replay`` the replay of one case.
 
-The reset testbench holds every input unknown for 8 clocks with the clock running, then holds ``rst_ni`` low for 5
+The reset check holds every input unknown for 8 clocks with the clock running, then holds ``rst_ni`` low for 5
 clocks with the other inputs idle and releases it between edges. PREADY, TVALID, the skip request and the interrupt
 must be low from the clock of the assertion until the first clock out of reset, and these four and PSLVERR must be
 known in every clock after it. A read of ID set up in the first clock out of reset must complete in the next clock with
@@ -326,10 +326,10 @@ with TDATA and TUSER known in every beat. A reset in mid-traffic repeats these c
 reset. TDATA and TUSER may be unknown while TVALID is low, and PRDATA outside the completing clock of an access, because
 the specification defines them only there.
 
-The replay testbench reads the scenario file of a top-level case, drives the netlist by the array, divider and APB
+The replay reads the scenario file of a top-level case, drives the netlist by the array, divider and APB
 rules of the top-level testbench, compares the same lane checksum in every clock and writes the same log, which
-``check.py`` compares with the transaction model. Scenarios with lane or divider faults are refused. One build of the
-testbench replays every case named in ``NETLIST_CASES``. The default cases are ``host_load``, which has host-loaded
+``check.py`` compares with the transaction model. Scenarios with lane or divider faults are refused. Every case named
+in ``NETLIST_CASES`` is replayed. The default cases are ``host_load``, which has host-loaded
 skews, no skips and no loop adaptation, and ``latency_skips``, whose skips, down to one in every frame, exercise the
 skip request, the rotation and the early-terminated words on the netlist.
 

@@ -41,17 +41,23 @@ check_inputs() {
 }
 
 # ============================================================================
+# One testbench build for the reset check and every case
+# ============================================================================
+build_testbench() {
+  check_inputs || return 1
+  iverilog -g2012 -o "$work/netlist_tb.vvp" -s skw_netlist_tb \
+    -P skw_netlist_tb.M="$m" -P skw_netlist_tb.N="$n" \
+    "${cells[@]}" "$netlist" "$here/skw_netlist_tb.sv" > "$work/tb_build.log" 2>&1 \
+    || { grep -i error "$work/tb_build.log" | head -20; echo "FAIL netlist testbench does not build"; return 1; }
+}
+
+# ============================================================================
 # Reset from unknown state
 # ============================================================================
 run_reset() {
-  check_inputs || return 1
-  iverilog -g2012 -I "$here" -o "$work/reset.vvp" -s skw_netlist_reset_tb \
-    -P skw_netlist_reset_tb.M="$m" -P skw_netlist_reset_tb.N="$n" \
-    "${cells[@]}" "$netlist" "$here/skw_netlist_reset_tb.sv" > "$work/reset_build.log" 2>&1 \
-    || { grep -i error "$work/reset_build.log" | head -20; echo "FAIL reset testbench does not build"; return 1; }
-  timeout 1200 vvp -n "$work/reset.vvp" > "$work/reset_sim.txt" 2>&1
+  [ -s "$work/netlist_tb.vvp" ] || { echo "FAIL netlist testbench not built"; return 1; }
+  timeout 1200 vvp -n "$work/netlist_tb.vvp" +check=reset > "$work/reset_sim.txt" 2>&1
   local status=$?
-  rm -f "$work/reset.vvp"
   cat "$work/reset_sim.txt"
   [ "$status" -eq 0 ] || { echo "FAIL simulator exit status $status"; return 1; }
   grep -q '^PASS' "$work/reset_sim.txt" && ! grep -q '^FAIL' "$work/reset_sim.txt"
@@ -60,26 +66,18 @@ run_reset() {
 # ============================================================================
 # Top-level cases replayed into the netlist
 # ============================================================================
-# One build serves every case, since the scenario is a run-time argument.
-build_replay() {
-  check_inputs || return 1
-  iverilog -g2012 -I "$here" -o "$work/replay.vvp" -s skw_netlist_replay_tb \
-    -P skw_netlist_replay_tb.M="$m" -P skw_netlist_replay_tb.N="$n" \
-    "${cells[@]}" "$netlist" "$here/skw_netlist_replay_tb.sv" > "$work/replay_build.log" 2>&1 \
-    || { grep -i error "$work/replay_build.log" | head -20; echo "FAIL replay testbench does not build"; return 1; }
-}
-
 run_replay() {
   local case_name=$1
   local scenario=$work/$case_name.scn
   local log=$work/$case_name.log
   local clocks last
 
-  [ -s "$work/replay.vvp" ] || { echo "FAIL replay testbench not built"; return 1; }
+  [ -s "$work/netlist_tb.vvp" ] || { echo "FAIL netlist testbench not built"; return 1; }
   rm -f "$log"
   (cd "$root" && $python dv/model/gen.py --case "$case_name" --m "$m" --n "$n" --out "$work") \
     || { echo "FAIL scenario of $case_name not generated"; return 1; }
-  timeout 3600 vvp -n "$work/replay.vvp" +scenario="$scenario" +log="$log" > "$work/${case_name}_sim.txt" 2>&1
+  timeout 3600 vvp -n "$work/netlist_tb.vvp" +check=replay +scenario="$scenario" +log="$log" \
+    > "$work/${case_name}_sim.txt" 2>&1
   local status=$?
   tail -n 5 "$work/${case_name}_sim.txt"
   [ "$status" -eq 0 ] || echo "FAIL simulator exit status $status"
@@ -115,13 +113,12 @@ run_step() {
   [ "$status" -eq 0 ] || overall=1
 }
 
-run_step reset run_reset
-
 start=$(date +%s)
-build_replay > "$work/replay_build.txt" 2>&1 || { cat "$work/replay_build.txt"; overall=1; }
-echo "netlist: replay testbench built in $(($(date +%s) - start)) s"
+build_testbench > "$work/tb_build.txt" 2>&1 || { cat "$work/tb_build.txt"; overall=1; }
+echo "netlist: testbench built in $(($(date +%s) - start)) s"
+run_step reset run_reset
 for case_name in "${cases[@]}"; do
   run_step "$case_name" run_replay "$case_name"
 done
-rm -f "$work/replay.vvp"
+rm -f "$work/netlist_tb.vvp"
 exit $overall

@@ -1,33 +1,120 @@
 // ============================================================================
-// skw_netlist_replay_tb.sv : scenario replay into the synthesized netlist
+// skw_netlist_tb.sv : netlist reset and scenario replay in Icarus
 // ============================================================================
 
 // The top-level testbench uses a parameterized class, which Icarus does not
-// compile, so this module replays the same scenario records with plain
+// compile, so the replay here reads the same scenario records into plain
 // arrays and writes the same log records for check.py.
 `timescale 1ns / 1ps
 
-module skw_netlist_replay_tb #(
+module skw_netlist_tb #(
     parameter int M = 2,
     parameter int N = 12
 );
 
   // verilog_format: off
-  localparam int          MaxLanes       = 16;
-  localparam int          MaxFields      = 24;
-  localparam int          MaxOperations  = 8192;
-  localparam int          MaxSkips       = 8192;
-  localparam int          RequestLead    = 4;
-  localparam int          ApbWaitLimit   = 64;
-  localparam int unsigned ClockMargin    = 1000;
-  localparam int unsigned ChecksumBasis  = 32'd2166136261;
-  localparam int unsigned ChecksumPrime  = 32'd16777619;
-  localparam int          ShownLimit     = 4;
-  localparam int          Unresolved     = (N + M - 1) / M;
-  localparam int          GroupLanes     = M / 2;
+  localparam int          MaxLanes           = 16;
+  localparam int          MaxFields          = 24;
+  localparam int          MaxOperations      = 8192;
+  localparam int          MaxSkips           = 8192;
+  localparam int          RequestLead        = 4;
+  localparam int          ApbWaitLimit       = 64;
+  localparam int unsigned ClockMargin        = 1000;
+  localparam int unsigned ChecksumBasis      = 32'd2166136261;
+  localparam int unsigned ChecksumPrime      = 32'd16777619;
+  localparam int          ChecksumShownLimit = 4;
+  localparam int          Unresolved         = (N + M - 1) / M;
+  localparam int          GroupLanes         = M / 2;
+  localparam int          UnknownClocks      = 8;
+  localparam int          ResetClocks        = 4;
+  localparam int          LaneDelay          = 6;
+  localparam int          FirstFrame         = 16;
+  localparam int          BeatClocks         = 48;
+  localparam int          WatchdogClocks     = 2000;
+  localparam int          FailureShownLimit  = 12;
+  localparam logic [11:0] IdAddress          = 12'h000;
+  localparam logic [31:0] IdValue            = {16'h534B, 8'(M), 8'(N)};
   // verilog_format: on
 
-  `include "skw_netlist_pins.svh"
+  // ==========================================================================
+  // Block pins
+  // ==========================================================================
+
+  logic            clk_i;
+  logic            rst_ni;
+  logic [ M*N-1:0] adc_skw_word_i;
+  logic [   M-1:0] adc_skw_valid_i;
+  logic [   M-1:0] adc_skw_early_i;
+  wire             skw_div_skip_o;
+  wire  [16*M-1:0] skw_axis_tdata_o;
+  wire  [   M-1:0] skw_axis_tuser_o;
+  wire             skw_axis_tvalid_o;
+  logic            axis_skw_tready_i;
+  logic            apb_skw_psel_i;
+  logic            apb_skw_penable_i;
+  logic            apb_skw_pwrite_i;
+  logic [    11:0] apb_skw_paddr_i;
+  logic [    31:0] apb_skw_pwdata_i;
+  logic [     3:0] apb_skw_pstrb_i;
+  logic [     2:0] apb_skw_pprot_i;
+  wire  [    31:0] skw_apb_prdata_o;
+  wire             skw_apb_pready_o;
+  wire             skw_apb_pslverr_o;
+  wire             skw_irq_o;
+
+  skw_top u_skw_top (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .adc_skw_word_i   (adc_skw_word_i),
+      .adc_skw_valid_i  (adc_skw_valid_i),
+      .adc_skw_early_i  (adc_skw_early_i),
+      .skw_div_skip_o   (skw_div_skip_o),
+      .skw_axis_tdata_o (skw_axis_tdata_o),
+      .skw_axis_tuser_o (skw_axis_tuser_o),
+      .skw_axis_tvalid_o(skw_axis_tvalid_o),
+      .axis_skw_tready_i(axis_skw_tready_i),
+      .apb_skw_psel_i   (apb_skw_psel_i),
+      .apb_skw_penable_i(apb_skw_penable_i),
+      .apb_skw_pwrite_i (apb_skw_pwrite_i),
+      .apb_skw_paddr_i  (apb_skw_paddr_i),
+      .apb_skw_pwdata_i (apb_skw_pwdata_i),
+      .apb_skw_pstrb_i  (apb_skw_pstrb_i),
+      .apb_skw_pprot_i  (apb_skw_pprot_i),
+      .skw_apb_prdata_o (skw_apb_prdata_o),
+      .skw_apb_pready_o (skw_apb_pready_o),
+      .skw_apb_pslverr_o(skw_apb_pslverr_o),
+      .skw_irq_o        (skw_irq_o)
+  );
+
+  // ==========================================================================
+  // Shared pin drivers
+  // ==========================================================================
+
+  int unsigned clock;
+
+  function automatic bit control_unknown();
+    logic [4:0] control;
+    control = {skw_axis_tvalid_o, skw_apb_pready_o, skw_apb_pslverr_o, skw_div_skip_o, skw_irq_o};
+    return (^control) === 1'bx;
+  endfunction
+
+  task automatic drive_apb_idle();
+    apb_skw_psel_i    = 1'b0;
+    apb_skw_penable_i = 1'b0;
+    apb_skw_pwrite_i  = 1'b0;
+    apb_skw_paddr_i   = '0;
+    apb_skw_pwdata_i  = '0;
+    apb_skw_pstrb_i   = '0;
+    apb_skw_pprot_i   = '0;
+  endtask
+
+  task automatic drive_idle();
+    adc_skw_word_i    = '0;
+    adc_skw_valid_i   = '0;
+    adc_skw_early_i   = '0;
+    axis_skw_tready_i = 1'b1;
+    drive_apb_idle();
+  endtask
 
   // ==========================================================================
   // Log records
@@ -39,7 +126,7 @@ module skw_netlist_replay_tb #(
   task automatic log_error(input int unsigned clock, input string text);
     error_count++;
     $fwrite(log_fd, "e %0d %s\n", clock, text);
-    if (error_count <= 20) $display("[skw_netlist_replay_tb] clock %0d: %s", clock, text);
+    if (error_count <= 20) $display("[skw_netlist_tb] clock %0d: %s", clock, text);
   endtask
 
   // ==========================================================================
@@ -399,7 +486,7 @@ module skw_netlist_replay_tb #(
       digest = checksum();
       if (digest != record_checksum) begin
         checksum_errors++;
-        if (checksum_errors <= ShownLimit)
+        if (checksum_errors <= ChecksumShownLimit)
           log_error(
               clock, $sformatf(
               "array: lane checksum %h differs from the scenario's %h", digest, record_checksum));
@@ -446,13 +533,7 @@ module skw_netlist_replay_tb #(
       apb_wait_count  = 0;
     end
 
-    apb_skw_psel_i    = 1'b0;
-    apb_skw_penable_i = 1'b0;
-    apb_skw_pwrite_i  = 1'b0;
-    apb_skw_paddr_i   = '0;
-    apb_skw_pwdata_i  = '0;
-    apb_skw_pstrb_i   = '0;
-    apb_skw_pprot_i   = '0;
+    drive_apb_idle();
     if (apb_phase != ApbIdle) begin
       apb_skw_psel_i    = 1'b1;
       apb_skw_penable_i = apb_phase == ApbAccess;
@@ -509,7 +590,7 @@ module skw_netlist_replay_tb #(
   logic irq_level;
 
   task automatic sample_outputs(input int unsigned clock);
-    if ((^{skw_axis_tvalid_o, skw_apb_pready_o, skw_apb_pslverr_o, skw_div_skip_o, skw_irq_o}) === 1'bx)
+    if (control_unknown())
       log_error(clock, $sformatf(
                 "netlist: control output unknown (tvalid %b pready %b pslverr %b skip %b irq %b)",
                 skw_axis_tvalid_o,
@@ -535,19 +616,18 @@ module skw_netlist_replay_tb #(
   endtask
 
   // ==========================================================================
-  // Clock loop
+  // Replay clock loop
   // ==========================================================================
 
   // Clock c runs from edge c-1 to edge c. Its record is applied at time
   // 10c+1, its outputs are sampled at 10c+4 and edge c falls at 10c+5.
-  initial begin : replay
+  task automatic replay_scenario();
     string             scenario_path;
     string             log_path;
     string             problem;
     int                status;
     bit                have_record;
     bit                stop;
-    int unsigned       clock;
     int unsigned       last_clock;
     logic        [1:0] reset_recent;
     logic              rst_n;
@@ -591,23 +671,14 @@ module skw_netlist_replay_tb #(
       end
       have_record = status > 0;
     end
-    rst_n             = record_rst_n;
-    tready            = record_tready;
+    rst_n  = record_rst_n;
+    tready = record_tready;
 
     // pins idle with reset released, so that a reset in record 0 has a
     // falling edge to act on
-    rst_ni            = 1'b1;
+    rst_ni = 1'b1;
+    drive_idle();
     axis_skw_tready_i = 1'b0;
-    adc_skw_valid_i   = '0;
-    adc_skw_early_i   = '0;
-    adc_skw_word_i    = '0;
-    apb_skw_psel_i    = 1'b0;
-    apb_skw_penable_i = 1'b0;
-    apb_skw_pwrite_i  = 1'b0;
-    apb_skw_paddr_i   = '0;
-    apb_skw_pwdata_i  = '0;
-    apb_skw_pstrb_i   = '0;
-    apb_skw_pprot_i   = '0;
 
     // one edge under reset before clock 0, as in the top-level testbench
     if (have_record && !rst_n) begin
@@ -674,15 +745,278 @@ module skw_netlist_replay_tb #(
     end
 
     for (int index = 0; index < skip_count; index++)
-    if (skip_clock[index] > last_clock)
-      log_error(last_clock, $sformatf("divider: k record at %0d", skip_clock[index]));
-    if (checksum_errors > ShownLimit)
+      if (skip_clock[index] > last_clock)
+        log_error(last_clock, $sformatf("divider: k record at %0d", skip_clock[index]));
+    if (checksum_errors > ChecksumShownLimit)
       log_error(last_clock, $sformatf(
                 "array: %0d clocks with a lane checksum that differs", checksum_errors));
     $fwrite(log_fd, "end %0d\n", last_clock);
     $fclose(log_fd);
     $display("replay: %0d clocks, %0d testbench errors", last_clock + 1, error_count);
+  endtask
+
+  // ==========================================================================
+  // Reset failures and notes
+  // ==========================================================================
+
+  int unsigned failures;
+  int unsigned data_unknown_idle;
+  int unsigned prdata_unknown_idle;
+  int unsigned unknown_before_reset;
+
+  task automatic fail(input int unsigned clock, input string text);
+    failures++;
+    if (failures <= FailureShownLimit) $display("clock %0d: %s", clock, text);
+  endtask
+
+  // latency of each built configuration, the specification's table
+  function automatic int latency_of();
+    if (M == 16 && N == 12) return 20;
+    if (M == 8 && N == 12) return 21;
+    if (M == 4 && N == 12) return 22;
+    if (M == 2 && N == 12) return 26;
+    if (M == 16 && N == 10) return 19;
+    if (M == 16 && N == 14) return 20;
+    return -1;
+  endfunction
+
+  // ==========================================================================
+  // Reset pin drivers
+  // ==========================================================================
+
+  task automatic drive_unknown();
+    rst_ni            = 1'bx;
+    adc_skw_word_i    = 'x;
+    adc_skw_valid_i   = 'x;
+    adc_skw_early_i   = 'x;
+    axis_skw_tready_i = 1'bx;
+    apb_skw_psel_i    = 1'bx;
+    apb_skw_penable_i = 1'bx;
+    apb_skw_pwrite_i  = 1'bx;
+    apb_skw_paddr_i   = 'x;
+    apb_skw_pwdata_i  = 'x;
+    apb_skw_pstrb_i   = 'x;
+    apb_skw_pprot_i   = 'x;
+  endtask
+
+  // every lane carries a word in every clock from lock on
+  task automatic drive_lanes(input int unsigned clock);
+    adc_skw_valid_i = '1;
+    adc_skw_early_i = '0;
+    for (int s = 0; s < M; s++) adc_skw_word_i[s*N+:N] = N'((clock * 37 + s * 11) * 13);
+  endtask
+
+  // read of ID: setup phase, then access phase until PREADY
+  task automatic drive_read(input bit setup, input bit access);
+    apb_skw_psel_i    = setup || access;
+    apb_skw_penable_i = access;
+    apb_skw_pwrite_i  = 1'b0;
+    apb_skw_paddr_i   = IdAddress;
+  endtask
+
+  // ==========================================================================
+  // Reset output checks
+  // ==========================================================================
+
+  task automatic check_low_in_reset(input int unsigned clock);
+    if (skw_apb_pready_o !== 1'b0)
+      fail(clock, $sformatf("PREADY %b in reset, 0 expected", skw_apb_pready_o));
+    if (skw_axis_tvalid_o !== 1'b0)
+      fail(clock, $sformatf("TVALID %b in reset, 0 expected", skw_axis_tvalid_o));
+    if (skw_div_skip_o !== 1'b0)
+      fail(clock, $sformatf("skip request %b in reset, 0 expected", skw_div_skip_o));
+    if (skw_irq_o !== 1'b0) fail(clock, $sformatf("interrupt %b in reset, 0 expected", skw_irq_o));
+  endtask
+
+  task automatic check_known(input int unsigned clock);
+    if (control_unknown())
+      fail(clock, $sformatf(
+           "control output unknown (tvalid %b pready %b pslverr %b skip %b irq %b)",
+           skw_axis_tvalid_o,
+           skw_apb_pready_o,
+           skw_apb_pslverr_o,
+           skw_div_skip_o,
+           skw_irq_o
+           ));
+    if (skw_axis_tvalid_o === 1'b1 && (^{skw_axis_tuser_o, skw_axis_tdata_o}) === 1'bx)
+      fail(clock, $sformatf(
+           "TDATA %h TUSER %b unknown in a beat", skw_axis_tdata_o, skw_axis_tuser_o));
+    if (skw_axis_tvalid_o === 1'b0 && (^{skw_axis_tuser_o, skw_axis_tdata_o}) === 1'bx)
+      data_unknown_idle++;
+  endtask
+
+  // a read ending in this clock returns ID without PSLVERR, and no other
+  // clock of the access has PREADY high
+  task automatic check_read(input int unsigned clock, input bit ending);
+    if (!ending) begin
+      if (skw_apb_pready_o !== 1'b0)
+        fail(clock, "PREADY high before the expected completing clock");
+      if ((^skw_apb_prdata_o) === 1'bx) prdata_unknown_idle++;
+      return;
+    end
+    if (skw_apb_pready_o !== 1'b1)
+      fail(clock, $sformatf("PREADY %b, read of ID expected to complete", skw_apb_pready_o));
+    if (skw_apb_prdata_o !== IdValue)
+      fail(clock, $sformatf("PRDATA %h, ID %h expected", skw_apb_prdata_o, IdValue));
+    if (skw_apb_pslverr_o !== 1'b0)
+      fail(clock, $sformatf("PSLVERR %b on a read of ID", skw_apb_pslverr_o));
+  endtask
+
+  // TVALID is low until frame 16 of the lock is presented and high after it
+  // while TREADY stays high
+  task automatic check_stream(input int unsigned clock, input int unsigned first_beat);
+    if (clock < first_beat && skw_axis_tvalid_o !== 1'b0)
+      fail(clock, $sformatf(
+           "TVALID %b before frame %0d reaches the output in clock %0d",
+           skw_axis_tvalid_o,
+           FirstFrame,
+           first_beat
+           ));
+    if (clock >= first_beat && skw_axis_tvalid_o !== 1'b1)
+      fail(clock, $sformatf(
+           "TVALID %b, beats expected from clock %0d", skw_axis_tvalid_o, first_beat));
+  endtask
+
+  // ==========================================================================
+  // Reset sequence
+  // ==========================================================================
+
+  // from the sample time of a clock to the input time of the next
+  task automatic next_clock();
+    #1 clk_i = 1'b1;
+    #5 clk_i = 1'b0;
+    clock++;
+    #1;
+  endtask
+
+  // Release away from the edge. The block stays in reset until the second
+  // edge at which rst_ni is high, so the first clock out of reset is two
+  // clocks on. A read set up in that clock, or held from reset, completes in
+  // the clock after it.
+  task automatic release_and_run(input bit read_held, input int latency);
+    int unsigned first_out;
+    int unsigned lock_clock;
+    int unsigned first_beat;
+    int unsigned stop_clock;
+
+    rst_ni     = 1'b1;
+    first_out  = clock + 2;
+    lock_clock = first_out + LaneDelay;
+    first_beat = lock_clock + FirstFrame + latency;
+    stop_clock = first_beat + BeatClocks;
+    while (clock < stop_clock) begin
+      #3;
+      if (clock < first_out) check_low_in_reset(clock);
+      else check_known(clock);
+      if ((read_held || clock >= first_out) && clock <= first_out + 1)
+        check_read(clock, clock == first_out + 1);
+      if (clock >= first_out) check_stream(clock, first_beat);
+      next_clock();
+      if (read_held) drive_read(1'b0, clock <= first_out + 1);
+      else drive_read(clock == first_out, clock == first_out + 1);
+      if (clock >= lock_clock) drive_lanes(clock);
+    end
+  endtask
+
+  // Inputs change at 10c+1, an asynchronous reset at 10c+2, outputs are
+  // sampled at 10c+4 and edge c, which ends clock c, falls at 10c+5.
+  task automatic reset_from_unknown();
+    int unsigned release_clock;
+    int          latency;
+
+    failures             = 0;
+    data_unknown_idle    = 0;
+    prdata_unknown_idle  = 0;
+    unknown_before_reset = 0;
+    latency              = latency_of();
+    if (latency < 0) begin
+      $display("FAIL reset: no latency in the specification's table for M=%0d N=%0d", M, N);
+      return;
+    end
+
+    clk_i = 1'b0;
+    clock = 0;
+    #1;
+
+    // every input unknown with the clock running
+    drive_unknown();
+    repeat (UnknownClocks) begin
+      #3;
+      if (control_unknown()) unknown_before_reset++;
+      next_clock();
+    end
+
+    // the outputs must start unknown, or the run does not test a reset from
+    // unknown state
+    if (unknown_before_reset == 0) fail(clock, "no control output unknown before the first reset");
+
+    // reset from unknown state, inputs idle
+    drive_idle();
+    #1 rst_ni = 1'b0;
+    #2;
+    check_low_in_reset(clock);
+    next_clock();
+    release_clock = clock + ResetClocks;
+    while (clock < release_clock) begin
+      #3;
+      check_low_in_reset(clock);
+      next_clock();
+    end
+
+    release_and_run(1'b0, latency);
+
+    // Reset in mid-traffic with a read set up under reset, which waits until
+    // the clock after the first clock out of reset
+    drive_idle();
+    #1 rst_ni = 1'b0;
+    #2;
+    check_low_in_reset(clock);
+    next_clock();
+    drive_read(1'b1, 1'b0);
+    release_clock = clock + ResetClocks;
+    while (clock < release_clock) begin
+      #3;
+      check_low_in_reset(clock);
+      next_clock();
+      drive_read(1'b0, 1'b1);
+    end
+
+    release_and_run(1'b1, latency);
+
+    if (data_unknown_idle != 0)
+      $display("note: TDATA or TUSER unknown in %0d clocks with TVALID low", data_unknown_idle);
+    if (prdata_unknown_idle != 0)
+      $display(
+          "note: PRDATA unknown in %0d clocks of a read before its completing clock",
+          prdata_unknown_idle
+      );
+    if (failures == 0) $display("PASS reset from unknown state, %0d clocks", clock);
+    else $display("FAIL reset from unknown state: %0d checks failed", failures);
+  endtask
+
+  // ==========================================================================
+  // Check selection
+  // ==========================================================================
+
+  string check_name;
+
+  // +check=reset, or +check=replay with +scenario=<file> and +log=<file>
+  initial begin : check_select
+    if (!$value$plusargs("check=%s", check_name)) check_name = "";
+    if (check_name == "reset") reset_from_unknown();
+    else if (check_name == "replay") replay_scenario();
+    else $display("FAIL check '%s' unknown, +check=reset or +check=replay expected", check_name);
     $finish;
+  end
+
+  // A replay runs as long as its scenario and has its own limits, so the
+  // watchdog cuts off the reset check only.
+  initial begin : watchdog
+    #(WatchdogClocks * 10);
+    if (check_name == "reset") begin
+      $display("FAIL reset from unknown state: watchdog after %0d clocks", WatchdogClocks);
+      $finish;
+    end
   end
 
 endmodule
