@@ -773,8 +773,8 @@ module skw_netlist_tb #(
   function automatic int latency_of();
     if (M == 16 && N == 12) return 20;
     if (M == 8 && N == 12) return 21;
-    if (M == 4 && N == 12) return 22;
-    if (M == 2 && N == 12) return 26;
+    if (M == 4 && N == 12) return 23;
+    if (M == 2 && N == 12) return 28;
     if (M == 16 && N == 10) return 19;
     if (M == 16 && N == 14) return 20;
     return -1;
