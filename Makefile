@@ -271,19 +271,33 @@ $(PNR_BUILD)/%/result.txt: $(PNR_BUILD)/%/flow.status syn/pnr/report.tcl syn/pnr
 # ============================================================================
 # Netlist checks in Icarus (outside CI)
 # ============================================================================
-NETLIST_CONFIG ?= 2_12
-NETLIST_CASES  ?= host_load latency_skips
-NETLIST_M      := $(call m_of,$(NETLIST_CONFIG))
-NETLIST_N      := $(call n_of,$(NETLIST_CONFIG))
-NETLIST_SYNTH  := $(BUILD)/synth_$(NETLIST_CONFIG)
-NETLIST_FILE   := $(NETLIST_SYNTH)/results/asap7/skw_top_m$(NETLIST_M)_n$(NETLIST_N)/base/1_2_yosys.v
+NETLIST_CONFIG   ?= 2_12
+NETLIST_CASES    ?= host_load latency_skips
+NETLIST_M        := $(call m_of,$(NETLIST_CONFIG))
+NETLIST_N        := $(call n_of,$(NETLIST_CONFIG))
+NETLIST_SYNTH    := $(BUILD)/synth_$(NETLIST_CONFIG)
+NETLIST_FILE     := $(NETLIST_SYNTH)/results/asap7/skw_top_m$(NETLIST_M)_n$(NETLIST_N)/base/1_2_yosys.v
+NETLIST_RTL_WORK := $(BUILD)/netlist_rtl_$(NETLIST_CONFIG)
+NETLIST_RTL      := $(NETLIST_RTL_WORK)/skw_top_rtl.v
 
-.PHONY: netlist
+.PHONY: netlist netlist-rtl
 
 # reset from unknown state, then each top-level case, all run even when one fails
 netlist: $(NETLIST_FILE)
 	@FLOW_HOME=$(FLOW_HOME) PYTHON=$(PYTHON) dv/netlist/run.sh $(NETLIST_FILE) $(BUILD)/netlist_$(NETLIST_CONFIG) \
 	  $(NETLIST_M) $(NETLIST_N) $(NETLIST_CASES)
+
+# The same testbench on the elaborated RTL, which needs no synthesis. Its
+# flip-flops are behavioural and resolve unknown values as the RTL does, so
+# it checks the testbench and not the reset of the netlist.
+netlist-rtl: $(NETLIST_RTL)
+	@FLOW_HOME=$(FLOW_HOME) PYTHON=$(PYTHON) dv/netlist/run.sh $(NETLIST_RTL) $(NETLIST_RTL_WORK) \
+	  $(NETLIST_M) $(NETLIST_N) $(NETLIST_CASES)
+
+$(NETLIST_RTL): $(RTL_FILES) $(RTL_LIST) syn/rtl_netlist.tcl
+	@mkdir -p $(@D)
+	@SKW_RTL_LIST=$(RTL_LIST) SKW_M=$(NETLIST_M) SKW_N=$(NETLIST_N) SKW_NETLIST=$@ \
+	  $(YOSYS) -q -l $(@D)/yosys.log -c syn/rtl_netlist.tcl > /dev/null || { tail -30 $(@D)/yosys.log; exit 1; }
 
 # the stock synthesis step alone, into the folder that make synth uses, so
 # either target reuses the netlist of the other

@@ -346,6 +346,11 @@ Reset              44 s            Pass, 214 clocks
 ``latency_skips``  10 min          Pass, 2,712 beats, 961 skips, 8 APB accesses equal to the model
 =================  ==============  ==========================================================================
 
+``make netlist-rtl`` runs the same checks on the RTL as Yosys elaborates and writes it, with no synthesis. Its
+flip-flops are behavioural and an unknown value takes the branch that the RTL gives it, so a pass there shows that the
+testbench works and not that the netlist leaves reset with its outputs known. On the current RTL at (2, 12) it passes
+the reset check and both default cases, in 85 s on one core.
+
 8 Not yet covered
 =================
 

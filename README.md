@@ -59,8 +59,9 @@ configuration), `make elab` (Yosys reads the whole design and finds no latch, lo
 the transaction model at every configuration), `make mutants` (the planted faults of `dv/mutants/mutants.tsv`) and
 `make coverage` (line, branch and cover-point coverage of the top-level cases). `make targets` (the loop targets at
 full length, `targets-model` in the floating-point model and `targets-rtl` on the RTL, about 40 minutes on two
-cores), `make synth`, `make pnr`, `make netlist`, `make unit-cells` and `make filters` run outside CI. Python 3 with NumPy and SciPy
-is needed. The configurations built are (M, N) = (16, 12), (8, 12), (4, 12), (2, 12), (16, 10) and (16, 14).
+cores), `make synth`, `make pnr`, `make netlist`, `make netlist-rtl`, `make unit-cells` and `make filters` run
+outside CI. Python 3 with NumPy and SciPy is needed. The configurations built are (M, N) = (16, 12), (8, 12), (4, 12),
+(2, 12), (16, 10) and (16, 14).
 
 ## Results
 
