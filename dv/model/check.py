@@ -764,6 +764,17 @@ class Expectations:
             return False, f"no interleaving spur figure for {entry['measure']}"
         return figure <= entry["max_dbc"], f"worst interleaving spur {figure:.2f} dBc, at most {entry['max_dbc']} dBc"
 
+    def judge_spur_rise(self, entry):
+        # against the worst of one or more earlier measures
+        names = entry["before"] if isinstance(entry["before"], list) else [entry["before"]]
+        levels = [self.checker.spur_levels.get(name) for name in names]
+        after = self.checker.spur_levels.get(entry["after"])
+        if None in levels or after is None:
+            return False, f"no interleaving spur figure for one of {', '.join(names)} or {entry['after']}"
+        before = max(levels)
+        return after - before <= entry["max_db"], (f"worst interleaving spur from {before:.2f} to {after:.2f} dBc, "
+                                                   f"a rise of at most {entry['max_db']} dB allowed")
+
     def judge_sndr_rise(self, entry):
         before, after = self.checker.sndr.get(entry["before"]), self.checker.sndr.get(entry["after"])
         if before is None or after is None:
@@ -831,11 +842,14 @@ class Expectations:
         if len(spans["first"]) < entry.get("min_sets", 1) or len(spans["last"]) < entry.get("min_sets", 1):
             return False, (f"{len(spans['first'])} first and {len(spans['last'])} last sets of "
                            f"{entry['register']} reads, {entry.get('min_sets', 1)} each needed")
-        early, late = np.mean(spans["first"]), np.mean(spans["last"])
+        # the mean over each span, or with statistic "max" the furthest set of each
+        largest = entry.get("statistic") == "max"
+        statistic = np.max if largest else np.mean
+        early, late = statistic(spans["first"]), statistic(spans["last"])
         factor = entry.get("factor", 1.0)
         listed = " ".join(f"{value:.0f}" for value in spans["first"] + spans["last"])
-        text = (f"rms spread of {entry['register']} from {early:.1f} to {late:.1f} LSB, at most {factor} of the "
-                f"first allowed (per set: {listed})")
+        text = (f"{'largest ' if largest else ''}rms spread of {entry['register']} from {early:.1f} to {late:.1f} "
+                f"LSB, at most {factor} of the first allowed (per set: {listed})")
         return late <= factor * early, text
 
     def judge_field_rises(self, entry):
