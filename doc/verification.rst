@@ -98,6 +98,16 @@ Case                      Purpose
 ``loop_burst``            Wideband input, a tone burst and wideband again with the steps of gear 8, gear and
                           rollbacks
 ``loop_stationary``       A tone near k*fs/M that drifts by half a cycle per window, then a sinusoid
+``loop_tone_period``      A -20 dBFS tone stationary at PERIOD, whose bias the skip dither barely turns
+``loop_tone_half``        A -20 dBFS tone that drifts by half a cycle per window at PERIOD and at PERIOD/2, the tone
+                          that two periods cannot separate
+``loop_tone_creep``       A -20 dBFS tone near fs/M that creeps by 0.05 cycle per window, which the update direction
+                          and the residue read as drift
+``loop_tone_start``       A -20 dBFS tone at fs/16 (fs/M at smaller M) that joins the sinusoid in the middle of a
+                          measured window, so that window holds half its rotation cycles
+``loop_tone_bins``        -20 dBFS tones exactly at fs/M and at the largest k*fs/M inside 0.88 Nyquist
+``loop_tone_midbins``     -20 dBFS tones exactly at fs/(2M) and at the largest odd k*fs/(2M) inside 0.88 Nyquist, after
+                          convergence rather than from reset as in ``loop_spur_tone``
 ``loop_rates``            PHASE at or above the shorter periods and a LOG2_PERIOD write during the run
 ``loop_deriv``            A tone at fs/8 at several phases, the derivative sum positive in every window
 ``loop_host_write``       Host loads of skews while the loop adapts
@@ -113,6 +123,15 @@ Case                      Purpose
 ``clip_early_rail``       Every sample clipped with intervention on at L = 2^10 and CLIP_MAX at M*L - 1 and M*L, so
                           counting the early-terminated rail words decides the rejection
 ========================  ===========================================================================================
+
+The ``loop_tone_*`` cases play, after convergence, a tone that the loops must not follow, and share one run.
+A skip-aligned sinusoid converges for 12 windows on an array with skews only, the bad input plays for 12 windows, and
+the sinusoid returns with the input skews stepped by 0.002 Ts from its second window. Over the bad windows no offset
+or gain entry may move by more than 1 LSB, and no set of skews may lie further from the array's skews than the
+furthest of the last three converged sets. The worst interleaving spur of the sinusoid on the bank that the bad input
+leaves may exceed the worst of the last three converged windows by at most 1 dB. The skews must then close three
+quarters of their distance to the stepped skews within 11 windows, which no stalled loop does. Silence and full-scale
+clipping after convergence are covered by ``loop_silence_clip`` and ``loop_still_long``.
 
 Each skip breaks one pair, and the product of a broken pair carries the term of a tone at twice its frequency. A tone
 therefore biases the skew estimate of a window by an amount that changes with the skip dither, and at M = 2 the bias

@@ -1,0 +1,28 @@
+# ============================================================================
+# loop_tone_bins.py : tones exactly at k*fs/M after convergence
+# ============================================================================
+
+import importlib.util
+import math
+from fractions import Fraction
+from pathlib import Path
+
+from stimulus import Tone
+
+
+def shared():
+    """loop_tone_period, which holds the run of every bad-input case."""
+    path = Path(__file__).resolve().with_name("loop_tone_period.py")
+    spec = importlib.util.spec_from_file_location("loop_tone_period", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+# k = 1, then the largest k with k*fs/M inside 0.88 Nyquist. At M = 2 and 4 there is none other than k = 1
+# (fs/2 at M = 2), which then plays in both runs.
+def build(m, n, seed):
+    run = shared()
+    edge = max(1, math.floor(0.44 * m))
+    phases = [(f"tone at {k}*fs/M", Tone(Fraction(k, m), amplitude=0.1, phase=0.0), 6) for k in (1, edge)]
+    return run.bad_input_run(m, n, seed, phases)

@@ -1,0 +1,27 @@
+# ============================================================================
+# loop_tone_midbins.py : tones exactly at k*fs/(2M) after convergence
+# ============================================================================
+
+import importlib.util
+from fractions import Fraction
+from pathlib import Path
+
+from stimulus import Tone
+
+
+def shared():
+    """loop_tone_period, which holds the run of every bad-input case."""
+    path = Path(__file__).resolve().with_name("loop_tone_period.py")
+    spec = importlib.util.spec_from_file_location("loop_tone_period", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+# k = 1, then the largest odd k with k*fs/(2M) inside 0.88 Nyquist (k = 1 again at M = 2). loop_spur_tone covers
+# one full-scale tone of this kind from reset.
+def build(m, n, seed):
+    run = shared()
+    edge = max(k for k in range(1, 2 * m, 2) if k <= 0.88 * m)
+    phases = [(f"tone at {k}*fs/(2M)", Tone(Fraction(k, 2 * m), amplitude=0.1, phase=0.45), 6) for k in (1, edge)]
+    return run.bad_input_run(m, n, seed, phases)
