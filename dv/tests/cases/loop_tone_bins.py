@@ -24,5 +24,6 @@ def shared():
 def build(m, n, seed):
     run = shared()
     edge = max(1, math.floor(0.44 * m))
-    phases = [(f"tone at {k}*fs/M", Tone(Fraction(k, m), amplitude=0.1, phase=0.0), 6) for k in (1, edge)]
+    phases = [(f"tone at {k}*fs/M (run {number})", Tone(Fraction(k, m), amplitude=0.1, phase=0.0), 6)
+              for number, k in enumerate((1, edge), 1)]
     return run.bad_input_run(m, n, seed, phases)

@@ -23,5 +23,6 @@ def shared():
 def build(m, n, seed):
     run = shared()
     edge = max(k for k in range(1, 2 * m, 2) if k <= 0.88 * m)
-    phases = [(f"tone at {k}*fs/(2M)", Tone(Fraction(k, 2 * m), amplitude=0.1, phase=0.45), 6) for k in (1, edge)]
+    phases = [(f"tone at {k}*fs/(2M) (run {number})", Tone(Fraction(k, 2 * m), amplitude=0.1, phase=0.45), 6)
+              for number, k in enumerate((1, edge), 1)]
     return run.bad_input_run(m, n, seed, phases)
