@@ -42,7 +42,7 @@ Part                           Contents
 ``dv/unit/``                   Unit testbenches of capture with the scheduler, the datapath, the registers, the
                                correlator bank, the solver, the offset and gain loops and the supervisor
 ``formal/``                    SymbiYosys proofs of the re-sequencer, the scheduler and the coefficient store
-``dv/netlist/``                Icarus testbenches of the synthesized netlist, reset from unknown state and case replay
+``dv/netlist/``                Icarus testbench of the synthesized netlist, reset from unknown state and case replay
 ``dv/mutants/mutants.tsv``     Planted one-line faults and the test that must catch each
 =============================  =========================================================================================
 
@@ -98,6 +98,16 @@ Case                      Purpose
 ``loop_burst``            Wideband input, a tone burst and wideband again with the steps of gear 8, gear and
                           rollbacks
 ``loop_stationary``       A tone near k*fs/M that drifts by half a cycle per window, then a sinusoid
+``loop_tone_period``      A -20 dBFS tone stationary at PERIOD, whose bias the skip dither barely turns
+``loop_tone_half``        A -20 dBFS tone that drifts by half a cycle per window at PERIOD and at PERIOD/2, the tone
+                          that two periods cannot separate
+``loop_tone_creep``       A -20 dBFS tone near fs/M that creeps by 0.05 cycle per window, which the update direction
+                          and the residue read as drift
+``loop_tone_start``       A -20 dBFS tone at fs/16 (fs/M at smaller M) that joins the sinusoid in the middle of a
+                          measured window, so that window holds half its rotation cycles
+``loop_tone_bins``        -20 dBFS tones exactly at fs/M and at the largest k*fs/M inside 0.88 Nyquist
+``loop_tone_midbins``     -20 dBFS tones exactly at fs/(2M) and at the largest odd k*fs/(2M) inside 0.88 Nyquist, after
+                          convergence rather than from reset as in ``loop_spur_tone``
 ``loop_rates``            PHASE at or above the shorter periods and a LOG2_PERIOD write during the run
 ``loop_deriv``            A tone at fs/8 at several phases, the derivative sum positive in every window
 ``loop_host_write``       Host loads of skews while the loop adapts
@@ -113,6 +123,15 @@ Case                      Purpose
 ``clip_early_rail``       Every sample clipped with intervention on at L = 2^10 and CLIP_MAX at M*L - 1 and M*L, so
                           counting the early-terminated rail words decides the rejection
 ========================  ===========================================================================================
+
+The ``loop_tone_*`` cases play, after convergence, a tone that the loops must not follow, and share one run.
+A skip-aligned sinusoid converges for 12 windows on an array with skews only, the bad input plays for 12 windows, and
+the sinusoid returns with the input skews stepped by 0.002 Ts from its second window. Over the bad windows no offset
+or gain entry may move by more than 1 LSB, and no set of skews may lie further from the array's skews than the
+furthest of the last three converged sets. The worst interleaving spur of the sinusoid on the bank that the bad input
+leaves may exceed the worst of the last three converged windows by at most 1 dB. The skews must then close three
+quarters of their distance to the stepped skews within 11 windows, which no stalled loop does. Silence and full-scale
+clipping after convergence are covered by ``loop_silence_clip`` and ``loop_still_long``.
 
 Each skip breaks one pair, and the product of a broken pair carries the term of a tone at twice its frequency. A tone
 therefore biases the skew estimate of a window by an amount that changes with the skip dither, and at M = 2 the bias
@@ -319,10 +338,10 @@ ends in a ``return`` inside a function, so the solver's ``saturate`` function re
 synthesis step of the OpenROAD flow, in the folder that ``make synth`` uses, and is simulated in Icarus with the ASAP7
 cell models, whose flip-flops are UDP tables that keep unknown values. The simulation has zero delay and no SDF is
 annotated, so it does not check timing. The top-level testbench uses a parameterized class, which Icarus does not
-compile, so ``dv/netlist/`` holds two testbenches of its own. They share one include file with the block pins and the
-netlist instance, and each holds only its stimulus and checks.
+compile, so ``dv/netlist/`` holds a testbench of its own. It is built once per run, and the plusarg ``+check=reset``
+selects the reset check and ``+check=replay`` the replay of one case.
 
-The reset testbench holds every input unknown for 8 clocks with the clock running, then holds ``rst_ni`` low for 5
+The reset check holds every input unknown for 8 clocks with the clock running, then holds ``rst_ni`` low for 5
 clocks with the other inputs idle and releases it between edges. PREADY, TVALID, the skip request and the interrupt
 must be low from the clock of the assertion until the first clock out of reset, and these four and PSLVERR must be
 known in every clock after it. A read of ID set up in the first clock out of reset must complete in the next clock with
@@ -331,10 +350,10 @@ with TDATA and TUSER known in every beat. A reset in mid-traffic repeats these c
 reset. TDATA and TUSER may be unknown while TVALID is low, and PRDATA outside the completing clock of an access, because
 the specification defines them only there.
 
-The replay testbench reads the scenario file of a top-level case, drives the netlist by the array, divider and APB
+The replay reads the scenario file of a top-level case, drives the netlist by the array, divider and APB
 rules of the top-level testbench, compares the same lane checksum in every clock and writes the same log, which
-``check.py`` compares with the transaction model. Scenarios with lane or divider faults are refused. One build of the
-testbench replays every case named in ``NETLIST_CASES``. The default cases are ``host_load``, which has host-loaded
+``check.py`` compares with the transaction model. Scenarios with lane or divider faults are refused. Every case named
+in ``NETLIST_CASES`` is replayed. The default cases are ``host_load``, which has host-loaded
 skews, no skips and no loop adaptation, and ``latency_skips``, whose skips, down to one in every frame, exercise the
 skip request, the rotation and the early-terminated words on the netlist.
 
@@ -350,6 +369,11 @@ Reset              44 s            Pass, 214 clocks
 ``host_load``      9.5 min         Pass, 2,432 beats, 19 APB accesses and the interrupt equal to the model
 ``latency_skips``  10 min          Pass, 2,712 beats, 961 skips, 8 APB accesses equal to the model
 =================  ==============  ==========================================================================
+
+``make netlist-rtl`` runs the same checks on the RTL as Yosys elaborates and writes it, with no synthesis. Its
+flip-flops are behavioural and an unknown value takes the branch that the RTL gives it, so a pass there shows that the
+testbench works and not that the netlist leaves reset with its outputs known. On the current RTL at (2, 12) it passes
+the reset check and both default cases, in 85 s on one core.
 
 8 Not yet covered
 =================
