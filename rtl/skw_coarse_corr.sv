@@ -77,8 +77,9 @@ module skw_coarse_corr
 
   // verilog_format: off
   localparam bit SPLIT          = tree_levels(deriv_rows()) > FIR_LEVELS_MAX;
+  localparam int ADD_STAGES     = (C_W > ADD_W_MAX) ? 2 : 1;
   localparam int STAGE_PAIR     = AHEAD + 1;
-  localparam int STAGE_DERIV    = STAGE_PAIR + 1 + int'(SPLIT);
+  localparam int STAGE_DERIV    = STAGE_PAIR + int'(SPLIT) + ADD_STAGES;
   localparam int STAGE_PRODUCT  = STAGE_DERIV + 1;
   localparam int COARSE_LATENCY = STAGE_PRODUCT + 1;
   // verilog_format: on
@@ -176,6 +177,9 @@ module skw_coarse_corr
         .carry_o(deriv_carry)
     );
 
+    logic [C_W-1:0] deriv_add_sum;
+    logic [C_W-1:0] deriv_add_carry;
+
     if (SPLIT) begin : g_split
       logic [C_W-1:0] deriv_sum_q;
       logic [C_W-1:0] deriv_carry_q;
@@ -183,13 +187,24 @@ module skw_coarse_corr
       always_ff @(posedge clk_i) begin
         deriv_sum_q   <= deriv_sum;
         deriv_carry_q <= deriv_carry;
-        deriv_q       <= deriv_sum_q + deriv_carry_q;
       end
+
+      assign deriv_add_sum   = deriv_sum_q;
+      assign deriv_add_carry = deriv_carry_q;
     end else begin : g_direct
-      always_ff @(posedge clk_i) begin
-        deriv_q <= deriv_sum + deriv_carry;
-      end
+      assign deriv_add_sum   = deriv_sum;
+      assign deriv_add_carry = deriv_carry;
     end
+
+    skw_carry_add #(
+        .WIDTH (C_W),
+        .STAGES(ADD_STAGES)
+    ) u_deriv_add (
+        .clk_i  (clk_i),
+        .sum_i  (deriv_add_sum),
+        .carry_i(deriv_add_carry),
+        .total_q(deriv_q)
+    );
 
     // product with tau1
     skw_csa_mult #(

@@ -131,11 +131,12 @@ module skw_fine_corr
   localparam int SECOND_LEVELS = tree_levels(second_rows());
   localparam bit SPLIT         = (FIRST_LEVELS > FIR_LEVELS_MAX) ||
                                  (SECOND_LEVELS > FIR_LEVELS_MAX);
+  localparam int ADD_STAGES    = (D1_W > ADD_W_MAX || D2_W > ADD_W_MAX) ? 2 : 1;
   // verilog_format: on
 
   // verilog_format: off
   localparam int STAGE_PAIR    = AHEAD + 1;
-  localparam int STAGE_DERIV   = STAGE_PAIR + 1 + int'(SPLIT);
+  localparam int STAGE_DERIV   = STAGE_PAIR + int'(SPLIT) + ADD_STAGES;
   localparam int STAGE_PRODUCT = STAGE_DERIV + 1;
   localparam int FINE_LATENCY  = STAGE_DERIV + 2;
   // verilog_format: on
@@ -265,6 +266,11 @@ module skw_fine_corr
         .carry_o(second_carry)
     );
 
+    logic [D1_W-1:0] first_add_sum;
+    logic [D1_W-1:0] first_add_carry;
+    logic [D2_W-1:0] second_add_sum;
+    logic [D2_W-1:0] second_add_carry;
+
     if (SPLIT) begin : g_split
       logic [D1_W-1:0] first_sum_split_q;
       logic [D1_W-1:0] first_carry_split_q;
@@ -276,15 +282,38 @@ module skw_fine_corr
         first_carry_split_q  <= first_carry;
         second_sum_split_q   <= second_sum;
         second_carry_split_q <= second_carry;
-        first_deriv_q        <= first_sum_split_q + first_carry_split_q;
-        second_deriv_q       <= second_sum_split_q + second_carry_split_q;
       end
+
+      assign first_add_sum    = first_sum_split_q;
+      assign first_add_carry  = first_carry_split_q;
+      assign second_add_sum   = second_sum_split_q;
+      assign second_add_carry = second_carry_split_q;
     end else begin : g_direct
-      always_ff @(posedge clk_i) begin
-        first_deriv_q  <= first_sum + first_carry;
-        second_deriv_q <= second_sum + second_carry;
-      end
+      assign first_add_sum    = first_sum;
+      assign first_add_carry  = first_carry;
+      assign second_add_sum   = second_sum;
+      assign second_add_carry = second_carry;
     end
+
+    skw_carry_add #(
+        .WIDTH (D1_W),
+        .STAGES(ADD_STAGES)
+    ) u_first_add (
+        .clk_i  (clk_i),
+        .sum_i  (first_add_sum),
+        .carry_i(first_add_carry),
+        .total_q(first_deriv_q)
+    );
+
+    skw_carry_add #(
+        .WIDTH (D2_W),
+        .STAGES(ADD_STAGES)
+    ) u_second_add (
+        .clk_i  (clk_i),
+        .sum_i  (second_add_sum),
+        .carry_i(second_add_carry),
+        .total_q(second_deriv_q)
+    );
 
     // products with tau1 and tau2
     skw_csa_mult #(

@@ -386,6 +386,10 @@ package skw_pkg;
   // registered first.
   localparam int FIR_LEVELS_MAX = 6;
 
+  // Widest carry-propagate add of one stage. A wider carry-save pair is added
+  // over two stages with a registered carry.
+  localparam int ADD_W_MAX = 32;
+
   function automatic int csd_weight(input int value);
     int rest;
     int weight;

@@ -19,6 +19,7 @@ sources=(
   "$filter_pkg"
   rtl/skw_csa_tree.sv
   rtl/skw_csa_mult.sv
+  rtl/skw_carry_add.sv
   rtl/skw_csa_fir.sv
   rtl/skw_rotate.sv
   rtl/skw_coef_rotate.sv
