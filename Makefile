@@ -196,8 +196,8 @@ targets-rtl: $(foreach c,$(TARGET_CONFIGS),$(BUILD)/tb_$(c)/Vskw_tb)
 # Filters
 # ============================================================================
 filters:
-	$(PYTHON) -m pip install --quiet scipy
-	$(PYTHON) scripts/design_filters.py
+	$(PYTHON) -m pip install --quiet numpy scipy
+	$(PYTHON) scripts/design_filters.py --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

@@ -10,8 +10,9 @@ package skw_filter_pkg;
   // Estimation and Correction Technique for Time-Interleaved ADCs" at sigma_tau = 0.01 Ts,
   // eta = 0.98 and beta = 0.88, for every supported pair of m sub-ADCs and n bits
 
-  // The coarse filter meets |nu_c(w)| <= 0.0725 up to beta pi, the least over those pairs of
-  // sqrt(3/2) 2^n xi_1^2 / pi, which holds the distortion of its equation (50) below the quantization noise
+  // One noise budget holds the coarse residual of its equation (50), both fine errors and the datapath
+  // rounding under the quantization noise of the 98th-percentile part. Of that noise h1 takes 0.30,
+  // h2 0.10 and the coarse filter at most 0.15, which gives |nu_c(w)| <= 0.0219
 
   // The constants are read by the correction units, so lint of the package alone sees them unused
   // verilator lint_off UNUSEDPARAM
@@ -20,29 +21,35 @@ package skw_filter_pkg;
   // Coarse first-derivative filter
   // ==========================================================================
 
-  localparam int HC_TAPS = 17;
-  localparam int HC_FRAC = 7;
-  localparam int HC_WIDTH = 8;
+  localparam int HC_TAPS = 23;
+  localparam int HC_FRAC = 8;
+  localparam int HC_WIDTH = 9;
 
   function automatic int hc_coef(input int k);
     case (k)
-      0:       return -5;
-      1:       return 7;
-      2:       return -12;
-      3:       return 16;
-      4:       return -24;
-      5:       return 36;
-      6:       return -60;
-      7:       return 126;
-      8:       return 0;
-      9:       return -126;
-      10:      return 60;
-      11:      return -36;
-      12:      return 24;
-      13:      return -16;
-      14:      return 12;
-      15:      return -7;
-      16:      return 5;
+      0:       return 3;
+      1:       return -5;
+      2:       return 8;
+      3:       return -12;
+      4:       return 18;
+      5:       return -25;
+      6:       return 36;
+      7:       return -51;
+      8:       return 75;
+      9:       return -122;
+      10:      return 252;
+      11:      return 0;
+      12:      return -252;
+      13:      return 122;
+      14:      return -75;
+      15:      return 51;
+      16:      return -36;
+      17:      return 25;
+      18:      return -18;
+      19:      return 12;
+      20:      return -8;
+      21:      return 5;
+      22:      return -3;
       default: return 0;
     endcase
   endfunction
@@ -51,39 +58,39 @@ package skw_filter_pkg;
   // First-derivative filters
   // ==========================================================================
 
-  localparam int H1_TAPS_MAX = 33;
+  localparam int H1_TAPS_MAX = 37;
 
   function automatic int h1_taps(input int m, input int n);
     case (m)
       2: begin
         case (n)
-          10:      return 19;
-          12:      return 25;
-          14:      return 33;
+          10:      return 23;
+          12:      return 29;
+          14:      return 37;
           default: return 0;
         endcase
       end
       4: begin
         case (n)
-          10:      return 19;
-          12:      return 25;
-          14:      return 33;
+          10:      return 23;
+          12:      return 29;
+          14:      return 35;
           default: return 0;
         endcase
       end
       8: begin
         case (n)
-          10:      return 19;
-          12:      return 25;
-          14:      return 33;
+          10:      return 23;
+          12:      return 29;
+          14:      return 35;
           default: return 0;
         endcase
       end
       16: begin
         case (n)
-          10:      return 19;
-          12:      return 25;
-          14:      return 33;
+          10:      return 21;
+          12:      return 29;
+          14:      return 35;
           default: return 0;
         endcase
       end
@@ -95,33 +102,33 @@ package skw_filter_pkg;
     case (m)
       2: begin
         case (n)
-          10:      return 7;
-          12:      return 9;
-          14:      return 11;
+          10:      return 8;
+          12:      return 10;
+          14:      return 12;
           default: return 0;
         endcase
       end
       4: begin
         case (n)
-          10:      return 7;
-          12:      return 9;
-          14:      return 11;
+          10:      return 8;
+          12:      return 10;
+          14:      return 13;
           default: return 0;
         endcase
       end
       8: begin
         case (n)
-          10:      return 7;
+          10:      return 8;
           12:      return 9;
-          14:      return 11;
+          14:      return 12;
           default: return 0;
         endcase
       end
       16: begin
         case (n)
-          10:      return 6;
+          10:      return 8;
           12:      return 9;
-          14:      return 11;
+          14:      return 12;
           default: return 0;
         endcase
       end
@@ -133,33 +140,33 @@ package skw_filter_pkg;
     case (m)
       2: begin
         case (n)
-          10:      return 8;
-          12:      return 10;
-          14:      return 12;
+          10:      return 9;
+          12:      return 11;
+          14:      return 13;
           default: return 0;
         endcase
       end
       4: begin
         case (n)
-          10:      return 8;
-          12:      return 10;
-          14:      return 12;
+          10:      return 9;
+          12:      return 11;
+          14:      return 14;
           default: return 0;
         endcase
       end
       8: begin
         case (n)
-          10:      return 8;
+          10:      return 9;
           12:      return 10;
-          14:      return 12;
+          14:      return 13;
           default: return 0;
         endcase
       end
       16: begin
         case (n)
-          10:      return 7;
+          10:      return 9;
           12:      return 10;
-          14:      return 12;
+          14:      return 13;
           default: return 0;
         endcase
       end
@@ -173,25 +180,29 @@ package skw_filter_pkg;
         case (n)
           10: begin
             case (k)
-              0:       return 3;
+              0:       return 2;
               1:       return -5;
               2:       return 8;
               3:       return -12;
               4:       return 17;
-              5:       return -24;
-              6:       return 37;
-              7:       return -60;
-              8:       return 126;
-              9:       return 0;
-              10:      return -126;
-              11:      return 60;
-              12:      return -37;
-              13:      return 24;
-              14:      return -17;
-              15:      return 12;
-              16:      return -8;
-              17:      return 5;
-              18:      return -3;
+              5:       return -25;
+              6:       return 36;
+              7:       return -51;
+              8:       return 75;
+              9:       return -121;
+              10:      return 252;
+              11:      return 0;
+              12:      return -252;
+              13:      return 121;
+              14:      return -75;
+              15:      return 51;
+              16:      return -36;
+              17:      return 25;
+              18:      return -17;
+              19:      return 12;
+              20:      return -8;
+              21:      return 5;
+              22:      return -2;
               default: return 0;
             endcase
           end
@@ -200,66 +211,74 @@ package skw_filter_pkg;
               0:       return -4;
               1:       return 7;
               2:       return -12;
-              3:       return 17;
-              4:       return -26;
-              5:       return 37;
-              6:       return -53;
-              7:       return 73;
-              8:       return -104;
-              9:       return 152;
-              10:      return -243;
-              11:      return 506;
-              12:      return 0;
-              13:      return -506;
-              14:      return 243;
-              15:      return -152;
-              16:      return 104;
-              17:      return -73;
-              18:      return 53;
-              19:      return -37;
-              20:      return 26;
-              21:      return -17;
-              22:      return 12;
-              23:      return -7;
-              24:      return 4;
+              3:       return 19;
+              4:       return -29;
+              5:       return 42;
+              6:       return -59;
+              7:       return 82;
+              8:       return -112;
+              9:       return 153;
+              10:      return -213;
+              11:      return 309;
+              12:      return -489;
+              13:      return 1013;
+              14:      return 0;
+              15:      return -1013;
+              16:      return 489;
+              17:      return -309;
+              18:      return 213;
+              19:      return -153;
+              20:      return 112;
+              21:      return -82;
+              22:      return 59;
+              23:      return -42;
+              24:      return 29;
+              25:      return -19;
+              26:      return 12;
+              27:      return -7;
+              28:      return 4;
               default: return 0;
             endcase
           end
           14: begin
             case (k)
-              0:       return -3;
+              0:       return -2;
               1:       return 6;
               2:       return -12;
-              3:       return 20;
-              4:       return -31;
-              5:       return 46;
-              6:       return -66;
-              7:       return 93;
-              8:       return -128;
-              9:       return 173;
-              10:      return -233;
-              11:      return 315;
-              12:      return -434;
-              13:      return 622;
-              14:      return -983;
-              15:      return 2027;
-              16:      return 0;
-              17:      return -2027;
-              18:      return 983;
-              19:      return -622;
-              20:      return 434;
-              21:      return -315;
-              22:      return 233;
-              23:      return -173;
-              24:      return 128;
-              25:      return -93;
-              26:      return 66;
-              27:      return -46;
-              28:      return 31;
-              29:      return -20;
-              30:      return 12;
-              31:      return -6;
-              32:      return 3;
+              3:       return 21;
+              4:       return -34;
+              5:       return 52;
+              6:       return -76;
+              7:       return 108;
+              8:       return -150;
+              9:       return 205;
+              10:      return -275;
+              11:      return 365;
+              12:      return -484;
+              13:      return 647;
+              14:      return -881;
+              15:      return 1255;
+              16:      return -1973;
+              17:      return 4058;
+              18:      return 0;
+              19:      return -4058;
+              20:      return 1973;
+              21:      return -1255;
+              22:      return 881;
+              23:      return -647;
+              24:      return 484;
+              25:      return -365;
+              26:      return 275;
+              27:      return -205;
+              28:      return 150;
+              29:      return -108;
+              30:      return 76;
+              31:      return -52;
+              32:      return 34;
+              33:      return -21;
+              34:      return 12;
+              35:      return -6;
+              36:      return 2;
               default: return 0;
             endcase
           end
@@ -270,93 +289,103 @@ package skw_filter_pkg;
         case (n)
           10: begin
             case (k)
-              0:       return 3;
+              0:       return 2;
               1:       return -5;
-              2:       return 7;
+              2:       return 8;
               3:       return -12;
               4:       return 17;
-              5:       return -24;
-              6:       return 37;
-              7:       return -60;
-              8:       return 126;
-              9:       return 0;
-              10:      return -126;
-              11:      return 60;
-              12:      return -37;
-              13:      return 24;
-              14:      return -17;
-              15:      return 12;
-              16:      return -7;
-              17:      return 5;
-              18:      return -3;
+              5:       return -25;
+              6:       return 36;
+              7:       return -51;
+              8:       return 75;
+              9:       return -121;
+              10:      return 252;
+              11:      return 0;
+              12:      return -252;
+              13:      return 121;
+              14:      return -75;
+              15:      return 51;
+              16:      return -36;
+              17:      return 25;
+              18:      return -17;
+              19:      return 12;
+              20:      return -8;
+              21:      return 5;
+              22:      return -2;
               default: return 0;
             endcase
           end
           12: begin
             case (k)
-              0:       return -5;
+              0:       return -3;
               1:       return 7;
               2:       return -12;
-              3:       return 18;
-              4:       return -26;
-              5:       return 38;
-              6:       return -53;
-              7:       return 74;
-              8:       return -104;
-              9:       return 152;
-              10:      return -243;
-              11:      return 506;
-              12:      return 0;
-              13:      return -506;
-              14:      return 243;
-              15:      return -152;
-              16:      return 104;
-              17:      return -74;
-              18:      return 53;
-              19:      return -38;
-              20:      return 26;
-              21:      return -18;
-              22:      return 12;
-              23:      return -7;
-              24:      return 5;
+              3:       return 19;
+              4:       return -28;
+              5:       return 42;
+              6:       return -59;
+              7:       return 81;
+              8:       return -112;
+              9:       return 153;
+              10:      return -213;
+              11:      return 308;
+              12:      return -489;
+              13:      return 1013;
+              14:      return 0;
+              15:      return -1013;
+              16:      return 489;
+              17:      return -308;
+              18:      return 213;
+              19:      return -153;
+              20:      return 112;
+              21:      return -81;
+              22:      return 59;
+              23:      return -42;
+              24:      return 28;
+              25:      return -19;
+              26:      return 12;
+              27:      return -7;
+              28:      return 3;
               default: return 0;
             endcase
           end
           14: begin
             case (k)
-              0:       return -3;
-              1:       return 7;
-              2:       return -12;
-              3:       return 20;
-              4:       return -32;
-              5:       return 47;
-              6:       return -67;
-              7:       return 94;
-              8:       return -129;
-              9:       return 174;
-              10:      return -234;
-              11:      return 316;
-              12:      return -434;
-              13:      return 623;
-              14:      return -983;
-              15:      return 2027;
-              16:      return 0;
-              17:      return -2027;
-              18:      return 983;
-              19:      return -623;
-              20:      return 434;
-              21:      return -316;
-              22:      return 234;
-              23:      return -174;
-              24:      return 129;
-              25:      return -94;
-              26:      return 67;
-              27:      return -47;
-              28:      return 32;
-              29:      return -20;
-              30:      return 12;
-              31:      return -7;
-              32:      return 3;
+              0:       return 10;
+              1:       return -22;
+              2:       return 37;
+              3:       return -62;
+              4:       return 97;
+              5:       return -145;
+              6:       return 208;
+              7:       return -292;
+              8:       return 399;
+              9:       return -540;
+              10:      return 721;
+              11:      return -959;
+              12:      return 1285;
+              13:      return -1755;
+              14:      return 2504;
+              15:      return -3943;
+              16:      return 8114;
+              17:      return 0;
+              18:      return -8114;
+              19:      return 3943;
+              20:      return -2504;
+              21:      return 1755;
+              22:      return -1285;
+              23:      return 959;
+              24:      return -721;
+              25:      return 540;
+              26:      return -399;
+              27:      return 292;
+              28:      return -208;
+              29:      return 145;
+              30:      return -97;
+              31:      return 62;
+              32:      return -37;
+              33:      return 22;
+              34:      return -10;
               default: return 0;
             endcase
           end
@@ -367,93 +396,103 @@ package skw_filter_pkg;
         case (n)
           10: begin
             case (k)
-              0:       return 3;
+              0:       return 2;
               1:       return -5;
               2:       return 8;
               3:       return -12;
               4:       return 17;
-              5:       return -24;
-              6:       return 37;
-              7:       return -60;
-              8:       return 126;
-              9:       return 0;
-              10:      return -126;
-              11:      return 60;
-              12:      return -37;
-              13:      return 24;
-              14:      return -17;
-              15:      return 12;
-              16:      return -8;
-              17:      return 5;
-              18:      return -3;
+              5:       return -25;
+              6:       return 36;
+              7:       return -51;
+              8:       return 75;
+              9:       return -121;
+              10:      return 252;
+              11:      return 0;
+              12:      return -252;
+              13:      return 121;
+              14:      return -75;
+              15:      return 51;
+              16:      return -36;
+              17:      return 25;
+              18:      return -17;
+              19:      return 12;
+              20:      return -8;
+              21:      return 5;
+              22:      return -2;
               default: return 0;
             endcase
           end
           12: begin
             case (k)
-              0:       return -4;
-              1:       return 7;
-              2:       return -12;
-              3:       return 17;
-              4:       return -26;
-              5:       return 38;
-              6:       return -52;
-              7:       return 74;
-              8:       return -104;
-              9:       return 152;
-              10:      return -243;
-              11:      return 505;
-              12:      return 0;
-              13:      return -505;
-              14:      return 243;
-              15:      return -152;
-              16:      return 104;
-              17:      return -74;
-              18:      return 52;
-              19:      return -38;
-              20:      return 26;
-              21:      return -17;
-              22:      return 12;
-              23:      return -7;
-              24:      return 4;
+              0:       return -2;
+              1:       return 3;
+              2:       return -6;
+              3:       return 9;
+              4:       return -14;
+              5:       return 21;
+              6:       return -29;
+              7:       return 40;
+              8:       return -56;
+              9:       return 76;
+              10:      return -106;
+              11:      return 154;
+              12:      return -245;
+              13:      return 506;
+              14:      return 0;
+              15:      return -506;
+              16:      return 245;
+              17:      return -154;
+              18:      return 106;
+              19:      return -76;
+              20:      return 56;
+              21:      return -40;
+              22:      return 29;
+              23:      return -21;
+              24:      return 14;
+              25:      return -9;
+              26:      return 6;
+              27:      return -3;
+              28:      return 2;
               default: return 0;
             endcase
           end
           14: begin
             case (k)
-              0:       return -3;
-              1:       return 6;
-              2:       return -12;
-              3:       return 20;
-              4:       return -31;
-              5:       return 46;
-              6:       return -66;
-              7:       return 93;
-              8:       return -128;
-              9:       return 173;
-              10:      return -233;
-              11:      return 315;
-              12:      return -434;
-              13:      return 622;
-              14:      return -983;
-              15:      return 2027;
-              16:      return 0;
-              17:      return -2027;
-              18:      return 983;
-              19:      return -622;
-              20:      return 434;
-              21:      return -315;
-              22:      return 233;
-              23:      return -173;
-              24:      return 128;
-              25:      return -93;
-              26:      return 66;
-              27:      return -46;
-              28:      return 31;
-              29:      return -20;
-              30:      return 12;
-              31:      return -6;
-              32:      return 3;
+              0:       return 5;
+              1:       return -10;
+              2:       return 19;
+              3:       return -29;
+              4:       return 48;
+              5:       return -72;
+              6:       return 103;
+              7:       return -145;
+              8:       return 199;
+              9:       return -268;
+              10:      return 359;
+              11:      return -479;
+              12:      return 641;
+              13:      return -877;
+              14:      return 1252;
+              15:      return -1970;
+              16:      return 4057;
+              17:      return 0;
+              18:      return -4057;
+              19:      return 1970;
+              20:      return -1252;
+              21:      return 877;
+              22:      return -641;
+              23:      return 479;
+              24:      return -359;
+              25:      return 268;
+              26:      return -199;
+              27:      return 145;
+              28:      return -103;
+              29:      return 72;
+              30:      return -48;
+              31:      return 29;
+              32:      return -19;
+              33:      return 10;
+              34:      return -5;
               default: return 0;
             endcase
           end
@@ -464,93 +503,101 @@ package skw_filter_pkg;
         case (n)
           10: begin
             case (k)
-              0:       return 2;
-              1:       return -3;
-              2:       return 4;
-              3:       return -6;
-              4:       return 9;
-              5:       return -12;
-              6:       return 19;
-              7:       return -30;
-              8:       return 63;
-              9:       return 0;
-              10:      return -63;
-              11:      return 30;
-              12:      return -19;
-              13:      return 12;
-              14:      return -9;
-              15:      return 6;
-              16:      return -4;
-              17:      return 3;
-              18:      return -2;
+              0:       return -4;
+              1:       return 7;
+              2:       return -11;
+              3:       return 17;
+              4:       return -24;
+              5:       return 34;
+              6:       return -51;
+              7:       return 74;
+              8:       return -121;
+              9:       return 252;
+              10:      return 0;
+              11:      return -252;
+              12:      return 121;
+              13:      return -74;
+              14:      return 51;
+              15:      return -34;
+              16:      return 24;
+              17:      return -17;
+              18:      return 11;
+              19:      return -7;
+              20:      return 4;
               default: return 0;
             endcase
           end
           12: begin
             case (k)
-              0:       return -4;
-              1:       return 7;
-              2:       return -11;
-              3:       return 18;
-              4:       return -26;
-              5:       return 37;
-              6:       return -52;
-              7:       return 74;
-              8:       return -104;
-              9:       return 152;
-              10:      return -243;
-              11:      return 505;
-              12:      return 0;
-              13:      return -505;
-              14:      return 243;
-              15:      return -152;
-              16:      return 104;
-              17:      return -74;
-              18:      return 52;
-              19:      return -37;
-              20:      return 26;
-              21:      return -18;
-              22:      return 11;
-              23:      return -7;
-              24:      return 4;
+              0:       return -2;
+              1:       return 3;
+              2:       return -5;
+              3:       return 9;
+              4:       return -14;
+              5:       return 20;
+              6:       return -29;
+              7:       return 40;
+              8:       return -55;
+              9:       return 76;
+              10:      return -106;
+              11:      return 154;
+              12:      return -244;
+              13:      return 506;
+              14:      return 0;
+              15:      return -506;
+              16:      return 244;
+              17:      return -154;
+              18:      return 106;
+              19:      return -76;
+              20:      return 55;
+              21:      return -40;
+              22:      return 29;
+              23:      return -20;
+              24:      return 14;
+              25:      return -9;
+              26:      return 5;
+              27:      return -3;
+              28:      return 2;
               default: return 0;
             endcase
           end
           14: begin
             case (k)
-              0:       return -2;
-              1:       return 6;
-              2:       return -11;
-              3:       return 19;
-              4:       return -30;
-              5:       return 45;
-              6:       return -65;
-              7:       return 91;
-              8:       return -126;
-              9:       return 172;
-              10:      return -232;
-              11:      return 314;
-              12:      return -432;
-              13:      return 621;
-              14:      return -982;
-              15:      return 2027;
-              16:      return 0;
-              17:      return -2027;
-              18:      return 982;
-              19:      return -621;
-              20:      return 432;
-              21:      return -314;
-              22:      return 232;
-              23:      return -172;
-              24:      return 126;
-              25:      return -91;
-              26:      return 65;
-              27:      return -45;
-              28:      return 30;
-              29:      return -19;
-              30:      return 11;
-              31:      return -6;
-              32:      return 2;
+              0:       return 4;
+              1:       return -10;
+              2:       return 18;
+              3:       return -30;
+              4:       return 47;
+              5:       return -71;
+              6:       return 102;
+              7:       return -144;
+              8:       return 197;
+              9:       return -268;
+              10:      return 358;
+              11:      return -478;
+              12:      return 640;
+              13:      return -876;
+              14:      return 1251;
+              15:      return -1970;
+              16:      return 4057;
+              17:      return 0;
+              18:      return -4057;
+              19:      return 1970;
+              20:      return -1251;
+              21:      return 876;
+              22:      return -640;
+              23:      return 478;
+              24:      return -358;
+              25:      return 268;
+              26:      return -197;
+              27:      return 144;
+              28:      return -102;
+              29:      return 71;
+              30:      return -47;
+              31:      return 30;
+              32:      return -18;
+              33:      return 10;
+              34:      return -4;
               default: return 0;
             endcase
           end
@@ -565,7 +612,7 @@ package skw_filter_pkg;
   // Second-derivative filters
   // ==========================================================================
 
-  localparam int H2_TAPS_MAX = 7;
+  localparam int H2_TAPS_MAX = 9;
 
   function automatic int h2_taps(input int m, input int n);
     case (m)
@@ -573,83 +620,7 @@ package skw_filter_pkg;
         case (n)
           10:      return 3;
           12:      return 5;
-          14:      return 7;
-          default: return 0;
-        endcase
-      end
-      4: begin
-        case (n)
-          10:      return 3;
-          12:      return 5;
-          14:      return 7;
-          default: return 0;
-        endcase
-      end
-      8: begin
-        case (n)
-          10:      return 3;
-          12:      return 5;
-          14:      return 7;
-          default: return 0;
-        endcase
-      end
-      16: begin
-        case (n)
-          10:      return 3;
-          12:      return 5;
-          14:      return 7;
-          default: return 0;
-        endcase
-      end
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int h2_frac(input int m, input int n);
-    case (m)
-      2: begin
-        case (n)
-          10:      return 0;
-          12:      return 1;
-          14:      return 4;
-          default: return 0;
-        endcase
-      end
-      4: begin
-        case (n)
-          10:      return 0;
-          12:      return 4;
-          14:      return 6;
-          default: return 0;
-        endcase
-      end
-      8: begin
-        case (n)
-          10:      return 1;
-          12:      return 1;
-          14:      return 7;
-          default: return 0;
-        endcase
-      end
-      16: begin
-        case (n)
-          10:      return 1;
-          12:      return 1;
-          14:      return 5;
-          default: return 0;
-        endcase
-      end
-      default: return 0;
-    endcase
-  endfunction
-
-  function automatic int h2_width(input int m, input int n);
-    case (m)
-      2: begin
-        case (n)
-          10:      return 3;
-          12:      return 4;
-          14:      return 7;
+          14:      return 9;
           default: return 0;
         endcase
       end
@@ -663,16 +634,92 @@ package skw_filter_pkg;
       end
       8: begin
         case (n)
-          10:      return 4;
-          12:      return 4;
-          14:      return 10;
+          10:      return 3;
+          12:      return 7;
+          14:      return 9;
           default: return 0;
         endcase
       end
       16: begin
         case (n)
-          10:      return 4;
+          10:      return 3;
+          12:      return 5;
+          14:      return 9;
+          default: return 0;
+        endcase
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int h2_frac(input int m, input int n);
+    case (m)
+      2: begin
+        case (n)
+          10:      return 0;
           12:      return 4;
+          14:      return 5;
+          default: return 0;
+        endcase
+      end
+      4: begin
+        case (n)
+          10:      return 2;
+          12:      return 3;
+          14:      return 5;
+          default: return 0;
+        endcase
+      end
+      8: begin
+        case (n)
+          10:      return 2;
+          12:      return 3;
+          14:      return 5;
+          default: return 0;
+        endcase
+      end
+      16: begin
+        case (n)
+          10:      return 2;
+          12:      return 4;
+          14:      return 5;
+          default: return 0;
+        endcase
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int h2_width(input int m, input int n);
+    case (m)
+      2: begin
+        case (n)
+          10:      return 3;
+          12:      return 7;
+          14:      return 8;
+          default: return 0;
+        endcase
+      end
+      4: begin
+        case (n)
+          10:      return 5;
+          12:      return 6;
+          14:      return 8;
+          default: return 0;
+        endcase
+      end
+      8: begin
+        case (n)
+          10:      return 5;
+          12:      return 6;
+          14:      return 8;
+          default: return 0;
+        endcase
+      end
+      16: begin
+        case (n)
+          10:      return 5;
+          12:      return 7;
           14:      return 8;
           default: return 0;
         endcase
@@ -695,23 +742,25 @@ package skw_filter_pkg;
           end
           12: begin
             case (k)
-              0:       return -1;
-              1:       return 4;
-              2:       return -6;
-              3:       return 4;
-              4:       return -1;
+              0:       return -6;
+              1:       return 31;
+              2:       return -50;
+              3:       return 31;
+              4:       return -6;
               default: return 0;
             endcase
           end
           14: begin
             case (k)
-              0:       return 3;
-              1:       return -7;
-              2:       return 30;
-              3:       return -52;
-              4:       return 30;
-              5:       return -7;
-              6:       return 3;
+              0:       return -2;
+              1:       return 5;
+              2:       return -14;
+              3:       return 62;
+              4:       return -102;
+              5:       return 62;
+              6:       return -14;
+              7:       return 5;
+              8:       return -2;
               default: return 0;
             endcase
           end
@@ -722,31 +771,35 @@ package skw_filter_pkg;
         case (n)
           10: begin
             case (k)
-              0:       return 2;
-              1:       return -4;
-              2:       return 2;
+              0:       return 7;
+              1:       return -14;
+              2:       return 7;
               default: return 0;
             endcase
           end
           12: begin
             case (k)
-              0:       return -7;
-              1:       return 32;
-              2:       return -50;
-              3:       return 32;
-              4:       return -7;
+              0:       return 1;
+              1:       return -3;
+              2:       return 15;
+              3:       return -26;
+              4:       return 15;
+              5:       return -3;
+              6:       return 1;
               default: return 0;
             endcase
           end
           14: begin
             case (k)
-              0:       return 12;
-              1:       return -28;
-              2:       return 119;
-              3:       return -206;
-              4:       return 119;
-              5:       return -28;
-              6:       return 12;
+              0:       return -2;
+              1:       return 5;
+              2:       return -14;
+              3:       return 62;
+              4:       return -102;
+              5:       return 62;
+              6:       return -14;
+              7:       return 5;
+              8:       return -2;
               default: return 0;
             endcase
           end
@@ -757,31 +810,35 @@ package skw_filter_pkg;
         case (n)
           10: begin
             case (k)
-              0:       return 3;
-              1:       return -6;
-              2:       return 3;
+              0:       return 7;
+              1:       return -14;
+              2:       return 7;
               default: return 0;
             endcase
           end
           12: begin
             case (k)
-              0:       return -1;
-              1:       return 4;
-              2:       return -6;
-              3:       return 4;
-              4:       return -1;
+              0:       return 1;
+              1:       return -3;
+              2:       return 15;
+              3:       return -26;
+              4:       return 15;
+              5:       return -3;
+              6:       return 1;
               default: return 0;
             endcase
           end
           14: begin
             case (k)
-              0:       return 24;
-              1:       return -61;
-              2:       return 242;
-              3:       return -410;
-              4:       return 242;
-              5:       return -61;
-              6:       return 24;
+              0:       return -2;
+              1:       return 5;
+              2:       return -14;
+              3:       return 62;
+              4:       return -102;
+              5:       return 62;
+              6:       return -14;
+              7:       return 5;
+              8:       return -2;
               default: return 0;
             endcase
           end
@@ -792,31 +849,33 @@ package skw_filter_pkg;
         case (n)
           10: begin
             case (k)
-              0:       return 3;
-              1:       return -6;
-              2:       return 3;
+              0:       return 7;
+              1:       return -14;
+              2:       return 7;
               default: return 0;
             endcase
           end
           12: begin
             case (k)
-              0:       return -1;
-              1:       return 4;
-              2:       return -6;
-              3:       return 4;
-              4:       return -1;
+              0:       return -6;
+              1:       return 31;
+              2:       return -50;
+              3:       return 31;
+              4:       return -6;
               default: return 0;
             endcase
           end
           14: begin
             case (k)
-              0:       return 5;
-              1:       return -14;
-              2:       return 61;
-              3:       return -104;
-              4:       return 61;
-              5:       return -14;
-              6:       return 5;
+              0:       return -2;
+              1:       return 5;
+              2:       return -14;
+              3:       return 62;
+              4:       return -102;
+              5:       return 62;
+              6:       return -14;
+              7:       return 5;
+              8:       return -2;
               default: return 0;
             endcase
           end

@@ -7,14 +7,16 @@ import argparse
 import subprocess
 import sys
 import time
+from multiprocessing import get_context
 from pathlib import Path
 
 import numpy as np
 from scipy.optimize import Bounds, LinearConstraint, milp
 
 sys.dont_write_bytecode = True
-from filter_bounds import (BETA, CONFIGURATIONS, check_grid, coarse_design_bound, first_bound, kappa,
-                          second_bound)
+from filter_bounds import (BETA, COARSE_SHARE, CONFIGURATIONS, FIRST_SHARE, SECOND_SHARE, check_grid,
+                           coarse_design_bound, combined_figure, first_bound, first_design_bound, kappa,
+                           second_design_bound)
 
 # Design DFT size 800 puts the last point, ceil(beta F / 2), exactly on beta pi (the ceiling is guarded
 # against rounding). A power of two puts it just past the band, and h1 then spends a bit on it.
@@ -23,21 +25,22 @@ FIRST_TAP_LIMIT = 45
 SECOND_TAP_LIMIT = 15
 SECOND_WIDTH_LIMIT = 16
 
-# h1 widths stop at 12 bits. At N = 14 a 31-tap h1 would need 13 to 16 bits with its error at the bound
-# across the band, which pushes h2 to 9 to 11 taps and the solver past its time limit.
-FIRST_WIDTH_LIMIT = 12
+FIRST_WIDTH_LIMIT = 16
 TIME_LIMIT = 30.0
 
 # Bounds are tightened by this fraction so that the solver's feasibility tolerance cannot reach them
 MARGIN = 1e-6
 CUT_ROUNDS = 20
-COARSE_TAP_LIMIT = 25
-COARSE_WIDTH_LIMIT = 10
+
+# Continuous designs at these fractions of the bound are rounded to find a width that surely works
+SLACKS = (0.5, 0.7, 0.85)
+WIDTHS_BELOW = 2
+COARSE_TAP_LIMIT = 33
+COARSE_WIDTH_LIMIT = 14
 
 DESIGN_GRID = 2.0 * np.pi * np.arange(int(np.ceil(BETA * DFT_SIZE / 2 - 1e-9)) + 1) / DFT_SIZE
 CHECK_GRID = check_grid()
 OUTPUT = Path(__file__).resolve().parents[1] / "rtl" / "skw_filter_pkg.sv"
-FINE_MARKER = "  // " + "=" * 74 + "\n  // First-derivative filters"
 
 
 # ============================================================================
@@ -132,6 +135,31 @@ def design_with_cuts(taps, order, width, frac, design_bound, check_bound, notes,
     return None
 
 
+def symmetric(coefficients, order):
+    # Mirror the first half and fix the centre tap: zero for odd order, a zero sum for even order
+    taps = len(coefficients)
+    half = coefficients[: taps // 2]
+    centre = 0 if order % 2 else -2 * int(half.sum())
+    return np.r_[half, centre, -half[::-1] if order % 2 else half[::-1]].astype(int)
+
+
+def rounded_width(taps, order, design_bound, check_bound, width_limit):
+    # Width at which the rounded taps of a continuous design with some slack already meet the bound. The MILP
+    # searches only up to a few widths below it, because it cannot prove the narrower ones infeasible in time.
+    for slack in SLACKS:
+        relaxed = solve(taps, order, 0, (-np.inf, np.inf), np.asarray(design_bound) * slack, integral=False)
+        if relaxed.x is None:
+            continue
+        for frac in range(width_limit):
+            coefficients = symmetric(np.round(relaxed.x[:taps] * 2.0**frac).astype(int), order)
+            width = int(np.max(np.abs(coefficients))).bit_length() + 1
+            if width > width_limit:
+                break
+            if (magnitude_error(coefficients, frac, order, CHECK_GRID) <= check_bound).all():
+                return width
+    return None
+
+
 def search(order, tap_limit, width_limit, design_bound, check_bound, notes):
     # Smallest length, then smallest width, then the fraction width with the least error sum.
     # Feasibility is settled with a zero objective first, because proving the error sum optimal is slow.
@@ -140,11 +168,14 @@ def search(order, tap_limit, width_limit, design_bound, check_bound, notes):
         if relaxed.x is None:
             continue
         peak = np.max(np.abs(relaxed.x[:taps]))
+        rounded = rounded_width(taps, order, design_bound, check_bound, width_limit)
+        if rounded is None:
+            continue
 
-        for width in range(2, width_limit + 1):
+        for width in range(max(2, rounded - WIDTHS_BELOW), rounded + 1):
             fit = int(np.floor(np.log2((2 ** (width - 1) - 1) / peak)))
             best = None
-            for frac in (f for f in (fit + 1, fit, fit - 1) if f >= 0):
+            for frac in (f for f in (fit, fit - 1) if f >= 0):
                 feasible = design_with_cuts(taps, order, width, frac, design_bound, check_bound, notes,
                                             optimize=False)
                 if feasible is None:
@@ -168,24 +199,21 @@ def search(order, tap_limit, width_limit, design_bound, check_bound, notes):
 def design_configuration(m, n, kappa_m):
     notes = []
     start = time.time()
-    xi_1 = first_bound(m, n)
-    first = search(1, FIRST_TAP_LIMIT, FIRST_WIDTH_LIMIT, xi_1, xi_1, notes)
+    bound = first_design_bound(m, n)
+    first = search(1, FIRST_TAP_LIMIT, FIRST_WIDTH_LIMIT, bound, bound, notes)
     if first is None:
         return {"m": m, "n": n, "first": None, "second": None, "notes": notes}
 
     taps, _, frac, _, coefficients = first
-    design_bound = second_bound(m, n, magnitude_error(coefficients, frac, 1, DESIGN_GRID), kappa_m)
-    check_bound = second_bound(m, n, magnitude_error(coefficients, frac, 1, CHECK_GRID), kappa_m)
+    design_bound = second_design_bound(m, n, magnitude_error(coefficients, frac, 1, DESIGN_GRID), kappa_m)
+    check_bound = second_design_bound(m, n, magnitude_error(coefficients, frac, 1, CHECK_GRID), kappa_m)
     second = search(2, SECOND_TAP_LIMIT, SECOND_WIDTH_LIMIT, design_bound, check_bound, notes)
     return {"m": m, "n": n, "first": first, "second": second, "notes": notes, "seconds": time.time() - start,
-            "xi_1": xi_1}
+            "xi_1": first_bound(m, n), "first_limit": bound}
 
 
-def design_coarse():
-    notes = []
-    bound = coarse_design_bound()
-    coarse = search(1, COARSE_TAP_LIMIT, COARSE_WIDTH_LIMIT, bound, bound, notes)
-    return coarse, bound, notes
+def design_job(arguments):
+    return design_configuration(*arguments)
 
 
 # ============================================================================
@@ -213,8 +241,8 @@ def configuration_function(name, arguments, leaf, indent=4):
             + ["  endfunction", ""])
 
 
-def package_text(coarse, coarse_bound, designs, kept_fine=None):
-    by_key = {(d["m"], d["n"]): d for d in designs or ()}
+def package_text(coarse, coarse_bound, designs):
+    by_key = {(d["m"], d["n"]): d for d in designs}
     stated_bound = np.floor(coarse_bound * 1e4) / 1e4
     lines = [
         "// " + "=" * 76,
@@ -229,8 +257,9 @@ def package_text(coarse, coarse_bound, designs, kept_fine=None):
         "  // Estimation and Correction Technique for Time-Interleaved ADCs\" at sigma_tau = 0.01 Ts,",
         "  // eta = 0.98 and beta = 0.88, for every supported pair of m sub-ADCs and n bits",
         "",
-        f"  // The coarse filter meets |nu_c(w)| <= {stated_bound:.4f} up to beta pi, the least over those pairs of",
-        "  // sqrt(3/2) 2^n xi_1^2 / pi, which holds the distortion of its equation (50) below the quantization noise",
+        "  // One noise budget holds the coarse residual of its equation (50), both fine errors and the datapath",
+        f"  // rounding under the quantization noise of the 98th-percentile part. Of that noise h1 takes {FIRST_SHARE:.2f},",
+        f"  // h2 {SECOND_SHARE:.2f} and the coarse filter at most {COARSE_SHARE:.2f}, which gives |nu_c(w)| <= {stated_bound:.4f}",
         "",
         "  // The constants are read by the correction units, so lint of the package alone sees them unused",
         "  // verilator lint_off UNUSEDPARAM",
@@ -247,8 +276,6 @@ def package_text(coarse, coarse_bound, designs, kept_fine=None):
     ]
     lines += case_block("k", list(enumerate(coarse[4].tolist())), 4)
     lines += ["  endfunction", ""]
-    if kept_fine is not None:
-        return "\n".join(lines) + "\n" + kept_fine
 
     for order, key in ((1, "first"), (2, "second")):
         title = "First" if order == 1 else "Second"
@@ -285,50 +312,49 @@ def formatted(text):
 def main():
     parser = argparse.ArgumentParser(description="Design the correction filters and write their package.")
     parser.add_argument("--output", type=Path, default=OUTPUT)
-    parser.add_argument("--keep-fine", action="store_true",
-                        help="design the coarse filter only and keep the fine filters of the package in --output")
+    parser.add_argument("--jobs", type=int, default=1, help="configurations designed at once, one process each")
     arguments = parser.parse_args()
     start = time.time()
 
-    coarse, coarse_bound, coarse_notes = design_coarse()
+    coarse_bound = coarse_design_bound()
+    coarse_notes = []
+    coarse = search(1, COARSE_TAP_LIMIT, COARSE_WIDTH_LIMIT, coarse_bound, coarse_bound, coarse_notes)
     for note in coarse_notes:
         print(f"WARNING hc {note}", file=sys.stderr)
     if coarse is None:
         sys.exit(f"FAILED: no coarse filter meets {coarse_bound:.5f}")
     error = magnitude_error(coarse[4], coarse[2], 1, CHECK_GRID).max()
     print(f"hc L={coarse[0]} W={coarse[1]} b={coarse[2]} worst error {error:.5f} bound {coarse_bound:.5f} "
-          f"taps {coarse[4].tolist()}", flush=True)
-
-    # The fine filters take minutes and meet solver time limits at N = 14, where a loaded machine can give other taps
-    if arguments.keep_fine:
-        existing = arguments.output.read_text()
-        if FINE_MARKER not in existing:
-            sys.exit(f"FAILED: no fine filters in {arguments.output}, package not written")
-        kept = existing[existing.index(FINE_MARKER):]
-        arguments.output.write_text(formatted(package_text(coarse, coarse_bound, None, kept)))
-        print(f"wrote {arguments.output} with its fine filters kept in {time.time() - start:.1f} s")
-        return
+          f"taps {coarse[4].tolist()} after {time.time() - start:.1f} s", flush=True)
 
     kappas = {m: kappa(m) for m in sorted({m for m, _ in CONFIGURATIONS})}
-    designs = []
-    for m, n in CONFIGURATIONS:
-        designs.append(design_configuration(m, n, kappas[m]))
-        print(f"M={m} N={n} done after {time.time() - start:.1f} s", flush=True)
+    jobs = [(m, n, kappas[m]) for m, n in CONFIGURATIONS]
+    # Workers are spawned, because HiGHS threads of the parent do not survive a fork
+    with get_context("spawn").Pool(max(1, arguments.jobs)) as pool:
+        designs = []
+        for design in pool.imap(design_job, jobs):
+            designs.append(design)
+            print(f"M={design['m']} N={design['n']} done after {time.time() - start:.1f} s", flush=True)
 
     failed = False
     columns = " ".join(f"{c:>3}" for c in ("L1", "W1", "b1", "L2", "W2", "b2"))
-    print(f"{'M':>3} {'N':>3} {'kappa':>8} {'xi_1':>8} {columns} {'s':>6}")
+    print(f"{'M':>3} {'N':>3} {'kappa':>8} {'xi_1':>8} {'h1 limit':>8} {columns} {'total':>6} {'s':>6}")
     for design in designs:
+        m, n = design["m"], design["n"]
         for note in design["notes"]:
-            print(f"WARNING M={design['m']} N={design['n']} {note}", file=sys.stderr)
+            print(f"WARNING M={m} N={n} {note}", file=sys.stderr)
         if design["first"] is None or design["second"] is None:
-            print(f"FAILED: no filter for M={design['m']} N={design['n']}", file=sys.stderr)
+            print(f"FAILED: no filter for M={m} N={n}", file=sys.stderr)
             failed = True
             continue
         first, second = design["first"], design["second"]
-        print(f"{design['m']:>3} {design['n']:>3} {kappas[design['m']]:>8.3f} {design['xi_1']:>8.5f} "
+        total = combined_figure(m, n, (coarse[4], coarse[2]), (first[4], first[2]), (second[4], second[2]))["total"]
+        if total.max() > 1.0:
+            print(f"FAILED: M={m} N={n} reaches {total.max():.3f} of the quantization noise", file=sys.stderr)
+            failed = True
+        print(f"{m:>3} {n:>3} {kappas[m]:>8.3f} {design['xi_1']:>8.5f} {design['first_limit']:>8.5f} "
               f"{first[0]:>3} {first[1]:>3} {first[2]:>3} {second[0]:>3} {second[1]:>3} {second[2]:>3} "
-              f"{design['seconds']:>6.1f}")
+              f"{total.max():>6.3f} {design['seconds']:>6.1f}")
     if failed:
         sys.exit("FAILED: package not written")
 
