@@ -13,10 +13,11 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "scripts"))
 sys.dont_write_bytecode = True
 
-from filter_bounds import CONFIGURATIONS, check_grid, coarse_bound, first_bound, kappa, second_bound
+from filter_bounds import (CONFIGURATIONS, budget_grid, check_grid, coarse_design_bound, combined_figure, first_bound,
+                           kappa, second_bound)
 
 PACKAGE = ROOT / "rtl" / "skw_filter_pkg.sv"
-CHECK_COUNT = 2 + 2 * len(CONFIGURATIONS)
+CHECK_COUNT = 2 + 3 * len(CONFIGURATIONS)
 
 
 # ============================================================================
@@ -177,12 +178,11 @@ def check_coarse(parameters, call, grid):
     if not fits(coefficients, width):
         faults.append(f"taps exceed {width} bits")
     error = magnitude_error(coefficients, frac, 1, grid)
-    ratios = {(m, n): worst_ratio(error, coarse_bound(m, n)) for m, n in CONFIGURATIONS}
-    tightest = max(ratios, key=ratios.get)
-    if not ratios[tightest] <= 1.0:
+    bound = coarse_design_bound()
+    ratio = worst_ratio(error, bound)
+    if not ratio <= 1.0:
         faults.append("magnitude error above bound")
-    return faults, (f"L={taps} W={width} b={frac} worst error {error.max():.4f}, worst error/bound "
-                    f"{ratios[tightest]:.4f} at M={tightest[0]} N={tightest[1]}")
+    return faults, f"L={taps} W={width} b={frac} worst error {error.max():.4f}, bound {bound:.4f}, ratio {ratio:.4f}"
 
 
 def check_first(call, m, n, grid):
@@ -197,7 +197,7 @@ def check_first(call, m, n, grid):
     ratio = worst_ratio(error, first_bound(m, n))
     if not ratio <= 1.0:
         faults.append("magnitude error above bound")
-    return faults, f"L={taps} W={width} b={frac} worst error/bound {ratio:.4f}", error
+    return faults, f"L={taps} W={width} b={frac} worst error/bound {ratio:.4f}", error, (coefficients, frac)
 
 
 def check_second(call, m, n, grid, first_error, kappa_m):
@@ -211,7 +211,18 @@ def check_second(call, m, n, grid, first_error, kappa_m):
     ratio = worst_ratio(error, second_bound(m, n, first_error, kappa_m))
     if not ratio <= 1.0:
         faults.append("magnitude error above bound")
-    return faults, f"L={taps} W={width} b={frac} worst error/bound {ratio:.4f}"
+    return faults, f"L={taps} W={width} b={frac} worst error/bound {ratio:.4f}", (coefficients, frac)
+
+
+def check_combined(parameters, call, m, n, first, second):
+    # Coarse residual, both fine errors and the datapath rounding of the 98th-percentile part at each tone
+    coarse = ([call("hc_coef", k) for k in range(parameters["HC_TAPS"])], parameters["HC_FRAC"])
+    figure = combined_figure(m, n, coarse, first, second)
+    worst = int(np.argmax(figure["total"]))
+    faults = [] if figure["total"][worst] <= 1.0 else ["above the quantization noise"]
+    shares = ", ".join(f"{name} {figure[name].max():.3f}" for name in ("coarse", "first", "second", "rounding"))
+    return faults, (f"worst {figure['total'][worst]:.3f} of the quantization noise at {budget_grid()[worst] / np.pi:.3f} "
+                    f"pi, terms up to {shares}")
 
 
 def report(label, outcome):
@@ -258,7 +269,12 @@ def main():
             continue
         if m not in kappas:
             kappas[m] = kappa(m)
-        run(f"{label} h2", check_second, call, m, n, grid, first[2], kappas[m])
+        second = run(f"{label} h2", check_second, call, m, n, grid, first[2], kappas[m])
+        if second is None:
+            print(f"{label + ' all':<16} cannot be checked without h2 FAIL")
+            failed += 1
+            continue
+        run(f"{label} all", check_combined, parameters, call, m, n, first[3], second[2])
 
     print(f"filters: {passed} passed, {failed} failed")
     return 0 if failed == 0 and passed == CHECK_COUNT else 1

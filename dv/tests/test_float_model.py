@@ -23,6 +23,7 @@ RECORD = 1 << 15
 TARGET_SNDR = 64.5
 SINE_SETTLE = 40
 NOISE_SETTLE = 400
+PACKAGE_SEEDS = range(1, 11)
 results = []
 
 
@@ -143,13 +144,13 @@ def test_skew_degradation():
               f"largest {m - 1} bins at +-f_in + k fs/M, worst {measured['worst_skew_spur_dbc']:.1f} dBc")
 
 
-def test_genie(filters="ideal", configurations=((8, 12), (16, 12)), package=None):
+def test_genie(filters="ideal", configurations=((8, 12), (16, 12)), package=None, seed=2):
     figures = {}
     for m, n in configurations:
         freq = coherent_frequency(0.44, RECORD)
         bin_index = float(freq) * RECORD
-        array = SubAdcArray(m, n, seed=2)
-        clean = SubAdcArray(m, n, seed=2, skew_sigma=0, offset_sigma=0, gain_sigma=0)
+        array = SubAdcArray(m, n, seed=seed)
+        clean = SubAdcArray(m, n, seed=seed, skew_sigma=0, offset_sigma=0, gain_sigma=0)
         chosen = fm.filters_for(m, n, filters, package)
         pad = 16
         x, tags = record(m, n, freq, array, RECORD // m + 2 * pad)
@@ -164,7 +165,8 @@ def test_genie(filters="ideal", configurations=((8, 12), (16, 12)), package=None
         ok = after["sndr_db"] >= floor and after["sndr_db"] >= reference - 1.5
         if filters == "ideal":
             ok = ok and after["worst_skew_spur_dbc"] < -80
-        check(f"genie_{filters} M={m} N={n}", ok,
+        label = f"genie_{filters} M={m} N={n}" + ("" if seed == 2 and filters == "ideal" else f" seed={seed}")
+        check(label, ok,
               f"SNDR {before['sndr_db']:.2f} -> {after['sndr_db']:.2f} dB (mismatch-free {reference:.2f} dB), "
               f"worst skew spur {before['worst_skew_spur_dbc']:.1f} -> {after['worst_skew_spur_dbc']:.1f} dBc")
     return figures
@@ -182,10 +184,14 @@ def test_package(package):
             error = fm.magnitude_error(filters["h1"], 1, grid).max()
             check(f"package_h1 M={m} N={n}", len(filters["h1"]) % 2 == 1,
                   f"{len(filters['h1'])} taps, {filters['h1_frac']} fraction bits, error to 0.88 pi {error:.4f}")
-        ideal = test_genie("ideal", CONFIGURATIONS)
-        package_figures = test_genie("package", CONFIGURATIONS, str(path))
-        worst = min(package_figures[key] - ideal[key] for key in ideal)
-        check("package_against_ideal", worst > -1.0, f"largest SNDR loss against ideal filters {-worst:.2f} dB")
+        losses = []
+        for seed in PACKAGE_SEEDS:
+            ideal = test_genie("ideal", CONFIGURATIONS, seed=seed)
+            package_figures = test_genie("package", CONFIGURATIONS, str(path), seed=seed)
+            losses += [ideal[key] - package_figures[key] for key in ideal]
+        check("package_against_ideal", max(losses) < 1.0,
+              f"largest SNDR loss against ideal filters {max(losses):.2f} dB over seeds {PACKAGE_SEEDS[0]} to "
+              f"{PACKAGE_SEEDS[-1]}")
     except (ValueError, KeyError) as error:
         check("package_filters", False, f"package not readable: {error}")
 
