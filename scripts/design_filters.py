@@ -258,8 +258,10 @@ def package_text(coarse, coarse_bound, designs):
         "  // eta = 0.98 and beta = 0.88, for every supported pair of m sub-ADCs and n bits",
         "",
         "  // One noise budget holds the coarse residual of its equation (50), both fine errors and the datapath",
-        f"  // rounding under the quantization noise of the 98th-percentile part. Of that noise h1 takes {FIRST_SHARE:.2f},",
-        f"  // h2 {SECOND_SHARE:.2f} and the coarse filter at most {COARSE_SHARE:.2f}, which gives |nu_c(w)| <= {stated_bound:.4f}",
+        "  // rounding under the quantization noise of the 98th-percentile part. Of that noise h1 takes "
+        f"{FIRST_SHARE:.2f},",
+        f"  // h2 {SECOND_SHARE:.2f} and the coarse filter at most {COARSE_SHARE:.2f}, which gives |nu_c(w)| <= "
+        f"{stated_bound:.4f}",
         "",
         "  // The constants are read by the correction units, so lint of the package alone sees them unused",
         "  // verilator lint_off UNUSEDPARAM",

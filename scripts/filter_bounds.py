@@ -90,7 +90,8 @@ def first_design_bound(m, n):
 
 def second_design_bound(m, n, first_error, kappa_m):
     # second_bound at zero h1 error is the h2 error that alone reaches the quantization noise
-    return np.minimum(second_bound(m, n, first_error, kappa_m), np.sqrt(SECOND_SHARE) * second_bound(m, n, 0.0, kappa_m))
+    share = np.sqrt(SECOND_SHARE) * second_bound(m, n, 0.0, kappa_m)
+    return np.minimum(second_bound(m, n, first_error, kappa_m), share)
 
 
 def coarse_full_bound(m, n):

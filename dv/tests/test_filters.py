@@ -221,8 +221,8 @@ def check_combined(parameters, call, m, n, first, second):
     worst = int(np.argmax(figure["total"]))
     faults = [] if figure["total"][worst] <= 1.0 else ["above the quantization noise"]
     shares = ", ".join(f"{name} {figure[name].max():.3f}" for name in ("coarse", "first", "second", "rounding"))
-    return faults, (f"worst {figure['total'][worst]:.3f} of the quantization noise at {budget_grid()[worst] / np.pi:.3f} "
-                    f"pi, terms up to {shares}")
+    total, tone = figure["total"][worst], budget_grid()[worst] / np.pi
+    return faults, f"worst {total:.3f} of the quantization noise at {tone:.3f} pi, terms up to {shares}"
 
 
 def report(label, outcome):
