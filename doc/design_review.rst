@@ -366,9 +366,10 @@ reviewed before it was merged. The table below lists its cases.
        quantization noise while h1 uses up to 0.96 of its own bound, which gives the whole noise budget to the fine
        stage, so the total reaches about 1.15 times the quantization noise.
      - Medium
-     - None in this change. Splitting the budget needs a longer coarse filter and a tighter h1 at every N = 14
-       configuration. Listed among the known issues.
-     - Review study runs only.
+     - Fixed after the review. One noise budget is split between the coarse residual, h1, h2 and the datapath
+       rounding (Section 6.5), with a 23-tap coarse filter and longer fine filters. The combined figure is at most
+       0.39 of the quantization noise at every built configuration.
+     - ``make test``: ``py_filters``.
    * - F2
      - The bound was called the least over the supported configurations, which the specification does not define,
        and the least over the built ones is 0.0914.

@@ -274,25 +274,24 @@ With o and g the coefficients of the sample's tag::
 6.4 Coarse correction
 ---------------------
 
-The coarse differentiator hc has 17 antisymmetric taps ``hc[k]`` of 8 bits with HC_FRAC = 7 fraction bits from the
-filter package ``skw_filter_pkg``. The table below gives taps 0 to 8, and ``hc[16 - k] = -hc[k]``.
+The coarse differentiator hc has 23 antisymmetric taps ``hc[k]`` of 9 bits with HC_FRAC = 8 fraction bits from the
+filter package ``skw_filter_pkg``. The table below gives taps 0 to 11, and ``hc[22 - k] = -hc[k]``.
 
-==========  ====  ===  ===  ===  ===  ===  ===  ===  ===
-k           0     1    2    3    4    5    6    7    8
-hc[k]       -5    7    -12  16   -24  36   -60  126  0
-==========  ====  ===  ===  ===  ===  ===  ===  ===  ===
+==========  ====  ===  ===  ===  ===  ===  ===  ===  ===  ====  ===  ===
+k           0     1    2    3    4    5    6    7    8    9     10   11
+hc[k]       3     -5   8    -12  18   -25  36   -51  75   -122  252  0
+==========  ====  ===  ===  ===  ===  ===  ===  ===  ===  ====  ===  ===
 
-Tap k multiplies the sample 8 - k positions ahead, so with tau1 of the sample's tag::
+Tap k multiplies the sample 11 - k positions ahead, so with tau1 of the sample's tag::
 
-    c[n]  = sum over k of hc[k] * y[n + 8 - k]
+    c[n]  = sum over k of hc[k] * y[n + 11 - k]
     yc[n] = y[n] - round(c[n] * tau1, HC_FRAC + 18)
 
-The magnitude error ``|jw - Hc(w)|`` of its frequency response is at most 0.0725 for ``|w| <= 0.88 pi``. This is the
-least of ``sqrt(3/2) 2^N xi_1^2 / pi`` over M of 2, 4, 8 and 16 and N of 10, 12 and 14, where ``xi_1`` is the
-first-derivative bound of the skew paper's equation (31) at sigma_tau = 0.01 Ts and a yield of 0.98, and the least
-is that of (4, 14). It holds the distortion that the coarse stage alone leaves in the output (the skew paper, Appendix B) below
-the quantization noise for that yield. One filter serves every configuration. The skew paper's experiments use a
-9-tap coarse filter of 4-bit taps, whose magnitude error reaches 33% at 0.88 pi against 2.5% for this one.
+The magnitude error ``|jw - Hc(w)|`` of its frequency response is at most 0.0219 for ``|w| <= 0.88 pi``. One filter
+serves all twelve (M, N) pairs of the package (M of 2, 4, 8 and 16, N of 10, 12 and 14), and the coarse residual
+(the skew paper, Appendix B) weighs most at (2, 14), so the bound is set there by the coarse share of the noise
+budget in Section 6.5. The skew paper's experiments use a 9-tap coarse filter of 4-bit taps, whose magnitude error
+reaches 33% at 0.88 pi against 0.8% for this one.
 
 6.5 Fine correction
 -------------------
@@ -306,6 +305,31 @@ B2 fraction bits, both from ``skw_filter_pkg`` for the configuration (M, N). Wit
 
 Here y[n] and the two coefficients belong to sample n. The derivative output for the estimator is
 ``yd[n] = d1[n] >>> (B1 + 4)``, in LSB per Ts.
+
+The coarse and fine filters share one noise budget. The skews of a part are drawn from a normal distribution of
+standard deviation 0.01 Ts and referenced to their mean. To second order in the skew, a full-scale tone at w then
+leaves three filter terms in the output: the h1 error ``tau (jw - H1(w))``, the h2 error ``tau^2/2 (-w^2 - H2(w))``
+and the coarse residual ``-tau h1 * (tau (jw - Hc(w)))``, which is the skew paper's equation (50) taken through the
+actual h1. Their summed power, together with the rounding of y and of both products to 4 fraction bits and of tau1
+to 18 fraction bits, must stay below the quantization noise of the N-bit output (1/12 LSB^2) for the
+98th-percentile part at every tone up to 0.88 pi, in every (M, N) pair of the package. The table below gives the
+split. Each share is the power of that term alone for the 98th-percentile part, and the rest of the noise covers the
+correlation of the terms, whose percentiles do not add.
+
+========  ==================================  ==================================================================
+Term      Share of the quantization noise     Bound
+========  ==================================  ==================================================================
+h1        0.30                                ``sqrt(0.30) * sqrt(2M / (3 chi2(0.98, M - 1))) / (2^N sigma_tau)``
+h2        0.10                                ``sqrt(0.10)`` times the bound of equation (33) at zero h1 error
+hc        0.15 at (2, 14), less elsewhere     0.0219 (Section 6.4)
+Rounding  ``3 * 2^-8 + (2^(N-1) w)^2 2^-37``  Set by the formats of Section 6.1
+========  ==================================  ==================================================================
+
+Here ``chi2(0.98, M - 1)`` is the 0.98 quantile of a chi-squared variable of M - 1 degrees of freedom, which the sum
+of squared skews referenced to their mean follows. The skew paper's equation (30) takes (1 - 1/M) times one of M
+degrees of freedom instead, so its bound (31) lies 18% above the h1 term's full share at M = 2 and 6% at M = 4. Both
+filters also meet the skew paper's own bounds, equation (31) for h1 (0.0141 at M = 8 and N = 12) and equation (33)
+for h2.
 
 6.6 Output rounding
 -------------------
@@ -343,12 +367,12 @@ gives the latency of each built configuration.
 ========  =======
 (M, N)    Clocks
 ========  =======
-(16, 12)  20
-(8, 12)   21
-(4, 12)   23
-(2, 12)   28
-(16, 10)  19
-(16, 14)  20
+(16, 12)  21
+(8, 12)   23
+(4, 12)   27
+(2, 12)   33
+(16, 10)  21
+(16, 14)  23
 ========  =======
 
 8 Calibration windows

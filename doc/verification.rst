@@ -35,6 +35,8 @@ Part                           Contents
 ``dv/model/check_long.py``     Comparison of a loop target run with the model, its window SNDR and coefficient moves
 ``dv/model/float_model.py``    Floating-point correction, estimation and loop, FFT-based SNDR, SFDR and spur levels
 ``dv/model/loop_study.py``     Loop target runs of the floating-point model (sinusoid sweep, noise, burst, C2 sweep)
+``dv/tests/test_filters.py``   Filter package against each filter's bound and the shared noise budget of the
+                               specification, Section 6.5, at every (M, N) pair of the package
 ``dv/tb/``                     Top-level testbench with the sub-ADC array and ring divider models, APB4 driver, stream
                                sink and protocol checkers
 ``dv/checkers/``               Design checkers bound into every simulation, and the cover points of the test plan

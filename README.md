@@ -73,22 +73,44 @@ the true coefficients. Every beat of these runs is bit-exact with the transactio
 
 | (M, N) | Latency (clocks) | SNDR after host load | SNDR after 20 loop windows | True-coefficient SNDR |
 | --- | --- | --- | --- | --- |
-| (16, 12) | 20 | 65.6 dB | 63.4 dB | 65.5 dB |
-| (8, 12) | 21 | 65.8 dB | 61.3 dB | 65.7 dB |
-| (4, 12) | 23 | 65.8 dB | 65.5 dB | 65.8 dB |
-| (2, 12) | 28 | 66.0 dB | 60.8 dB | 60.8 dB |
-| (16, 10) | 19 | 53.9 dB | 53.1 dB | 53.9 dB |
-| (16, 14) | 20 | 67.0 dB | 64.4 dB | 66.9 dB |
+| (16, 12) | 21 | 66.0 dB | 63.4 dB | 65.7 dB |
+| (8, 12) | 23 | 66.1 dB | 61.3 dB | 65.8 dB |
+| (4, 12) | 27 | 65.9 dB | 65.5 dB | 65.9 dB |
+| (2, 12) | 33 | 66.1 dB | 60.8 dB | 60.8 dB |
+| (16, 10) | 21 | 54.0 dB | 52.9 dB | 53.9 dB |
+| (16, 14) | 23 | 67.0 dB | 64.6 dB | 66.9 dB |
 
-The loop targets of the requirements are measured at full length (L = 2^13, register reset values) by
-`make targets` in two parts. `make targets-rtl` runs a subset on the RTL with every beat, read and skip request
-compared bit for bit with the transaction model: two parts (skews of standard deviation 0.01 Ts, offset and gain
-errors, noise that limits the ENOB to 11 bits) with tones at 0.1467, 0.2444, 0.3422 and 0.44 fs for 100 windows,
-low-passed noise for 600 windows, the three AM carriers at M = 2, and 50 silent and 50 clipped windows. `make
-targets-model` runs the wider Monte Carlo breadth (two parts of nine tones, 800 noise windows) in the floating-point
-model of the same rules with ideal filters. Both parts were run on the RTL and models as they stand, `targets-rtl` in
-25 minutes with four jobs. The table below compares both with the targets. A mean is taken over the runs in dB, and
-the lowest run of each mean is given beside it.
+The filter package `rtl/skw_filter_pkg.sv` is written whole by `make filters`, which designs the coarse filter and
+the fine filters of all twelve (M, N) pairs with SciPy's `milp` and ran in 5 minutes 35 seconds with `JOBS=2` on a
+shared machine. One coarse filter of 23 taps of 9 bits serves every configuration. The coarse residual, both fine
+errors and the datapath rounding share one quantization-noise budget (specification, Section 6.5). The table below
+gives the fine filters of the built configurations with the figures of `make test` (`py_filters`): each filter's
+worst magnitude error to 0.88 pi against the skew paper's bound, and the worst sum of all four terms against the
+quantization noise of the 98th-percentile part over the tones up to 0.88 pi.
+
+| (M, N) | h1 taps, bits | h1 error / bound (31) | h2 taps, bits | h2 error / bound (33) | Combined / quantization noise |
+| --- | --- | --- | --- | --- | --- |
+| (16, 12) | 29, 10 | 0.54 | 5, 7 | 0.33 | 0.38 |
+| (8, 12) | 29, 10 | 0.52 | 7, 6 | 0.24 | 0.34 |
+| (4, 12) | 29, 11 | 0.50 | 7, 6 | 0.23 | 0.31 |
+| (2, 12) | 29, 11 | 0.46 | 5, 7 | 0.27 | 0.35 |
+| (16, 10) | 21, 9 | 0.54 | 3, 5 | 0.21 | 0.33 |
+| (16, 14) | 35, 13 | 0.54 | 9, 8 | 0.28 | 0.39 |
+
+With the true coefficients in the floating-point model, a -1 dBFS tone at 0.44 fs loses at most 1.28 dB of SNDR
+against the mismatch-free part after output rounding, over ten parts (seeds 1 to 10) at every built configuration,
+against the limit of 1.5 dB (`make test`, `py_float_package`).
+
+The loop targets of the requirements are measured at full length (L = 2^13, register reset values) by `make targets`
+in two parts. `make targets-rtl` runs a subset on the RTL with every beat, read and skip request compared bit for bit
+with the transaction model: two parts (skews of standard deviation 0.01 Ts, offset and gain errors, noise that limits
+the ENOB to 11 bits) with tones at 0.1467, 0.2444, 0.3422 and 0.44 fs for 100 windows, low-passed noise for 600
+windows, the three AM carriers at M = 2, and 50 silent and 50 clipped windows. `make targets-model` runs the wider
+Monte Carlo breadth (two parts of nine tones, 800 noise windows) in the floating-point model of the same rules with
+ideal filters. Both parts were run before the filter package of the shared noise budget, on the RTL and models as
+they stood then, `targets-rtl` in 25 minutes with four jobs, and have not been repeated since. The table below
+compares both with the targets. A mean is taken over the runs in dB, and the lowest run of each mean is given beside
+it.
 
 | Target | Required | RTL subset (`make targets-rtl`) | Floating-point model (`make targets-model`) |
 | --- | --- | --- | --- |
@@ -103,12 +125,14 @@ the lowest run of each mean is given beside it.
 
 At L = 2^10 `make test` checks the same input classes at every configuration: the AM carriers at M = 2 reach
 -64.3 dBc with intervention on and -10.4 dBc without (`loop_am_carriers`), and no coefficient moves over 50 silent
-and 50 clipped windows (`loop_still_long`). The pipeline latency is 19 to 28 clocks against at most 40, the same
+and 50 clipped windows (`loop_still_long`). The pipeline latency is 21 to 33 clocks against at most 40, the same
 through skips (`make test`, table above).
 
 `make coverage` merges the line and user coverage of every top-level case at every configuration and of the register
-unit test. It reports 100.0% of lines (1527 of 1527) and 100.0% of branch arms (539 of 539) of `rtl/` after the listed
-exclusions, against 90%, and all 98 cover points of the test plan hit. The method and the exclusions are in `doc/verification.rst`.
+unit test. In its last run, made before the filter package of the shared noise budget and the split adds of the
+correction filters, it reported 100.0% of lines (1527 of 1527) and 100.0% of branch arms (539 of 539) of `rtl/` after
+the listed exclusions, against 90%, and all 98 cover points of the test plan hit. The method and the exclusions are
+in `doc/verification.rst`.
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
@@ -141,9 +165,11 @@ update and the square sums of the offset and gain loops. The table below gives t
 | `skw_coef_banks` | 1,524 | 12,118 | 12,118 |
 | `skw_regfile` | 4,724 | 15,423 | 15,487 |
 
-The `make synth` figures of `skw_coarse_corr` above were taken with the 9-tap coarse differentiator. Synthesized alone
-with the commands of `make unit-cells`, the unit grows with the 17-tap one from 8,151 to 12,436 generic cells at
-(2, 12) and from 65,239 to 98,692 at (16, 12). Its layout below is on the 17-tap filter.
+None of the synthesis, layout and netlist runs of this section has been repeated with the filter package as it
+stands (the 23-tap coarse differentiator and the longer fine filters of the shared noise budget). The `make synth`
+figures of `skw_coarse_corr` above were taken with the 9-tap coarse differentiator. Synthesized alone with the
+commands of `make unit-cells`, the unit grows with the 17-tap one from 8,151 to 12,436 generic cells at (2, 12) and
+from 65,239 to 98,692 at (16, 12). Its layout below is on the 17-tap filter.
 
 Keeping the units as modules cost about 5% of cells against a flat run of the RTL before the last changes (416,290
 cells at (16, 12) and 74,351 at (2, 12), run outside `make synth`), where the worst setup slack was +325 ps and
@@ -244,11 +270,6 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   only 6 bits, such a word within 64 codes of a rail counts as clipped, and a sine with a peak of 2016 LSB gives 58 to
   230 clipped samples per window. The reset CLIP_MAX of 64 then rejects the windows of the faster skip rates, which
   HOLD_LIMIT leaves out of the check after two windows.
-- The 17-tap coarse differentiator meets its own bound, which gives the coarse stage the whole quantization-noise
-  budget that the skew paper's bounds already give the fine filters. At (16, 14) and (8, 14), on the 98th-percentile
-  part with tones at 0.84 to 0.88 pi, the coarse stage adds 0.22 to 0.34 of the quantization noise on top of h1's
-  share, so the total reaches about 1.15 times the quantization noise there (study runs of the review, not a make
-  target).
 - The capture proof runs at N = 8, because N = 12 did not converge within five minutes. The proof that the solver's
   update sums to zero is bounded (depth 16) at M = 2, because at M = 4 it had not finished after 15 minutes. At other
   sizes that property is checked by a simulation assertion only. The store proofs take the supervisor's verdict one
