@@ -247,7 +247,7 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   of the floating-point model (`dv/model/loop_study.py`, not part of `make targets`), because the segments between
   skips leave an uncancelled part of the 2-omega term that periodic skips line up. With intervention off such tones
   reach the full SNDR.
-- `loop_stationary` fails at every configuration but (2, 12). A tone that drifts by a fraction of a cycle per window
+- `loop_stationary` fails at every configuration. A tone that drifts by a fraction of a cycle per window
   keeps that fraction at all three skip periods, so the agreement check lets a biased window through, and the
   offsets and gains move by more than 1 LSB in the short run. In the floating-point C2 sweep of `make targets-model`
   (a -20 dBFS tone near k*fs/M for 50 windows after a converged sinusoid) offsets move by up to 2.7 LSB at M = 8,
