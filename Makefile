@@ -202,8 +202,8 @@ targets-float:
 # Filters
 # ============================================================================
 filters:
-	$(PYTHON) -m pip install --quiet scipy
-	$(PYTHON) scripts/design_filters.py
+	$(PYTHON) -m pip install --quiet numpy scipy
+	$(PYTHON) scripts/design_filters.py --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)
