@@ -228,7 +228,8 @@ stationary, or drifts by half a cycle per window, at one of the three periods dr
 window at another. The agreement check of Section 9.7 uses this to hold a loop whose estimate is biased by such a tone.
 A tone that drifts by a fraction of a cycle per window keeps that fraction at every period, so the check alone leaves a
 bias of the order of the tone amplitude divided by pi times the largest drift. The dither moves the skip phase from
-window to window, so the phase of that bias changes from window to window and it averages out in the loops.
+window to window, but for a tone close to k*fs/M it turns the phase of that bias by little, so such a tone can still
+move the coefficients.
 
 6 Correction arithmetic
 =======================
