@@ -27,6 +27,12 @@ OFFSET_BANK_WIDTH  = 16
 GAIN_BANK_WIDTH    = 16
 LOOPS              = ("skew", "offset", "gain")
 
+# segment taper, split guard and quality step
+TAPER_BITS         = 4
+SPLIT_FLOOR_SHIFT  = 1
+QUALITY_BIAS       = 4
+QUALITY_MAX        = 6
+
 # skip phase dither, a 16-bit Galois LFSR of x^16 + x^14 + x^13 + x^11 + 1
 DITHER_SEED        = 0xACE1
 DITHER_TAPS        = 0xB400
@@ -322,6 +328,14 @@ class LoopSettings:
     offset and gain loops gears of their own, driven the same way by the count of entries whose update keeps its
     sign from the last applied update of that loop, up to side_gear_max; jump_gear > 0 withholds the skew update of a
     jump that is not a growth window and raises the gear by that many steps.
+
+    Candidate rules for the band edge and aligned tones, off at their defaults. skip_cut > 0 weights every pair,
+    derivative product and offset and gain sample by a raised-cosine taper over the skip_cut frames at each end of
+    every segment between skips and at both window edges, with TAPER_BITS-bit weights taken per frame, so every
+    sub-ADC gets the same total weight. split_guard > 0 holds a loop whose first- and second-half estimates of each
+    segment differ by more than 2^-split_guard of its estimate and by more than twice the quarter-pattern noise
+    floor. quality_step adds to each loop's shift the log2 ratio of its half difference to its estimate plus
+    QUALITY_BIAS, within 0 to QUALITY_MAX, so an estimate made of noise moves the coefficients less.
     """
 
     log2_l:              int  = 13
@@ -366,6 +380,9 @@ class LoopSettings:
     own_gears:           bool = False
     jump_gear:           int  = 0
     side_gear_max:       int  = 10
+    skip_cut:            int  = 0
+    split_guard:         int  = 0
+    quality_step:        bool = False
 
 
 class SkipSchedule:
@@ -404,6 +421,23 @@ class SkipSchedule:
         window = np.maximum(frames - FIRST_WINDOW_FRAME, 0) // self.span
         return (frames >= FIRST_WINDOW_FRAME) & ((frames - self.window_phase(window)) % self.period(window) == 0)
 
+    def frame_marks(self, window, cut):
+        """Taper weight and segment quarter of each measured frame of a window.
+
+        A frame's distance to the nearest segment end counts from the skip slots of the window's own schedule and
+        from both window edges. Without intervention the window is one segment.
+        """
+        offset = np.arange(self.length)
+        edge = np.minimum(offset, self.length - 1 - offset)
+        if self.enabled:
+            period = int(self.period(window))
+            position = (self.window_start(window) + offset - int(self.window_phase(window))) % period
+            edge = np.minimum(edge, np.minimum(position, period - 1 - position))
+        else:
+            period, position = self.length, offset
+        weight = taper_weights(cut)[np.minimum(edge, cut)] if cut else np.ones(self.length, np.int64)
+        return weight, position * 4 // period
+
     def skips_before(self, frame):
         """Number of skip frames from frame 64 up to frame - 1."""
         if not self.enabled or frame <= FIRST_WINDOW_FRAME:
@@ -419,6 +453,26 @@ class SkipSchedule:
 # ============================================================================
 # Closed loop: estimation, agreement, supervisor and decision per window
 # ============================================================================
+
+@lru_cache(maxsize=None)
+def taper_weights(cut):
+    """Raised-cosine weights in units of 2^-TAPER_BITS for distances 0 to cut - 1, then the full weight."""
+    distance = np.arange(cut)
+    ramp = np.floor(2**TAPER_BITS * np.sin(np.pi * (distance + 0.5) / (2 * cut)) ** 2 + 0.5).astype(np.int64)
+    return np.r_[ramp, 1 << TAPER_BITS]
+
+
+def walsh_patterns(weight, quarter):
+    """Frame weights times the patterns ++++, ++--, +--+ over the quarters of a segment."""
+    half = np.where(quarter < 2, 1, -1)
+    outer = np.where((quarter == 0) | (quarter == 3), 1, -1)
+    return np.stack([weight, weight * half, weight * outer])
+
+
+def pattern_norms(vectors):
+    """L1 norm of each pattern's vector as integers."""
+    return [int(value) for value in np.sum(np.abs(vectors), axis=-1)]
+
 
 def shift_right(values, shift):
     """Arithmetic shift right of integers, a left shift for a negative amount."""
@@ -522,31 +576,76 @@ class CalibrationLoop:
         else:
             pairs = r[first:last] * r[first + 1:last + 1]
             slopes = r[first + 1:last + 1] * derivative[first:last]
-        correlations = np.bincount(pair_tags[unbroken], weights=pairs[unbroken], minlength=m)
-        slope = float(np.sum(slopes[unbroken & (pair_tags == 0)]))
 
+        # frame weights, and the half and quarter patterns when a rule reads them
+        s = self.settings
+        weight, quarter = self.schedule.frame_marks(self.window, s.skip_cut)
+        patterns = walsh_patterns(weight, quarter)
+        if not (s.split_guard or s.quality_step):
+            patterns = patterns[:1]
+        sample_weights = np.repeat(patterns, m, axis=1).astype(float)
         rounded = np.floor(y[first:last] + 0.5)
-        first_sums = np.bincount(pair_tags, weights=rounded, minlength=m)
-        second_sums = np.bincount(pair_tags, weights=rounded**2, minlength=m)
+
+        def sums(values, selected, chosen_tags):
+            return np.stack([np.round(np.bincount(chosen_tags, weights=values * pattern[selected], minlength=m))
+                             .astype(np.int64) for pattern in sample_weights])
+
+        correlations = sums(pairs[unbroken], unbroken, pair_tags[unbroken])
+        everything = np.ones(len(pair_tags), bool)
+        first_sums = sums(rounded, everything, pair_tags)
+        second_sums = sums(rounded**2, everything, pair_tags)
+        slope_pairs = unbroken & (pair_tags == 0)
+        slope = float(np.sum(slopes[slope_pairs] * sample_weights[0][slope_pairs]))
         clipped = int(np.sum(clip_marks(code[first:last], early[first:last], n, self.array.u)))
-        return {"frames": frames, "output": r[first:last], "correlations": np.round(correlations).astype(np.int64),
-                "slope": slope, "first_sums": np.round(first_sums).astype(np.int64),
-                "second_sums": np.round(second_sums).astype(np.int64), "clipped": int(clipped)}
+        return {"frames": frames, "output": r[first:last], "correlations": correlations[0], "slope": slope,
+                "first_sums": first_sums[0], "second_sums": second_sums[0], "clipped": int(clipped),
+                "patterns": {"skew": correlations, "offset": first_sums, "gain": second_sums}}
 
     # ------------------------------------------------------------------------
     # Solver and offset and gain updates
     # ------------------------------------------------------------------------
 
+    def split_norms(self, measurement):
+        """Norms of each loop's estimate over the whole window, the half difference and the quarter pattern."""
+        m, norms = self.m, {}
+        patterns = measurement.get("patterns")
+        if patterns is None or len(patterns["skew"]) < 3:
+            return None
+        norms["skew"] = pattern_norms(patterns["skew"] - np.roll(patterns["skew"], 1, axis=1))
+        for name in ("offset", "gain"):
+            norms[name] = pattern_norms(m * patterns[name] - patterns[name].sum(axis=1, keepdims=True))
+        return norms
+
+    def split_held(self, norms):
+        """Loops whose half difference exceeds 2^-split_guard of the estimate and twice the quarter pattern."""
+        s = self.settings
+        if not s.split_guard or not s.intervention or norms is None:
+            return set()
+        return {name for name, (whole, half, quarter) in norms.items()
+                if half > whole >> s.split_guard and half > quarter << SPLIT_FLOOR_SHIFT}
+
+    def quality_shifts(self, norms):
+        """Extra shift per loop from the bit lengths of its half difference and its estimate."""
+        if not self.settings.quality_step or norms is None:
+            return dict.fromkeys(LOOPS, 0)
+        return {name: min(max(half.bit_length() - whole.bit_length() + QUALITY_BIAS, 0), QUALITY_MAX)
+                for name, (whole, half, _) in norms.items()}
+
     def solve(self, measurement):
         s, m, lm = self.settings, self.m, self.lm
+        norms = self.split_norms(measurement)
+        quality = self.quality_shifts(norms)
+        weight_bits = TAPER_BITS if s.skip_cut else 0
         differences = measurement["correlations"] - np.roll(measurement["correlations"], 1)
         slope = measurement["slope"]
-        solution = {"k": None, "residue": None, "rho": None, "skew": None}
+        solution = {"k": None, "residue": None, "rho": None, "skew": None, "split_norms": norms,
+                    "quality": quality}
         if slope > 0:
             exponent = clog2(int(slope))
             base_shift = exponent + lm + 4 - 24
             rho = shift_right(differences, base_shift)
-            scaled = shift_right(differences, base_shift + min(s.skew_shift + self.gear, s.skew_shift_max))
+            step = min(s.skew_shift + self.gear + quality["skew"], s.skew_shift_max)
+            scaled = shift_right(differences, base_shift + step)
             solution.update(k=exponent, rho=rho, residue=min(int(np.sum(np.abs(rho))), RESIDUE_LIMIT),
                             skew=self.u_table @ scaled)
 
@@ -555,10 +654,11 @@ class CalibrationLoop:
         gear = self.gear if s.shared_gear else 0
         offset_gear = self.side_gears["offset"]["gear"] if s.own_gears else gear
         gain_gear = self.side_gears["gain"]["gear"] if s.own_gears else gear
-        first = shift_right(measurement["first_sums"], log2_l + lm + s.offset_shift + offset_gear - 6 - extra)
-        power = clog2(int(np.sum(measurement["second_sums"]))) - log2_l - lm
-        second = shift_right(measurement["second_sums"],
-                             log2_l + lm + s.gain_shift + gain_gear + power + 1 - 16 - extra)
+        first = shift_right(measurement["first_sums"],
+                            log2_l + lm + s.offset_shift + offset_gear - 6 - extra + weight_bits + quality["offset"])
+        power = clog2(int(np.sum(measurement["second_sums"]))) - log2_l - lm - weight_bits
+        second = shift_right(measurement["second_sums"], log2_l + lm + s.gain_shift + gain_gear + power + 1 - 16
+                             - extra + weight_bits + quality["gain"])
         solution.update(offset=m * first - first.sum(), gain=second.sum() - m * second, power=power)
         return solution
 
@@ -750,13 +850,16 @@ class CalibrationLoop:
             agree = self.agreement(norms, rate)
             self.history[rate] = norms
             figures["norms"] = norms
+            split = self.split_held(solution["split_norms"])
+            figures["split_held"] = sorted(split)
+            figures["quality"] = solution["quality"]
             enabled = {"skew": s.skew_enable, "offset": s.offset_enable, "gain": s.gain_enable}
             pending = {}
             for name in LOOPS:
                 if not enabled[name]:
                     continue
                 updated = self.store[name] + solution[name]
-                if not agree[name]:
+                if not agree[name] or name in split:
                     figures["held"].append(name)
                 elif not in_range(updated, self.widths[name]):
                     figures["saturated"].append(name)
