@@ -36,7 +36,7 @@ VFLAGS_SIM := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL --x-
 COV_VLT    := dv/coverage/skw_coverage.vlt
 VFLAGS_COV := --coverage-line --coverage-user $(COV_VLT)
 
-.PHONY: all ci lint elab test formal mutants mutants-draw coverage filters synth targets unit-cells clean FORCE
+.PHONY: all ci lint elab test formal mutants mutants-draw coverage filters synth targets decision unit-cells clean FORCE
 .DELETE_ON_ERROR:
 .SECONDARY:
 
@@ -191,6 +191,16 @@ targets-model:
 targets-rtl: $(foreach c,$(TARGET_CONFIGS),$(BUILD)/tb_$(c)/Vskw_tb)
 	@$(PYTHON) scripts/run_targets.py --build $(BUILD) --out $(TARGETS)/rtl --jobs $(JOBS) --python $(PYTHON)
 	@$(PYTHON) scripts/summarize.py $(TARGETS)/rtl dv/tests/known_issues.txt
+
+# ============================================================================
+# Decision table of the skip schedule and guard, outside CI
+# ============================================================================
+DECISION := $(BUILD)/decision
+
+# a crashed run fails the target, a missed criterion is a figure of the table
+decision:
+	@mkdir -p $(DECISION)
+	$(PYTHON) dv/model/decision_table.py --out $(DECISION) --jobs $(JOBS)
 
 # ============================================================================
 # Filters
