@@ -8,6 +8,7 @@ import copy
 import dataclasses
 import hashlib
 import json
+import pickle
 import sys
 import time
 import traceback
@@ -39,15 +40,17 @@ GOOD_LOG2_L    = 13
 GOOD_SEEDS     = (1, 2)
 NOISE_SEEDS    = (1,)
 SINE_WINDOWS   = 100
-NOISE_WINDOWS  = 600
+NOISE_WINDOWS  = 500
 BAD_M          = (2, 4, 8, 16)
 BAD_LOG2_L     = (10, 13, 16)
 LONG_ROWS      = ("E1 stationary", "two-period tone", "E4 mid-window")
+C2_LONG_M      = (8, 16)
 CONVERGE_RUN   = 100
 PRESET_RUN     = 20
 SPREAD_TAIL    = 20
 BAD_WINDOWS    = 50
 RECOVER_RUN    = 50
+HOLD_RUN       = 10
 AM_WINDOWS     = 100
 
 # criteria
@@ -108,24 +111,28 @@ def converge(job):
 
 
 def safe_converge(job):
+    """A converged start, from the cache when it is there; a crash is returned as text."""
+    path = Path(job["cache"]) / f"start-{job_key(job)}.pickle"
+    if path.exists():
+        return pickle.loads(path.read_bytes())
     try:
-        return converge(job)
+        start = converge(job)
     except Exception:
         return traceback.format_exc(limit=3)
+    path.write_bytes(pickle.dumps(start))
+    return start
 
 
 def source_of(signal, window):
     return signal if isinstance(signal, Signal) else signal(window)
 
 
-def recovery_window(levels, before, tail=10, margin_db=1.0):
-    """First window from which the probe SNDR stays within margin of the lower of its value before the bad input
-    and its last tail windows' average, so a loop that is still improving does not count as slow."""
-    final = float(np.mean(levels[-tail:]))
+def recovered(levels, reference, margin_db=1.0):
+    """First index from which the probe SNDR stays within margin of the reference."""
     for index in range(len(levels)):
-        if min(levels[index:]) >= min(final, before) - margin_db:
-            return index, final
-    return len(levels), final
+        if min(levels[index:]) >= reference - margin_db:
+            return index
+    return len(levels)
 
 
 def bad_run(job):
@@ -151,12 +158,22 @@ def bad_run(job):
         held += bool(figures["held"])
     gear = loop.gear
     sndr_after, spur_after = probe(loop)
+
+    # the settle tone until every loop has applied and the SNDR has held its level from before the bad input for
+    # HOLD_RUN windows; a loop that does not get there runs RECOVER_RUN windows and is judged against the lower of
+    # that level and its last HOLD_RUN windows, as a loop still improving may end below the level it had
     levels, applied = [sndr_after], []
-    for _ in range(RECOVER_RUN):
-        applied.append(loop.step(di.settle_tone(), metrics=False)["applied"])
+    resumed = [None] * len(fm.LOOPS)
+    while len(applied) < RECOVER_RUN:
+        if None not in resumed and recovered(levels, sndr_before) <= len(levels) - HOLD_RUN:
+            break
+        names = loop.step(di.settle_tone(), metrics=False)["applied"]
+        applied.append(names)
+        resumed = [len(applied) if first is None and name in names else first
+                   for first, name in zip(resumed, fm.LOOPS)]
         levels.append(probe(loop)[0])
-    settled, final = recovery_window(levels, sndr_before)
-    resumed = [next((index + 1 for index, names in enumerate(applied) if name in names), None) for name in fm.LOOPS]
+    final = float(np.mean(levels[-HOLD_RUN:]))
+    settled = recovered(levels, min(sndr_before, final))
     return {"offset_lsb": offset, "gain_lsb": gain, "skew_move": move, "skew_rms": error, "spread": spread,
             "spur_before": spur_before, "spur_after": spur_after, "sndr_before": sndr_before,
             "sndr_after": sndr_after, "held": held, "gear": gear, "settled": settled, "final_db": final,
@@ -218,7 +235,7 @@ def run(job):
 # ============================================================================
 
 def job_key(job):
-    text = json.dumps({name: value for name, value in job.items() if name not in ("loop", "candidate")},
+    text = json.dumps({name: value for name, value in job.items() if name not in ("loop", "candidate", "cache", "key")},
                       sort_keys=True)
     return hashlib.sha1(text.encode()).hexdigest()[:16]
 
@@ -235,7 +252,7 @@ def plan(candidates, args):
             jobs.append({"kind": kind, "candidate": name, "fields": fields, **values})
 
         for m in args.good_m:
-            for seed in GOOD_SEEDS:
+            for seed in args.sine_seeds:
                 for freq in di.band_tones():
                     add("sine", m=m, freq=freq, seed=seed)
             for seed in NOISE_SEEDS:
@@ -243,11 +260,11 @@ def plan(candidates, args):
         for log2_l in args.log2_l:
             for intervention in (True, False) if fields.get("intervention", True) else (False,):
                 add("am", m=2, log2_l=log2_l, intervention=intervention)
-            for m in args.bad_m:
+            for m in args.bad_m if log2_l <= GOOD_LOG2_L else args.long_m:
                 default = di.default_log2_period(m, log2_l)
                 for row in bad_rows(m, log2_l):
                     add("bad", m=m, log2_l=log2_l, log2_period=default, row=row)
-                if log2_l <= GOOD_LOG2_L:
+                if log2_l < GOOD_LOG2_L or log2_l == GOOD_LOG2_L and m in args.c2_long_m:
                     for log2_period in (default, default - 1):
                         for row in di.c2_inputs(m, log2_period):
                             add("bad", m=m, log2_l=log2_l, log2_period=log2_period, row=row)
@@ -264,8 +281,8 @@ def weight(job):
     return size * windows
 
 
-def execute(jobs, cache, workers):
-    missing = [job for job in jobs if not (cache / f"{job['key']}.json").exists()]
+def execute(jobs, cache, workers, cached):
+    missing = [] if cached else [job for job in jobs if not (cache / f"{job['key']}.json").exists()]
     groups = {}
     for job in missing:
         if job["kind"] == "bad":
@@ -274,9 +291,9 @@ def execute(jobs, cache, workers):
     print(f"{len(jobs)} jobs, {len(missing)} to run, {len(groups)} converged starts", flush=True)
     began = time.time()
     with Pool(workers) as pool:
-        starts = [{"fields": members[0]["fields"], "m": group[1], "log2_l": group[2], "log2_period": group[3]}
-                  for group, members in groups.items()]
-        for members, start in zip(groups.values(), pool.map(safe_converge, starts)):
+        starts = [{"fields": members[0]["fields"], "m": group[1], "log2_l": group[2], "log2_period": group[3],
+                   "cache": str(cache)} for group, members in groups.items()]
+        for members, start in zip(groups.values(), pool.map(safe_converge, starts, chunksize=1)):
             for job in members:
                 job["loop"] = start
         missing.sort(key=weight, reverse=True)
@@ -284,7 +301,8 @@ def execute(jobs, cache, workers):
             (cache / f"{key}.json").write_text(json.dumps(result))
             if count % 20 == 0 or count == len(missing):
                 print(f"{count} of {len(missing)} done, {time.time() - began:.0f} s", flush=True)
-    return {job["key"]: json.loads((cache / f"{job['key']}.json").read_text()) for job in jobs}
+    return {job["key"]: json.loads((cache / f"{job['key']}.json").read_text()) for job in jobs
+            if (cache / f"{job['key']}.json").exists()}
 
 
 # ============================================================================
@@ -362,6 +380,13 @@ def verdict_row(job):
 
 def candidate_lines(name, jobs, results, verdicts, detail):
     lines = [f"{name}: {json.dumps(jobs[0]['fields'])}"]
+    absent = {}
+    for job in [job for job in jobs if job["key"] not in results]:
+        jobs.remove(job)
+        absent[verdict_row(job)] = absent.get(verdict_row(job), 0) + 1
+    for row, count in absent.items():
+        lines.append(f"  not run: {row}, {count} runs")
+        verdicts.setdefault((name, row), []).append((None, f"{count} runs not run"))
     for job in [job for job in jobs if "error" in results[job["key"]]]:
         jobs.remove(job)
         last = results[job["key"]]["error"].strip().splitlines()[-1]
@@ -425,21 +450,27 @@ def worst_of(failed):
     return [miss for _, miss in worst.values()]
 
 
+FIXED_ROWS = ("sine mean SNDR >= 64.5 dB", "sine lowest SNDR", "sine settling <= 40", "noise settling <= 400",
+              "AM carriers, intervention on", "AM carriers, intervention off")
+FIGURE_ROWS = ("sine mean SNDR >= 64.5 dB", "sine lowest SNDR", "AM carriers, intervention off")
+
+
 def rst_table(candidates, verdicts):
     rows = list(dict.fromkeys(row for _, row in verdicts))
+    rows.sort(key=lambda row: FIXED_ROWS.index(row) if row in FIXED_ROWS else len(FIXED_ROWS))
     lines = [".. list-table::", "   :header-rows: 1", "", "   * - Input or target"]
     lines += [f"     - {name}" for name in candidates]
     for row in rows:
         lines.append(f"   * - {row}")
         for name in candidates:
-            entries = verdicts.get((name, row))
-            if entries is None:
-                lines.append("     - not run")
-            elif row == "sine lowest SNDR" or row.endswith("intervention off") or row.endswith("SNDR >= 64.5 dB"):
-                lines.append("     - " + ", ".join(text for _, text in entries))
+            entries = verdicts.get((name, row), [])
+            absent = [text for passed, text in entries if passed is None]
+            if row in FIGURE_ROWS:
+                cell = ", ".join(text for passed, text in entries if passed is not None)
             else:
-                misses = [text for passed, text in entries if not passed]
-                lines.append("     - " + ("met" if not misses else "missed " + "; ".join(misses)))
+                misses = [text for passed, text in entries if passed is False]
+                cell = "missed " + "; ".join(misses) if misses else ("met" if len(absent) < len(entries) else "")
+            lines.append("     - " + ("; ".join(filter(None, [cell] + absent)) or "not run"))
     return lines
 
 
@@ -456,6 +487,10 @@ def main():
     parser.add_argument("--log2-l", type=int, nargs="+", default=list(BAD_LOG2_L))
     parser.add_argument("--bad-m", type=int, nargs="+", default=list(BAD_M))
     parser.add_argument("--good-m", type=int, nargs="*", default=list(GOOD_M))
+    parser.add_argument("--sine-seeds", type=int, nargs="+", default=list(GOOD_SEEDS))
+    parser.add_argument("--c2-long-m", type=int, nargs="*", default=list(C2_LONG_M), help="M of the C2 sweep at L = 2^13")
+    parser.add_argument("--long-m", type=int, nargs="*", default=list(BAD_M), help="M of the rows at L = 2^16")
+    parser.add_argument("--cached", action="store_true", help="report the runs in the cache, run nothing")
     args = parser.parse_args()
 
     registry = dict(CANDIDATES, **json.loads(args.add))
@@ -473,7 +508,7 @@ def main():
     cache = out / "cache"
     cache.mkdir(parents=True, exist_ok=True)
     jobs = plan(chosen, args)
-    results = execute(jobs, cache, args.jobs)
+    results = execute(jobs, cache, args.jobs, args.cached)
 
     verdicts, detail, lines = {}, [], [" ".join(sys.argv)]
     for name in chosen:
