@@ -4,7 +4,6 @@
 # ============================================================================
 
 import argparse
-import copy
 import dataclasses
 import hashlib
 import json
@@ -30,7 +29,7 @@ CANDIDATES = {
     "two periods":         {"rate_count": 2},
     "intervention off":    {"intervention": False},
     "skip cut":            {"skip_cut": 8},
-    "split guard":         {"split_guard": 2},
+    "split guard":         {"split_guard": 3},
     "quality step":        {"quality_step": True},
 }
 
@@ -235,8 +234,8 @@ def run(job):
 # ============================================================================
 
 def job_key(job):
-    text = json.dumps({name: value for name, value in job.items() if name not in ("loop", "candidate", "cache", "key")},
-                      sort_keys=True)
+    kept = {name: value for name, value in job.items() if name not in ("loop", "candidate", "cache", "key")}
+    text = json.dumps(kept, sort_keys=True)
     return hashlib.sha1(text.encode()).hexdigest()[:16]
 
 
@@ -340,6 +339,15 @@ def bad_misses(result, change):
     return misses
 
 
+LEGEND = ("Bad-input cells: ok, or the criteria missed, o offset move over 1 LSB, g gain move over 1 LSB, s skew move\n"
+          "over the converged spread, p probe spur up by more than 1 dB, c probe SNDR not back within 40 windows\n"
+          "(cx: a loop never applied again); n/17 counts the C2 tones that miss.\n")
+
+DETAIL_HEADER = (f"{'candidate':22} {'size':11} {'LP':>2} {'input':16} {'offset':>7} {'gain':>7} {'skew mv':>8} "
+                 f"{'skew err':>8} {'spread':>8} {'spur 0':>7} {'spur 1':>7} {'SNDR 0':>6} {'SNDR 1':>6} {'held':>4} "
+                 f"{'gear':>4} {'back':>4} {'all':>4} {'time':>6}")
+
+
 def size_name(m, log2_l):
     return f"M{m} L2^{log2_l}"
 
@@ -413,7 +421,8 @@ def candidate_lines(name, jobs, results, verdicts, detail):
         misses = bad_misses(result, job["row"] == "tone to noise")
         cells.setdefault((row_group(job), job["m"], job["log2_l"]), []).append(misses)
         detail.append(f"{name:22} {size_name(job['m'], job['log2_l']):11} {job['log2_period']:2d} {job['row']:16} "
-                      f"{result['offset_lsb']:7.2f} {result['gain_lsb']:7.2f} {result['skew_move']:8.2e} {result['skew_rms']:8.2e} "
+                      f"{result['offset_lsb']:7.2f} {result['gain_lsb']:7.2f} {result['skew_move']:8.2e} "
+                      f"{result['skew_rms']:8.2e} "
                       f"{result['spread']:8.2e} {result['spur_before']:7.1f} {result['spur_after']:7.1f} "
                       f"{result['sndr_before']:6.2f} {result['sndr_after']:6.2f} "
                       f"{result['held']:4d} {result['gear']:4d} {result['settled']:4d} "
@@ -488,7 +497,8 @@ def main():
     parser.add_argument("--bad-m", type=int, nargs="+", default=list(BAD_M))
     parser.add_argument("--good-m", type=int, nargs="*", default=list(GOOD_M))
     parser.add_argument("--sine-seeds", type=int, nargs="+", default=list(GOOD_SEEDS))
-    parser.add_argument("--c2-long-m", type=int, nargs="*", default=list(C2_LONG_M), help="M of the C2 sweep at L = 2^13")
+    parser.add_argument("--c2-long-m", type=int, nargs="*", default=list(C2_LONG_M),
+                        help="M of the C2 sweep at L = 2^13")
     parser.add_argument("--long-m", type=int, nargs="*", default=list(BAD_M), help="M of the rows at L = 2^16")
     parser.add_argument("--cached", action="store_true", help="report the runs in the cache, run nothing")
     args = parser.parse_args()
@@ -510,13 +520,13 @@ def main():
     jobs = plan(chosen, args)
     results = execute(jobs, cache, args.jobs, args.cached)
 
-    verdicts, detail, lines = {}, [], [" ".join(sys.argv)]
+    verdicts, detail, lines = {}, [], [" ".join(sys.argv), LEGEND]
     for name in chosen:
         lines += candidate_lines(name, [job for job in jobs if job["candidate"] == name], results, verdicts, detail)
     lines += skipped
-    lines += ["", "Bad inputs, every figure: candidate, size, LOG2_PERIOD, input, offset and gain moves (LSB), skew "
-              "move (rms), largest skew error (rms) and converged spread (rms, Ts), worst spur and probe SNDR before and after (dBc, dB), "
-              "windows held, gear at the end, windows to converge again and until every loop applied, seconds, misses"]
+    lines += ["", "Bad inputs: offset and gain moves (LSB), skew move, largest skew error and converged spread (rms,",
+              "Ts), probe worst spur (dBc) and SNDR (dB) before and after, windows held, gear at the end, windows",
+              "until the probe SNDR is back and until every loop has applied, run time (s), misses", DETAIL_HEADER]
     lines += detail
     table = "\n".join(lines) + "\n"
     (out / "decision_table.txt").write_text(table)
