@@ -30,7 +30,7 @@ LOOPS              = ("skew", "offset", "gain")
 # segment taper, split guard and quality step
 TAPER_BITS         = 4
 SPLIT_FLOOR_SHIFT  = 1
-QUALITY_BIAS       = 4
+QUALITY_BIAS       = 2
 QUALITY_MAX        = 6
 
 # skip phase dither, a 16-bit Galois LFSR of x^16 + x^14 + x^13 + x^11 + 1
@@ -330,12 +330,14 @@ class LoopSettings:
     jump that is not a growth window and raises the gear by that many steps.
 
     Candidate rules for the band edge and aligned tones, off at their defaults. skip_cut > 0 weights every pair,
-    derivative product and offset and gain sample by a raised-cosine taper over the skip_cut frames at each end of
-    every segment between skips and at both window edges, with TAPER_BITS-bit weights taken per frame, so every
-    sub-ADC gets the same total weight. split_guard > 0 holds a loop whose first- and second-half estimates of each
-    segment differ by more than 2^-split_guard of its estimate and by more than twice the quarter-pattern noise
-    floor. quality_step adds to each loop's shift the log2 ratio of its half difference to its estimate plus
-    QUALITY_BIAS, within 0 to QUALITY_MAX, so an estimate made of noise moves the coefficients less.
+    derivative product and offset and gain sample by a raised-cosine taper over the skip_cut frames (at most a
+    quarter of the segment) at each end of every segment between skips and at both window edges, with TAPER_BITS-bit
+    weights taken per frame, so every sub-ADC gets the same total weight. With split_guard or quality_step the
+    quarter points of every segment are tapered too, because a hard edge there leaks the band-edge tone into the
+    half difference. split_guard > 0 holds a loop whose first- and second-half estimates of each segment differ by
+    more than 2^-split_guard of its estimate and by more than twice the quarter-pattern noise floor. quality_step
+    adds to each loop's shift the log2 ratio of its half difference to its estimate plus QUALITY_BIAS, within 0 to
+    QUALITY_MAX, so an estimate made of noise moves the coefficients less.
     """
 
     log2_l:              int  = 13
@@ -421,20 +423,23 @@ class SkipSchedule:
         window = np.maximum(frames - FIRST_WINDOW_FRAME, 0) // self.span
         return (frames >= FIRST_WINDOW_FRAME) & ((frames - self.window_phase(window)) % self.period(window) == 0)
 
-    def frame_marks(self, window, cut):
+    def frame_marks(self, window, cut, pieces=1):
         """Taper weight and segment quarter of each measured frame of a window.
 
-        A frame's distance to the nearest segment end counts from the skip slots of the window's own schedule and
-        from both window edges. Without intervention the window is one segment.
+        A frame's distance to the nearest segment end counts from the skip slots of the window's own schedule, from
+        both window edges and, with pieces 4, from the quarter points of every segment. Without intervention the
+        window is one segment.
         """
         offset = np.arange(self.length)
         edge = np.minimum(offset, self.length - 1 - offset)
+        period, position = self.length, offset
         if self.enabled:
             period = int(self.period(window))
             position = (self.window_start(window) + offset - int(self.window_phase(window))) % period
-            edge = np.minimum(edge, np.minimum(position, period - 1 - position))
-        else:
-            period, position = self.length, offset
+        piece = max(period // pieces, 1)
+        inside = position % piece
+        edge = np.minimum(edge, np.minimum(inside, piece - 1 - inside))
+        cut = min(cut, piece >> 2)
         weight = taper_weights(cut)[np.minimum(edge, cut)] if cut else np.ones(self.length, np.int64)
         return weight, position * 4 // period
 
@@ -579,9 +584,10 @@ class CalibrationLoop:
 
         # frame weights, and the half and quarter patterns when a rule reads them
         s = self.settings
-        weight, quarter = self.schedule.frame_marks(self.window, s.skip_cut)
+        split = bool(s.split_guard or s.quality_step)
+        weight, quarter = self.schedule.frame_marks(self.window, s.skip_cut, 4 if split else 1)
         patterns = walsh_patterns(weight, quarter)
-        if not (s.split_guard or s.quality_step):
+        if not split:
             patterns = patterns[:1]
         sample_weights = np.repeat(patterns, m, axis=1).astype(float)
         rounded = np.floor(y[first:last] + 0.5)
