@@ -239,9 +239,9 @@ def job_key(job):
     return hashlib.sha1(text.encode()).hexdigest()[:16]
 
 
-def bad_rows(m, log2_l):
+def bad_rows(m, log2_l, long_rows):
     names = list(di.bad_inputs(m, log2_l, di.default_log2_period(m, log2_l), 0))
-    return [name for name in names if name in LONG_ROWS] if log2_l > GOOD_LOG2_L else names
+    return [name for name in names if name in long_rows] if log2_l > GOOD_LOG2_L else names
 
 
 def plan(candidates, args):
@@ -254,18 +254,19 @@ def plan(candidates, args):
             for seed in args.sine_seeds:
                 for freq in di.band_tones():
                     add("sine", m=m, freq=freq, seed=seed)
-            for seed in NOISE_SEEDS:
+            for seed in NOISE_SEEDS if m in args.noise_m else ():
                 add("noise", m=m, seed=seed)
         for log2_l in args.log2_l:
             for intervention in (True, False) if fields.get("intervention", True) else (False,):
                 add("am", m=2, log2_l=log2_l, intervention=intervention)
             for m in args.bad_m if log2_l <= GOOD_LOG2_L else args.long_m:
                 default = di.default_log2_period(m, log2_l)
-                for row in bad_rows(m, log2_l):
+                for row in bad_rows(m, log2_l, args.long_rows):
                     add("bad", m=m, log2_l=log2_l, log2_period=default, row=row)
                 if log2_l < GOOD_LOG2_L or log2_l == GOOD_LOG2_L and m in args.c2_long_m:
+                    step = 1 if log2_l < GOOD_LOG2_L else args.c2_step
                     for log2_period in (default, default - 1):
-                        for row in di.c2_inputs(m, log2_period):
+                        for row in list(di.c2_inputs(m, log2_period))[::step]:
                             add("bad", m=m, log2_l=log2_l, log2_period=log2_period, row=row)
     for job in jobs:
         job["key"] = job_key(job)
@@ -500,6 +501,9 @@ def main():
     parser.add_argument("--c2-long-m", type=int, nargs="*", default=list(C2_LONG_M),
                         help="M of the C2 sweep at L = 2^13")
     parser.add_argument("--long-m", type=int, nargs="*", default=list(BAD_M), help="M of the rows at L = 2^16")
+    parser.add_argument("--long-rows", nargs="*", default=list(LONG_ROWS), help="bad inputs run at L = 2^16")
+    parser.add_argument("--c2-step", type=int, default=1, help="every n-th tone of the C2 sweep at L = 2^13")
+    parser.add_argument("--noise-m", type=int, nargs="*", default=list(GOOD_M))
     parser.add_argument("--cached", action="store_true", help="report the runs in the cache, run nothing")
     args = parser.parse_args()
 
