@@ -47,6 +47,27 @@ def aligned(job):
     return row
 
 
+def stillness(job):
+    """As aligned, without spectrum figures, so a tone near fs/2 at M = 2 can be run."""
+    m, seed, k, units, fields = job
+    loop, spread = ls.converged_loop(m, seed, 13 - fm.clog2(m), LEAD_WINDOWS, fields)
+    freq = k / m + units / (m * m * loop.schedule.period(0))
+    freq = 1 - freq if freq > 0.5 else freq
+    tone = Tone(freq, ls.C2_AMPLITUDE, 0.5)
+    initial = loop.applied()
+    truth = loop.array.skew - loop.array.skew.mean()
+    held, skew_error = 0, 0.0
+    for _ in range(PROBE_WINDOWS):
+        held += bool(loop.step(tone, metrics=False)["held"])
+        skew_error = max(skew_error, float(np.max(np.abs(loop.applied()[0] - truth))))
+    final = loop.applied()
+    offset = float(np.max(np.abs(final[1] - initial[1])))
+    gain = float(np.max(np.abs(final[2] - initial[2]))) * 2.0 ** (loop.n - 1)
+    return {"probe": "still", "m": m, "seed": seed, "k": k, "units": units, "freq": freq, "offset_lsb": offset,
+            "gain_lsb": gain, "skew_error": skew_error, "spread": spread, "held": held,
+            "failed": offset > 1 or gain > 1 or skew_error > spread}
+
+
 def tone_to_noise(job):
     m, seed, log2_l, fields = job
     row = ls.class_change_run((m, seed, log2_l, "tone", fields))
@@ -64,7 +85,7 @@ def parse_fields(items):
 
 def main():
     parser = argparse.ArgumentParser(description="Short probes of schedule and guard candidates.")
-    parser.add_argument("probe", choices=("edge", "settle", "aligned", "change"))
+    parser.add_argument("probe", choices=("edge", "settle", "aligned", "still", "change"))
     parser.add_argument("--m", type=int, nargs="+", default=[16])
     parser.add_argument("--seeds", type=int, nargs="+", default=[1])
     parser.add_argument("--windows", type=int, default=100)
@@ -78,10 +99,10 @@ def main():
     if args.probe in ("edge", "settle"):
         jobs = [(m, seed, args.windows, fields) for m in args.m for seed in args.seeds]
         work = band_edge if args.probe == "edge" else edge_settling
-    elif args.probe == "aligned":
+    elif args.probe in ("aligned", "still"):
         jobs = [(m, seed, k, units, fields) for m in args.m for seed in args.seeds for k in args.k
                 for units in args.units]
-        work = aligned
+        work = aligned if args.probe == "aligned" else stillness
     else:
         jobs = [(m, seed, args.log2_l, fields) for m in args.m for seed in args.seeds]
         work = tone_to_noise

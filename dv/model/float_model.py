@@ -29,7 +29,7 @@ LOOPS              = ("skew", "offset", "gain")
 
 # segment taper, split guard and quality step
 TAPER_BITS         = 4
-SPLIT_FLOOR_SHIFT  = 1
+SPLIT_FLOOR_SHIFT  = 6
 QUALITY_BIAS       = 2
 QUALITY_MAX        = 6
 
@@ -331,11 +331,12 @@ class LoopSettings:
 
     Candidate rules for the band edge and aligned tones, off at their defaults. skip_cut > 0 weights every pair,
     derivative product and offset and gain sample by a raised-cosine taper over the skip_cut frames (at most a
-    quarter of the segment) at each end of every segment between skips and at both window edges, with TAPER_BITS-bit
-    weights taken per frame, so every sub-ADC gets the same total weight. With split_guard or quality_step the
-    quarter points of every segment are tapered too, because a hard edge there leaks the band-edge tone into the
-    half difference. split_guard > 0 holds a loop whose first- and second-half estimates of each segment differ by
-    more than 2^-split_guard of its estimate and by more than twice the quarter-pattern noise floor. quality_step
+    quarter of the piece) at each end of every segment between skips and at both window edges, with TAPER_BITS-bit
+    weights taken per frame, so every sub-ADC gets the same total weight. With split_guard or quality_step every
+    segment is split into two pieces at its middle, which is tapered too, because a hard edge there leaks the band-
+    edge tone into the half difference. split_guard > 0 holds all three loops in a window, and in the next accepted
+    one, when any loop's estimate stands 2^SPLIT_FLOOR_SHIFT above its alternating sum (a noise floor in which a
+    tone near k fs/M cancels from frame to frame) and its half difference exceeds 2^-split_guard of it. quality_step
     adds to each loop's shift the log2 ratio of its half difference to its estimate plus QUALITY_BIAS, within 0 to
     QUALITY_MAX, so an estimate made of noise moves the coefficients less.
     """
@@ -424,11 +425,11 @@ class SkipSchedule:
         return (frames >= FIRST_WINDOW_FRAME) & ((frames - self.window_phase(window)) % self.period(window) == 0)
 
     def frame_marks(self, window, cut, pieces=1):
-        """Taper weight and segment quarter of each measured frame of a window.
+        """Taper weight and segment half of each measured frame of a window.
 
         A frame's distance to the nearest segment end counts from the skip slots of the window's own schedule, from
-        both window edges and, with pieces 4, from the quarter points of every segment. Without intervention the
-        window is one segment.
+        both window edges and, with pieces 2, from the middle of every segment. Without intervention the window is
+        one segment.
         """
         offset = np.arange(self.length)
         edge = np.minimum(offset, self.length - 1 - offset)
@@ -441,7 +442,7 @@ class SkipSchedule:
         edge = np.minimum(edge, np.minimum(inside, piece - 1 - inside))
         cut = min(cut, piece >> 2)
         weight = taper_weights(cut)[np.minimum(edge, cut)] if cut else np.ones(self.length, np.int64)
-        return weight, position * 4 // period
+        return weight, position * 2 // period
 
     def skips_before(self, frame):
         """Number of skip frames from frame 64 up to frame - 1."""
@@ -467,11 +468,11 @@ def taper_weights(cut):
     return np.r_[ramp, 1 << TAPER_BITS]
 
 
-def walsh_patterns(weight, quarter):
-    """Frame weights times the patterns ++++, ++--, +--+ over the quarters of a segment."""
-    half = np.where(quarter < 2, 1, -1)
-    outer = np.where((quarter == 0) | (quarter == 3), 1, -1)
-    return np.stack([weight, weight * half, weight * outer])
+def split_patterns(weight, half):
+    """Frame weights alone, with the sign of the segment half, and with alternating signs from frame to frame."""
+    sign = 1 - 2 * np.asarray(half)
+    alternate = 1 - 2 * (np.arange(len(weight)) & 1)
+    return np.stack([weight, weight * sign, weight * alternate])
 
 
 def pattern_norms(vectors):
@@ -535,6 +536,7 @@ class CalibrationLoop:
         self.rates = self.settings.rate_count
         self.history = [None] * self.rates
         self.misses = [0] * self.rates
+        self.split_last = set()
         self.records = []
         self.previous_residue = np.zeros(m, np.int64)
         self.restart_supervisor()
@@ -585,8 +587,8 @@ class CalibrationLoop:
         # frame weights, and the half and quarter patterns when a rule reads them
         s = self.settings
         split = bool(s.split_guard or s.quality_step)
-        weight, quarter = self.schedule.frame_marks(self.window, s.skip_cut, 4 if split else 1)
-        patterns = walsh_patterns(weight, quarter)
+        weight, half = self.schedule.frame_marks(self.window, s.skip_cut, 2 if split else 1)
+        patterns = split_patterns(weight, half)
         if not split:
             patterns = patterns[:1]
         sample_weights = np.repeat(patterns, m, axis=1).astype(float)
@@ -612,7 +614,7 @@ class CalibrationLoop:
     # ------------------------------------------------------------------------
 
     def split_norms(self, measurement):
-        """Norms of each loop's estimate over the whole window, the half difference and the quarter pattern."""
+        """Norms of each loop's estimate over the whole window, of the half difference and of the alternating sum."""
         m, norms = self.m, {}
         patterns = measurement.get("patterns")
         if patterns is None or len(patterns["skew"]) < 3:
@@ -623,12 +625,13 @@ class CalibrationLoop:
         return norms
 
     def split_held(self, norms):
-        """Loops whose half difference exceeds 2^-split_guard of the estimate and twice the quarter pattern."""
+        """Loops whose estimate stands 2^SPLIT_FLOOR_SHIFT above its alternating sum and whose half difference
+        exceeds 2^-split_guard of it."""
         s = self.settings
         if not s.split_guard or not s.intervention or norms is None:
             return set()
-        return {name for name, (whole, half, quarter) in norms.items()
-                if half > whole >> s.split_guard and half > quarter << SPLIT_FLOOR_SHIFT}
+        return {name for name, (whole, half, alternate) in norms.items()
+                if whole > alternate << SPLIT_FLOOR_SHIFT and half > whole >> s.split_guard}
 
     def quality_shifts(self, norms):
         """Extra shift per loop from the bit lengths of its half difference and its estimate."""
@@ -856,8 +859,11 @@ class CalibrationLoop:
             agree = self.agreement(norms, rate)
             self.history[rate] = norms
             figures["norms"] = norms
-            split = self.split_held(solution["split_norms"])
+            disagree = self.split_held(solution["split_norms"])
+            split = set(LOOPS) if disagree or self.split_last else set()
+            self.split_last = disagree
             figures["split_held"] = sorted(split)
+            figures["split_disagree"] = sorted(disagree)
             figures["quality"] = solution["quality"]
             enabled = {"skew": s.skew_enable, "offset": s.offset_enable, "gain": s.gain_enable}
             pending = {}
@@ -892,6 +898,7 @@ class CalibrationLoop:
                 self.store = {name: values.copy() for name, values in self.snapshot.items()}
                 self.restart_supervisor()
                 self.history = [None] * self.rates
+                self.split_last = set()
                 figures["rollback"] = True
             else:
                 self.store.update(pending)
