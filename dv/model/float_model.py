@@ -30,7 +30,8 @@ LOOPS              = ("skew", "offset", "gain")
 # segment taper, split guard and quality step
 TAPER_BITS         = 4
 SPLIT_FLOOR_SHIFT  = 6
-QUALITY_BIAS       = 2
+SPLIT_HOLD_WINDOWS = 2
+QUALITY_BIAS       = 4
 QUALITY_MAX        = 6
 
 # skip phase dither, a 16-bit Galois LFSR of x^16 + x^14 + x^13 + x^11 + 1
@@ -333,12 +334,12 @@ class LoopSettings:
     derivative product and offset and gain sample by a raised-cosine taper over the skip_cut frames (at most a
     quarter of the piece) at each end of every segment between skips and at both window edges, with TAPER_BITS-bit
     weights taken per frame, so every sub-ADC gets the same total weight. With split_guard or quality_step every
-    segment is split into two pieces at its middle, which is tapered too, because a hard edge there leaks the band-
-    edge tone into the half difference. split_guard > 0 holds all three loops in a window, and in the next accepted
-    one, when any loop's estimate stands 2^SPLIT_FLOOR_SHIFT above its alternating sum (a noise floor in which a
-    tone near k fs/M cancels from frame to frame) and its half difference exceeds 2^-split_guard of it. quality_step
-    adds to each loop's shift the log2 ratio of its half difference to its estimate plus QUALITY_BIAS, within 0 to
-    QUALITY_MAX, so an estimate made of noise moves the coefficients less.
+    segment is split into two pieces at its middle, which is tapered too, because a hard edge there leaks the
+    band-edge tone into the half difference. split_guard > 0 holds all three loops in a window, and in the next
+    SPLIT_HOLD_WINDOWS accepted ones, when any loop's estimate stands 2^SPLIT_FLOOR_SHIFT above its alternating sum
+    (a noise floor in which a tone near k fs/M cancels from frame to frame) and its half difference exceeds
+    2^-split_guard of it. quality_step adds to each loop's shift the log2 ratio of its alternating sum to its
+    estimate plus QUALITY_BIAS, within 0 to QUALITY_MAX, so an estimate made of noise moves the coefficients less.
     """
 
     log2_l:              int  = 13
@@ -536,7 +537,7 @@ class CalibrationLoop:
         self.rates = self.settings.rate_count
         self.history = [None] * self.rates
         self.misses = [0] * self.rates
-        self.split_last = set()
+        self.split_hold = 0
         self.records = []
         self.previous_residue = np.zeros(m, np.int64)
         self.restart_supervisor()
@@ -634,11 +635,11 @@ class CalibrationLoop:
                 if whole > alternate << SPLIT_FLOOR_SHIFT and half > whole >> s.split_guard}
 
     def quality_shifts(self, norms):
-        """Extra shift per loop from the bit lengths of its half difference and its estimate."""
+        """Extra shift per loop from the bit lengths of its alternating sum and its estimate."""
         if not self.settings.quality_step or norms is None:
             return dict.fromkeys(LOOPS, 0)
-        return {name: min(max(half.bit_length() - whole.bit_length() + QUALITY_BIAS, 0), QUALITY_MAX)
-                for name, (whole, half, _) in norms.items()}
+        return {name: min(max(alternate.bit_length() - whole.bit_length() + QUALITY_BIAS, 0), QUALITY_MAX)
+                for name, (whole, _, alternate) in norms.items()}
 
     def solve(self, measurement):
         s, m, lm = self.settings, self.m, self.lm
@@ -860,8 +861,8 @@ class CalibrationLoop:
             self.history[rate] = norms
             figures["norms"] = norms
             disagree = self.split_held(solution["split_norms"])
-            split = set(LOOPS) if disagree or self.split_last else set()
-            self.split_last = disagree
+            split = set(LOOPS) if disagree or self.split_hold else set()
+            self.split_hold = SPLIT_HOLD_WINDOWS if disagree else max(self.split_hold - 1, 0)
             figures["split_held"] = sorted(split)
             figures["split_disagree"] = sorted(disagree)
             figures["quality"] = solution["quality"]
@@ -898,7 +899,7 @@ class CalibrationLoop:
                 self.store = {name: values.copy() for name, values in self.snapshot.items()}
                 self.restart_supervisor()
                 self.history = [None] * self.rates
-                self.split_last = set()
+                self.split_hold = 0
                 figures["rollback"] = True
             else:
                 self.store.update(pending)
