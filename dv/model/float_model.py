@@ -585,7 +585,7 @@ class CalibrationLoop:
             pairs = r[first:last] * r[first + 1:last + 1]
             slopes = r[first + 1:last + 1] * derivative[first:last]
 
-        # frame weights, and the half and quarter patterns when a rule reads them
+        # frame weights, and the half and alternating patterns when a rule reads them
         s = self.settings
         split = bool(s.split_guard or s.quality_step)
         weight, half = self.schedule.frame_marks(self.window, s.skip_cut, 2 if split else 1)
