@@ -444,7 +444,7 @@ def candidate_lines(name, jobs, results, verdicts, detail):
             text.append(f"{count + letters if failed else 'ok':>{width}}")
             figures = " ".join(worst_of(failed))
             verdicts.setdefault((name, group), []).append(
-                (not failed, f"{size_name(m, log2_l)} {count}{figures}"))
+                (not failed, f"{size_name(m, log2_l)} {count}{figures}", failed))
         lines.append("  " + f"{group:16}" + "".join(text))
     return lines
 
@@ -457,7 +457,7 @@ def worst_of(failed):
             value = float("inf") if miss[1:] == "x" else float(miss[1:])
             if value > worst.get(miss[0], (-1, ""))[0]:
                 worst[miss[0]] = (value, miss)
-    return [miss for _, miss in worst.values()]
+    return [worst[letter][1] for letter in "ogspc" if letter in worst]
 
 
 FIXED_ROWS = ("sine mean SNDR >= 64.5 dB", "sine lowest SNDR", "sine settling <= 40", "noise settling <= 400",
@@ -474,12 +474,20 @@ def rst_table(candidates, verdicts):
         lines.append(f"   * - {row}")
         for name in candidates:
             entries = verdicts.get((name, row), [])
-            absent = [text for passed, text in entries if passed is None]
+            absent = [entry[1] for entry in entries if entry[0] is None]
+            misses = [entry for entry in entries if entry[0] is False]
             if row in FIGURE_ROWS:
-                cell = ", ".join(text for passed, text in entries if passed is not None)
+                cell = ", ".join(entry[1] for entry in entries if entry[0] is not None)
+            elif misses and len(misses[0]) > 2:
+                sizes = len(entries) - len(absent)
+                worst = " ".join(worst_of([miss for entry in misses for miss in entry[2]]))
+                design = [f"{entry[1].split(' ', 1)[0]} {entry[1].split(' ', 2)[2] if entry[0] is False else 'ok'}"
+                          for entry in entries if entry[1].split(" ")[1] == "L2^13" and entry[1][:3] in ("M8 ", "M16")]
+                cell = f"missed at {len(misses)} of {sizes} sizes, worst {worst}" + \
+                    (f" (L2^13 {', '.join(design)})" if design else "")
             else:
-                misses = [text for passed, text in entries if passed is False]
-                cell = "missed " + "; ".join(misses) if misses else ("met" if len(absent) < len(entries) else "")
+                cell = "missed " + "; ".join(entry[1] for entry in misses) if misses else \
+                    ("met" if len(absent) < len(entries) else "")
             lines.append("     - " + ("; ".join(filter(None, [cell] + absent)) or "not run"))
     return lines
 
