@@ -36,7 +36,7 @@ VFLAGS_SIM := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL --x-
 COV_VLT    := dv/coverage/skw_coverage.vlt
 VFLAGS_COV := --coverage-line --coverage-user $(COV_VLT)
 
-.PHONY: all ci lint elab test formal mutants mutants-draw coverage filters synth targets unit-cells clean FORCE
+.PHONY: all ci lint elab test formal mutants mutants-draw coverage filters synth targets decision unit-cells clean FORCE
 .DELETE_ON_ERROR:
 .SECONDARY:
 
@@ -197,6 +197,16 @@ targets-float:
 	  scripts/result.sh $${PIPESTATUS[0]} targets_float $(TARGETS)/float/targets_float.txt \
 	  > $(TARGETS)/float/targets_float.res
 	@$(PYTHON) scripts/summarize.py $(TARGETS)/float dv/tests/known_issues.txt
+
+# ============================================================================
+# Decision table of the skip schedule and guard, outside CI
+# ============================================================================
+DECISION := $(BUILD)/decision
+
+# a crashed run fails the target, a missed criterion is a figure of the table
+decision:
+	@mkdir -p $(DECISION)
+	$(PYTHON) dv/model/decision_table.py --out $(DECISION) --jobs $(JOBS)
 
 # ============================================================================
 # Filters
