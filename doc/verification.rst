@@ -203,6 +203,17 @@ with the lane words of every clock beside them, and ``check_long.py`` holds the 
 self-check of ``gen.py`` is not run on them. The testbench's checksum of every clock's lane words and the divider
 model's check of every skip request stand in for it.
 
+``make decision`` runs the decision table of the skip schedule and its guard in the floating-point model
+(``dv/model/decision_table.py`` with the inputs of ``dv/model/decision_inputs.py``), outside CI. Each candidate is a
+set of loop settings of the model. Good inputs are the sinusoids and noise of ``targets-model``. Bad inputs are played
+for 50 windows after a converged start on a -1 dBFS tone: tones stationary or drifting at the skip period near fs/M,
+the C2 sweep, a tone that starts in the middle of a window, tones exactly at k*fs/M and k*fs/2M, silence, clipping and
+a change from a tone to wideband noise, at M = 2, 4, 8 and 16 and L = 2^10, 2^13 and 2^16. A bad input passes when
+no offset or gain moves by more than 1 LSB, the skews stay within their converged spread, the worst interleaving spur
+of a fixed probe record rises by at most 1 dB and the probe SNDR is back within 40 windows of a good input. Without
+options it runs the whole grid, which takes several hours on eight cores. The table recorded in the design review was
+run on a stated subset. ``dv/model/decision_runs.py`` runs the same bad inputs on the transaction model.
+
 6 Coverage
 ==========
 
