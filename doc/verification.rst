@@ -211,8 +211,8 @@ the C2 sweep, a tone that starts in the middle of a window, tones exactly at k*f
 a change from a tone to wideband noise, at M = 2, 4, 8 and 16 and L = 2^10, 2^13 and 2^16. A bad input passes when
 no offset or gain moves by more than 1 LSB, the skews stay within their converged spread, the worst interleaving spur
 of a fixed probe record rises by at most 1 dB and the probe SNDR is back within 40 windows of a good input. Without
-options it runs the whole grid, which takes several hours on eight cores. The table recorded in the design review was
-run on a stated subset. ``dv/model/decision_runs.py`` runs the same bad inputs on the transaction model.
+options it runs the whole grid, which has not been run in full. The table recorded in the design review was run on a
+stated subset in about 210 CPU minutes. ``dv/model/decision_runs.py`` runs the same bad inputs on the transaction model.
 
 6 Coverage
 ==========
