@@ -291,8 +291,9 @@ Tap k multiplies the sample 11 - k positions ahead, so with tau1 of the sample's
 The magnitude error ``|jw - Hc(w)|`` of its frequency response is at most 0.0219 for ``|w| <= 0.88 pi``. One filter
 serves all twelve (M, N) pairs of the package (M of 2, 4, 8 and 16, N of 10, 12 and 14), and the coarse residual
 (the skew paper, Appendix B) weighs most at (2, 14), so the bound is set there by the coarse share of the noise
-budget in Section 6.5. The skew paper's experiments use a 9-tap coarse filter of 4-bit taps, whose magnitude error
-reaches 33% at 0.88 pi against 0.8% for this one.
+budget in Section 6.5. At 0.88 pi the magnitude error is 0.0204, or 0.74% of w. The skew paper's experiments use a
+9-tap coarse filter of 4-bit taps, but the paper does not list the taps, so that filter's error cannot be compared
+with this one.
 
 6.5 Fine correction
 -------------------
@@ -308,14 +309,28 @@ Here y[n] and the two coefficients belong to sample n. The derivative output for
 ``yd[n] = d1[n] >>> (B1 + 4)``, in LSB per Ts.
 
 The coarse and fine filters share one noise budget. The skews of a part are drawn from a normal distribution of
-standard deviation 0.01 Ts and referenced to their mean. To second order in the skew, a full-scale tone at w then
-leaves three filter terms in the output: the h1 error ``tau (jw - H1(w))``, the h2 error ``tau^2/2 (-w^2 - H2(w))``
-and the coarse residual ``-tau h1 * (tau (jw - Hc(w)))``, which is the skew paper's equation (50) taken through the
-actual h1. Their summed power, together with the rounding of y and of both products to 4 fraction bits and of tau1
-to 18 fraction bits, must stay below the quantization noise of the N-bit output (1/12 LSB^2) for the
-98th-percentile part at every tone up to 0.88 pi, in every (M, N) pair of the package. The table below gives the
-split. Each share is the power of that term alone for the 98th-percentile part, and the rest of the noise covers the
-correlation of the terms, whose percentiles do not add.
+standard deviation 0.01 Ts and referenced to their mean. A full-scale tone at w is sampled at (n + tau) Ts and
+corrected as Sections 6.4 and 6.5 give, with the integer taps of the package and with exact tau and tau^2/2. The
+power of the difference between xf and the tone sampled at n Ts is taken in full, with no truncation of the Taylor
+series. Added to it is the rounding of y and of both products to 4 fraction bits and of tau1 to 18 fraction bits
+(the last row of the table below). The sum, over the quantization noise of the N-bit output (1/12 LSB^2), is the
+share of the part at that tone, and the figure of the part is its largest share over the tones up to 0.88 pi. At a
+tone pi k/M the spurs of +w and -w fall on the same bins, so every such tone up to 0.88 pi is included at its worst
+phase, and the part of the error in the signal's own bin, which only changes the gain and phase of the tone, is left
+out. The 98th percentile of the figure over the parts must not exceed 1.
+
+The budget holds at (M, N) of (2, 10), (2, 12), (4, 10), (4, 12), (8, 10), (8, 12), (16, 10), (16, 12) and
+(16, 14). It is not met at (2, 14), (4, 14) and (8, 14), which CI does not build. At these pairs the coarse stage
+leaves its own second-order error, ``tau^2/2 x'' - tau hc * (tau x')`` (the skew paper, Appendix B, equations (46)
+to (48)), in yc. The filter h1 passes that error on to the output and tau multiplies it again, and this third-order
+term is not small against the quantization noise of a 14-bit output. The package still holds filters for these
+pairs, but the budget is not claimed for them.
+
+The filters are designed to a split of the noise among the second-order terms of the error: the h1 error
+``tau (jw - H1(w))``, the h2 error ``tau^2/2 (-w^2 - H2(w))`` and the coarse residual
+``-tau h1 * (tau (jw - Hc(w)))``, which is the skew paper's equation (50) taken through the actual h1. The table
+below gives the split. Each share is the power of that term alone for the 98th-percentile part, and the rest of the
+noise covers the correlation of the terms, whose percentiles do not add, and the higher-order terms.
 
 ========  ==================================  ==================================================================
 Term      Share of the quantization noise     Bound

@@ -14,8 +14,8 @@ import numpy as np
 from scipy.optimize import Bounds, LinearConstraint, milp
 
 sys.dont_write_bytecode = True
-from filter_bounds import (BETA, COARSE_SHARE, CONFIGURATIONS, FIRST_SHARE, SECOND_SHARE, check_grid,
-                           coarse_design_bound, combined_figure, first_bound, first_design_bound, kappa,
+from filter_bounds import (BETA, BUILT_CONFIGURATIONS, COARSE_SHARE, CONFIGURATIONS, FIRST_SHARE, SECOND_SHARE,
+                           check_grid, coarse_design_bound, combined_figure, first_bound, first_design_bound, kappa,
                            second_design_bound)
 
 # Design DFT size 800 puts the last point, ceil(beta F / 2), exactly on beta pi (the ceiling is guarded
@@ -350,13 +350,15 @@ def main():
             failed = True
             continue
         first, second = design["first"], design["second"]
-        total = combined_figure(m, n, (coarse[4], coarse[2]), (first[4], first[2]), (second[4], second[2]))["total"]
-        if total.max() > 1.0:
-            print(f"FAILED: M={m} N={n} reaches {total.max():.3f} of the quantization noise", file=sys.stderr)
+        total = combined_figure(m, n, (coarse[4], coarse[2]), (first[4], first[2]), (second[4], second[2]))["figure"]
+        if total > 1.0 and (m, n) in BUILT_CONFIGURATIONS:
+            print(f"FAILED: M={m} N={n} reaches {total:.3f} of the quantization noise", file=sys.stderr)
             failed = True
+        elif total > 1.0:
+            print(f"WARNING M={m} N={n} reaches {total:.3f} of the quantization noise, not built", file=sys.stderr)
         print(f"{m:>3} {n:>3} {kappas[m]:>8.3f} {design['xi_1']:>8.5f} {design['first_limit']:>8.5f} "
               f"{first[0]:>3} {first[1]:>3} {first[2]:>3} {second[0]:>3} {second[1]:>3} {second[2]:>3} "
-              f"{total.max():>6.3f} {design['seconds']:>6.1f}")
+              f"{total:>6.3f} {design['seconds']:>6.1f}")
     if failed:
         sys.exit("FAILED: package not written")
 

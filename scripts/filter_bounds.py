@@ -14,6 +14,7 @@ BETA = 0.88
 SUB_ADC_COUNTS = (2, 4, 8, 16)
 RESOLUTIONS = (10, 12, 14)
 CONFIGURATIONS = tuple((m, n) for m in SUB_ADC_COUNTS for n in RESOLUTIONS)
+BUILT_CONFIGURATIONS = ((16, 12), (8, 12), (4, 12), (2, 12), (16, 10), (16, 14))
 
 KAPPA_SEED = 20260
 KAPPA_DRAWS = 2_000_000
@@ -36,11 +37,19 @@ Y_FRAC = 4
 TAU1_FRAC = 18
 ROUNDINGS = 3
 
-# Parts drawn for the percentile of the combined figure, and its tones
+# Parts and tones of the coarse bound
 PART_SEED = 20262
-PARTS = 8000
+BOUND_PARTS = 8000
 BUDGET_DFT_SIZE = 1024
 CHUNKS = 32
+
+# Parts and tones of the combined figure. Every part is first taken on every SCREEN_STRIDE-th tone, and the
+# SCREEN_SHARE of parts that come out worst on that grid are then taken on the whole grid.
+PARTS = 20000
+EXACT_STEPS = 224
+SCREEN_STRIDE = 4
+SCREEN_SHARE = 0.10
+SCREEN_MARGIN = 0.90
 
 
 # ============================================================================
@@ -102,7 +111,7 @@ def coarse_full_bound(m, n):
 @lru_cache(maxsize=None)
 def coarse_unit_bound(m):
     grid = budget_grid()
-    tau_dot = parts(m)
+    tau_dot = parts(m, BOUND_PARTS)
     worst = 0.0
     for chunk in np.array_split(np.arange(len(grid)), CHUNKS):
         spurs = grid[chunk, None] + 2.0 * np.pi * np.arange(m)[None, :] / m
@@ -134,8 +143,8 @@ def wrapped(w):
     return np.angle(np.exp(1j * w))
 
 
-def parts(m):
-    tau = np.random.default_rng([PART_SEED, m]).normal(0.0, SIGMA_TAU, (PARTS, m))
+def parts(m, count):
+    tau = np.random.default_rng([PART_SEED, m]).normal(0.0, SIGMA_TAU, (count, m))
     return tau - tau.mean(axis=1, keepdims=True)
 
 
@@ -160,31 +169,89 @@ def rounding_share(n, w):
     return ROUNDINGS * 2.0 ** (-2 * Y_FRAC) + (2.0 ** (n - 1) * w) ** 2 / 2.0 * 2.0 ** (-2 * TAU1_FRAC)
 
 
-def combined_figure(m, n, coarse, first, second, grid=None):
-    """98th-percentile shares of the quantization noise per tone: the terms alone and their sum.
-
-    Each filter is (taps, fraction bits). To second order in the skew, a tone z[n] = e^(jwn) leaves the error
-    tau_dot[n] (jw - H1(w)) z + tau_dot[n]^2 / 2 (-w^2 - H2(w)) z - tau_dot[n] h1 * (tau_dot (jw - Hc(w)) z) in the
-    output, the last term being the skew paper's equation (50)."""
-    grid = budget_grid() if grid is None else grid
-    tau_dot = parts(m)
-    first_error = 1j * grid - response(*first, grid)
-    second_error = -grid**2 - response(*second, grid)
-    coarse_error = 1j * grid - response(*coarse, grid)
+def circulant(taps, frac, grid, m):
+    # Matrix G per tone with e @ G the filter applied to e[n] e^(jwn), divided by e^(jwn) again, for an envelope e
+    # that repeats every M samples
     spurs = grid[:, None] + 2.0 * np.pi * np.arange(m)[None, :] / m
-    first_spurs = response(*first, spurs.ravel()).reshape(spurs.shape)
+    gains = response(taps, frac, spurs.ravel()).reshape(spurs.shape)
+    forward = np.fft.fft(np.eye(m), axis=0)
+    inverse = np.fft.ifft(np.eye(m), axis=0)
+    return np.einsum("ij,tj,jk->tki", inverse, gains, forward)
 
-    names = ("coarse", "first", "second", "total")
-    figure = {name: np.zeros(len(grid)) for name in names}
-    for chunk in np.array_split(np.arange(len(grid)), CHUNKS):
-        terms = {
-            "coarse": -coarse_error[chunk, None, None] * tau_dot[None] * modulated(tau_dot, first_spurs[chunk]),
-            "first": first_error[chunk, None, None] * tau_dot[None],
-            "second": second_error[chunk, None, None] / 2.0 * tau_dot[None] ** 2,
-        }
-        terms["total"] = terms["coarse"] + terms["first"] + terms["second"]
-        for name in names:
-            figure[name][chunk] = np.quantile(noise_ratio(n, terms[name]), ETA, axis=1)
-    figure["rounding"] = rounding_share(n, grid)
-    figure["total"] = figure["total"] + figure["rounding"]
-    return figure
+
+def exact_grid():
+    return BETA * np.pi * np.arange(EXACT_STEPS + 1) / EXACT_STEPS
+
+
+def coincident_grid(m):
+    return np.pi * np.arange(1, int(BETA * m) + 1) / m
+
+
+class Correction:
+    """Coarse and fine correction of Sections 6.4 and 6.5 applied to a tone sampled at (n + tau[n]) Ts."""
+
+    def __init__(self, m, coarse, first, second):
+        self.m, self.coarse, self.first, self.second = m, coarse, first, second
+
+    def envelope(self, tau, grid):
+        # Output error of the unit tone e^(jwn), divided by e^(jwn), one row of M sub-ADCs per part and tone
+        m = self.m
+        coarse = circulant(*self.coarse, grid, m)
+        fine = np.concatenate([circulant(*self.first, grid, m), circulant(*self.second, grid, m)], axis=2)
+        errors = np.empty((len(grid),) + tau.shape, dtype=complex)
+        for index, w in enumerate(grid):
+            sample = np.exp(1j * w * tau)
+            corrected = sample - tau * (sample @ coarse[index])
+            derivatives = corrected @ fine[index]
+            errors[index] = sample - 1.0 - tau * derivatives[:, :m] - tau**2 / 2.0 * derivatives[:, m:]
+        return errors
+
+    def generic(self, n, tau, grid):
+        # Full-scale tone away from pi k / M, whose spurs of +w and -w fall on different bins
+        errors = self.envelope(tau, grid)
+        return noise_ratio(n, errors) + rounding_share(n, grid)[:, None]
+
+    def coincident(self, n, tau, grid):
+        # At w = pi k / M the spurs of +w and -w share bins, so the tone is taken at its worst phase. The part of the
+        # error at the signal bin only changes the gain and phase of the tone and is removed.
+        errors = self.envelope(tau, grid)
+        carrier = np.exp(1j * grid[:, None] * np.arange(2 * self.m)[None, :])
+        wave = np.concatenate([errors, errors], axis=2) * carrier[:, None, :]
+        own = errors.mean(axis=2, keepdims=True)
+        mirror = np.mean(wave * carrier[:, None, :], axis=2, keepdims=True)
+        rest = wave - own * carrier[:, None, :] - mirror * np.conj(carrier)[:, None, :]
+        power = np.mean(np.abs(rest) ** 2, axis=2) + np.abs(np.mean(rest**2, axis=2))
+        return 12.0 * 2.0 ** (2 * n - 3) * power + rounding_share(n, grid)[:, None]
+
+
+def combined_figure(m, n, coarse, first, second):
+    """Share of the quantization noise taken by the exact correction error and the datapath rounding.
+
+    Each filter is (taps, fraction bits). Returns each part's worst share over the tones up to 0.88 pi and its tone,
+    the 98th percentile of those worst shares over the parts, and that percentile over the tones pi k / M alone."""
+    correction = Correction(m, coarse, first, second)
+    tau = parts(m, PARTS)
+    grid, coincident = exact_grid(), coincident_grid(m)
+    tones = np.concatenate([grid, coincident])
+
+    # screen every part on a coarse grid and the coincident tones
+    shares = np.full((len(tones), len(tau)), -np.inf)
+    screen = np.arange(0, len(grid), SCREEN_STRIDE)
+    shares[screen] = correction.generic(n, tau, grid[screen])
+    shares[len(grid):] = correction.coincident(n, tau, coincident)
+    first_pass = shares.max(axis=0)
+
+    # whole grid for the worst parts
+    ranked = np.argsort(first_pass)
+    chosen = ranked[-int(np.ceil(SCREEN_SHARE * len(tau))):]
+    rest = np.setdiff1d(np.arange(len(grid)), screen)
+    shares[np.ix_(rest, chosen)] = correction.generic(n, tau[chosen], grid[rest])
+
+    # A part left out of the second pass can peak between the screened tones, so the screen must keep a margin
+    worst = shares.max(axis=0)
+    figure = float(np.quantile(worst, ETA))
+    left_out = first_pass[ranked[:-len(chosen)]].max()
+    if not left_out <= SCREEN_MARGIN * figure:
+        raise ValueError(f"screen too narrow: a part left out reaches {left_out:.3f} against {figure:.3f}")
+    return {"worst": worst, "tone": tones[shares.argmax(axis=0)], "figure": figure,
+            "coincident": float(np.quantile(shares[len(grid):].max(axis=0), ETA))}

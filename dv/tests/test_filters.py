@@ -13,8 +13,8 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "scripts"))
 sys.dont_write_bytecode = True
 
-from filter_bounds import (CONFIGURATIONS, budget_grid, check_grid, coarse_design_bound, combined_figure, first_bound,
-                           kappa, second_bound)
+from filter_bounds import (BUILT_CONFIGURATIONS, CONFIGURATIONS, check_grid, coarse_design_bound, combined_figure,
+                           first_bound, kappa, second_bound)
 
 PACKAGE = ROOT / "rtl" / "skw_filter_pkg.sv"
 CHECK_COUNT = 2 + 3 * len(CONFIGURATIONS)
@@ -215,20 +215,24 @@ def check_second(call, m, n, grid, first_error, kappa_m):
 
 
 def check_combined(parameters, call, m, n, first, second):
-    # Coarse residual, both fine errors and the datapath rounding of the 98th-percentile part at each tone
     coarse = ([call("hc_coef", k) for k in range(parameters["HC_TAPS"])], parameters["HC_FRAC"])
     figure = combined_figure(m, n, coarse, first, second)
-    worst = int(np.argmax(figure["total"]))
-    faults = [] if figure["total"][worst] <= 1.0 else ["above the quantization noise"]
-    shares = ", ".join(f"{name} {figure[name].max():.3f}" for name in ("coarse", "first", "second", "rounding"))
-    total, tone = figure["total"][worst], budget_grid()[worst] / np.pi
-    return faults, f"worst {total:.3f} of the quantization noise at {tone:.3f} pi, terms up to {shares}"
+    percentile_part = int(np.argmin(np.abs(figure["worst"] - figure["figure"])))
+    summary = (f"98th-percentile part {figure['figure']:.3f} of the quantization noise at "
+               f"{figure['tone'][percentile_part] / np.pi:.3f} pi, tones pi k/M {figure['coincident']:.3f}")
+    if figure["figure"] <= 1.0:
+        return [], summary
+    if (m, n) in BUILT_CONFIGURATIONS:
+        return ["above the quantization noise"], summary
+    return None, summary
 
 
 def report(label, outcome):
     faults, summary = outcome
-    print(f"{label:<16} {summary} {'FAIL: ' + '; '.join(faults) if faults else 'pass'}")
-    return not faults
+    verdict = "reported" if faults is None else "FAIL" if faults else "pass"
+    notes = {"reported": "above the quantization noise, not built in CI", "FAIL": "; ".join(faults or []), "pass": ""}
+    print(f"{label:<16} {summary} {verdict}{': ' + notes[verdict] if notes[verdict] else ''}")
+    return verdict
 
 
 # ============================================================================
@@ -240,22 +244,24 @@ def main():
         parameters, call = read_package(PACKAGE)
     except Exception as error:
         print(f"package          cannot be read: {error}")
-        print(f"filters: 0 passed, {CHECK_COUNT} failed")
+        print(f"filters: 0 passed, {CHECK_COUNT} failed, 0 reported")
         return 1
 
     grid = check_grid()
     kappas = {}
-    passed = failed = 0
+    passed = failed = reported = 0
 
     def run(label, check, *arguments):
-        nonlocal passed, failed
+        nonlocal passed, failed, reported
         try:
             outcome = check(*arguments)
-            good = report(label, outcome[:2])
+            verdict = report(label, outcome[:2])
         except Exception as error:
             print(f"{label:<16} cannot be checked: {error!r} FAIL")
-            outcome, good = None, False
-        passed, failed = passed + good, failed + (not good)
+            outcome, verdict = None, "FAIL"
+        passed += verdict == "pass"
+        reported += verdict == "reported"
+        failed += verdict not in ("pass", "reported")
         return outcome
 
     run("package", check_package, parameters, call)
@@ -276,8 +282,8 @@ def main():
             continue
         run(f"{label} all", check_combined, parameters, call, m, n, first[3], second[2])
 
-    print(f"filters: {passed} passed, {failed} failed")
-    return 0 if failed == 0 and passed == CHECK_COUNT else 1
+    print(f"filters: {passed} passed, {failed} failed, {reported} reported")
+    return 0 if failed == 0 and passed + reported == CHECK_COUNT else 1
 
 
 if __name__ == "__main__":

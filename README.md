@@ -88,17 +88,23 @@ the fine filters of all twelve (M, N) pairs with SciPy's `milp` and ran in 5 min
 shared machine. One coarse filter of 23 taps of 9 bits serves every configuration. The coarse residual, both fine
 errors and the datapath rounding share one quantization-noise budget (specification, Section 6.5). The table below
 gives the fine filters of the built configurations with the figures of `make test` (`py_filters`): each filter's
-worst magnitude error to 0.88 pi against the skew paper's bound, and the worst sum of all four terms against the
-quantization noise of the 98th-percentile part over the tones up to 0.88 pi.
+worst magnitude error to 0.88 pi against the skew paper's bound, and the combined figure of Section 6.5 against the
+quantization noise. That figure is the exact error of both correction stages plus the datapath rounding, taken for
+each part at its worst tone up to 0.88 pi (225 tones and every pi k/M at its worst phase), and its 98th percentile
+over 20,000 parts.
 
 | (M, N) | h1 taps, bits | h1 error / bound (31) | h2 taps, bits | h2 error / bound (33) | Combined / quantization noise |
 | --- | --- | --- | --- | --- | --- |
-| (16, 12) | 29, 10 | 0.54 | 5, 7 | 0.33 | 0.38 |
-| (8, 12) | 29, 10 | 0.52 | 7, 6 | 0.24 | 0.34 |
-| (4, 12) | 29, 11 | 0.50 | 7, 6 | 0.23 | 0.31 |
-| (2, 12) | 29, 11 | 0.46 | 5, 7 | 0.27 | 0.35 |
-| (16, 10) | 21, 9 | 0.54 | 3, 5 | 0.21 | 0.33 |
-| (16, 14) | 35, 13 | 0.54 | 9, 8 | 0.28 | 0.39 |
+| (16, 12) | 29, 10 | 0.54 | 5, 7 | 0.33 | 0.45 |
+| (8, 12) | 29, 10 | 0.52 | 7, 6 | 0.24 | 0.46 |
+| (4, 12) | 29, 11 | 0.50 | 7, 6 | 0.23 | 0.46 |
+| (2, 12) | 29, 11 | 0.46 | 5, 7 | 0.27 | 0.49 |
+| (16, 10) | 21, 9 | 0.54 | 3, 5 | 0.21 | 0.34 |
+| (16, 14) | 35, 13 | 0.54 | 9, 8 | 0.28 | 0.98 |
+
+The parts come from one fixed seed. Over five other seeds the figures of the 12-bit and 10-bit pairs stay within 7%
+of those above, but the figure of (16, 14) lies between 0.969 and 1.003, so that pair meets the budget by less than
+the scatter of the draw. A grid of 901 tones in place of 225 raises no figure by more than 1.1%.
 
 With the true coefficients in the floating-point model, a -1 dBFS tone at 0.44 fs loses at most 1.28 dB of SNDR
 against the mismatch-free part after output rounding, over ten parts (seeds 1 to 10) at every built configuration,
@@ -287,6 +293,9 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
 - A sub-ADC whose own offset or gain error lies further from the mean than the half range that a load leaves drives
   its entry to the edge of the store. Every later update of that store is then held whole for as long as the entry
   wants to move outward, and SAT_CNT counts every such window (`store_limits`).
+- The shared noise budget of the filter package is not met at (2, 14), (4, 14) and (8, 14), which CI does not build,
+  where `make test` (`py_filters`) reports 1.85, 1.53 and 1.17 of the quantization noise, because the coarse stage's
+  own second-order error passes through h1 and is multiplied by the skew again (specification, Section 6.5).
 - `make pnr` checks recovery and removal on every asynchronous reset pin, but it was run only on `skw_output`,
   `skw_capture` and `skw_sched`, all positive at both corners, and before the hold-still and coarse-filter changes.
   The other units have no recovery or removal figure. KLayout DRC and LVS have not been run on the unit layouts, and
