@@ -13,9 +13,10 @@ The architecture was reviewed before design work, independently of its writing a
 alone. Each finding below was shown with a concrete failing case, and the plan was changed as stated. A second review
 of the plan added the cases of Section 3, the review of the decisions taken after the main path was built added those
 of Section 4, the review of the rise run added those of Section 5, and the review of the starved-rate, REF, snapshot,
-clip and load rules added those of Section 6, and the review of the 17-tap coarse differentiator added those of
-Section 7. The covering test or run is named by its make
-target and case. A finding whose covering test does not exist yet says so.
+clip and load rules added those of Section 6, the review of the 17-tap coarse differentiator added those of
+Section 7, the review of the shared filter noise budget added those of Section 8, and the review of the skip schedule
+and guard decision added those of Section 9. The covering test or run is named by its make target and case. A
+finding whose covering test does not exist yet says so.
 
 2 First review
 ==============
@@ -393,3 +394,50 @@ reviewed before it was merged. The table below lists its cases.
      - ``make pnr`` of ``skw_coarse_corr`` with the 17-tap filter passes with positive setup and hold. The
        ``make synth`` table is re-run at release.
      - ``make pnr`` and ``make synth``.
+
+8 Review of the shared filter noise budget
+==========================================
+
+The filter package was redesigned so that the coarse residual, both fine errors and the datapath rounding share one
+quantization-noise budget (23-tap coarse filter, longer fine filters, two-stage adds past 32 bits). The change was
+reviewed after it was built, and its check was corrected as stated below. The table below lists the cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - F6
+     - The budget stopped at second order in the skew. On the exact response of both stages, the 98th-percentile
+       part reaches 1.75 of the quantization noise at (2, 14) near 0.84 pi, 1.50 at (4, 14) and 1.16 at (8, 14),
+       where the second-order check gave 0.33 to 0.41. The missing term is the coarse stage's own second-order error
+       (the skew paper, Appendix B) passed through h1 and multiplied by the skew.
+     - High
+     - The figure is taken from the exact response (Section 6.5). The budget is claimed for the nine pairs that meet
+       it, and (2, 14), (4, 14) and (8, 14), which are not built, are named with the reason. A second coarse pass
+       would remove the term but changes the pipeline and has not been designed.
+     - ``make test``: ``py_filters`` (fails on a built pair over 1, reports the others).
+   * - F7
+     - The 98th percentile was taken per tone, where the requirement is 98% of parts across the band. (16, 14) rises
+       from 0.88 to 0.94 on the exact response.
+     - Medium
+     - The figure is the 98th percentile over parts of each part's worst tone.
+     - ``make test``: ``py_filters``.
+   * - F8
+     - Tones exactly at pi*k/M fold their two spurs onto the same bins, so the error depends on the tone phase, and
+       the budget used a phase average. (4, 14) at 0.75 pi rises from 0.95 to 1.19.
+     - Low
+     - Every pi*k/M up to 0.88 pi is on the tone grid, taken at its worst phase with the signal-bin part removed.
+       With it (16, 14) reaches 0.98 at the check's seed and 0.97 to 1.00 over five other seeds, so that pair meets
+       the budget by less than the scatter of the draw (listed).
+     - ``make test``: ``py_filters``.
+   * - F9
+     - Section 6.4 gave 33% error for the skew paper's 9-tap coarse filter, whose taps the paper does not list, and
+       0.8% for the package filter, which is its band maximum rather than its error at 0.88 pi (0.74%).
+     - Low
+     - Section 6.4 gives 0.74% at 0.88 pi and says the paper's filter cannot be compared.
+     - None needed.
