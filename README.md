@@ -119,19 +119,19 @@ sinusoid and noise run in the floating-point model with ideal filters and report
 are the design's, because the RTL is bit-exact with the model. `make targets-rtl` runs a subset on the RTL with every
 beat, read and skip request compared bit for bit with the transaction model: the same two parts with tones at 0.1467,
 0.2444, 0.3422 and 0.44 fs, low-passed noise for 600 windows, the AM carriers and the silent and clipped windows.
-`make targets-model` was run on the design as it stands in 17 minutes with three jobs. The RTL column was run before
-the filter package of the shared noise budget, in 25 minutes with four jobs, and has not been repeated since. A mean is taken over the runs in dB, and the
+Both were run on the design as it stands, `make targets-model` in 17 minutes and `make targets-rtl` in 22 minutes,
+each with three jobs, and every RTL run was bit-exact with the model. A mean is taken over the runs in dB, and the
 lowest run of each mean is given beside it.
 
-| Target | Required | Transaction model (`make targets-model`) | Floating-point model, beside it | RTL subset (`make targets-rtl`), earlier filters |
+| Target | Required | Transaction model (`make targets-model`) | Floating-point model, beside it | RTL subset (`make targets-rtl`) |
 | --- | --- | --- | --- | --- |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | 65.4 dB, lowest 61.5 dB at 0.44 fs | 65.6 dB, lowest 63.3 dB at 0.44 fs | 65.2 dB, lowest 61.8 dB at 0.44 fs |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 64.7 dB, lowest 59.1 dB at 0.44 fs | 64.7 dB, lowest 59.4 dB at 0.44 fs | 63.9 dB (missed), lowest 59.5 dB at 0.44 fs |
-| Convergence of a sinusoid to within 1 dB, M = 8 | 40 cycles | 60 cycles (missed), 0.44 fs | 71 cycles (missed), 0.44 fs | 63 cycles (missed), 0.44 fs |
-| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 65 cycles (missed), 0.0489 fs | 40 cycles | 63 cycles (missed), 0.44 fs |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | 65.4 dB, lowest 61.5 dB at 0.44 fs | 65.6 dB, lowest 63.3 dB at 0.44 fs | 65.0 dB, lowest 61.5 dB at 0.44 fs |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 64.7 dB, lowest 59.1 dB at 0.44 fs | 64.7 dB, lowest 59.4 dB at 0.44 fs | 64.0 dB (missed), lowest 59.1 dB at 0.44 fs |
+| Convergence of a sinusoid to within 1 dB, M = 8 | 40 cycles | 60 cycles (missed), 0.44 fs | 71 cycles (missed), 0.44 fs | 60 cycles (missed), 0.44 fs |
+| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 65 cycles (missed), 0.0489 fs | 40 cycles | 55 cycles (missed), 0.44 fs |
 | Convergence of low-passed noise to within 1 dB, M = 8 | 400 cycles | 250 cycles | 250 cycles | 250 cycles over 600 windows |
 | Convergence of low-passed noise to within 1 dB, M = 16 | 400 cycles | 350 cycles | 500 cycles (missed) | 300 cycles over 600 windows |
-| Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -70.3 dBc (-38.8 dBc before) | not run | -69.6 dBc (-38.7 dBc before) |
+| Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -70.3 dBc (-38.8 dBc before) | not run | -70.3 dBc (-38.8 dBc before) |
 | Coefficient movement under silence and under clipping, M = 8 and 16 | 1 LSB over 50 windows | 0 LSB, every window rejected | not run | 0 LSB, every window rejected |
 
 `make targets-float` runs the floating-point model's own full-length checks (the sinusoids and noise above, tone
