@@ -235,41 +235,43 @@ transaction model in all 2,432 beats, 19 APB accesses and the interrupt, and `la
 Every check that fails, every target not yet met and every feature not yet built is listed below. The tests named here
 stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are reported without failing the run.
 
-- The mean SNDR after 100 cycles at M = 16 on the RTL subset of `make targets-rtl` is 63.9 dB against 64.5 dB. The
-  two runs at 0.44 fs end at 59.5 dB, where the other six are between 65.1 and 65.7 dB. The subset, with a quarter of
-  its runs at the band edge, weighs that tone more heavily than the nine tones of `make targets-model`, where the
-  transaction model meets the target at 64.6 dB with both 0.44 fs runs at 59.5 dB. The 17-tap coarse
-  differentiator raised the two band-edge runs from 56.5 and 58.8 dB and the mean from 63.5 dB. What remains comes from the skips. Each skip cuts the part of the pair products and squares at twice the
-  input frequency, which near 0.44 fs drifts slowly on each sub-ADC, so its residue keeps its phase for tens of
-  windows. With intervention off the same runs reach about 65 dB in the floating-point model. A study of the loop
-  rules in that model found that two skip periods (PERIOD and PERIOD/2) in place of three lift the 0.44 fs tone at
-  M = 16 to 65.3 and 63.5 dB and the mean to 65.3 dB, but let a tone that drifts by half a cycle per window at both
-  periods through the agreement check, where offsets then moved by 90 LSB and skews by 0.12 Ts. A direction-product
-  gear costs 3 to 9 dB at the band edge. Neither is in the design. The fixed-point formats were measured against the
-  floating-point model and lose less than 0.2 dB there.
-- Convergence of a sinusoid to within 1 dB of its final SNDR takes 63 cycles at M = 8 and at M = 16 on the RTL subset
-  (the 0.44 fs runs, the others take 15 to 40), against 40 cycles. Over the nine tones of `make targets-model` the
-  transaction model takes 63 cycles at M = 8 (both 0.44 fs runs above 40) and 65 at M = 16 (0.0489 fs in part 2 and
-  0.44 fs in part 1 above 40), and the floating-point model 71 at M = 8 and 40 at M = 16. The earlier rule revisions and the hold-still rules leave these figures as they were, and the two-skip
-  period set makes them 87 and 84 cycles in the model.
+- Residual skew distortion stays below the quantization noise in the middle of the band but not at its edge. A
+  -1 dBFS tone at 0.44 fs ends at 59.1 and 60.4 dB at M = 16 and at 61.5 and 63.7 dB at M = 8 on the transaction
+  model (`make targets-model`), where the other tones reach 63.7 to 65.9 dB. The mean over nine tones meets 64.5 dB
+  there (64.7 dB at M = 16), but the RTL subset of `make targets-rtl`, with a quarter of its runs at 0.44 fs, misses
+  it at M = 16 (64.0 dB). 0.44 fs lies 0.0025 fs from 7*fs/16, and the part of the pair products at twice the input
+  frequency that the window and segment ends leave uncancelled keeps its phase for several windows there. The
+  decision table of the skip schedule (`make decision`, design review Section 9) measured a single period, two
+  periods, a taper at each skip, a split guard and a step that follows the estimate, and none of them reaches both
+  the band-edge figures and stillness on aligned tones, so the three-period cycle stays (Section 9 of the design
+  review gives the table and the candidate under study).
+- Convergence of a sinusoid to within 1 dB of its final SNDR takes 60 cycles at M = 8 and 65 at M = 16 on the
+  transaction model over the nine tones of `make targets-model` (the 0.44 fs runs at M = 8, a 0.0489 fs run at M = 16)
+  and 60 and 55 cycles on the RTL subset, against 40 cycles. The floating-point model takes 71 at M = 8 and 40 at
+  M = 16. Every candidate of the decision table also misses 40 cycles, by 44 to 99 cycles.
 - Low-passed noise at M = 16 comes within 1 dB of its final 55.3 dB only after 500 cycles in the floating-point
   model over 800 windows, against 400. The transaction model over the same 800 windows and the RTL run of 600 windows
   settle at 300 cycles, and M = 8 takes 250 in all three. The skew spread keeps falling after convergence at both sizes.
 - `make targets-float` reports its misses as failed checks (8 of 54): the sinusoid and noise settling above, the
-  stationary-tone run at M = 16 and k = 1, and the four C2 sweeps (see `loop_stationary` below).
+  stationary-tone run at M = 16 and k = 1, and the four C2 sweeps (see the bad-input item below).
 - A tone stationary at one rate at M = 16 and 0.0625 fs, followed by a sinusoid, converges in 46 cycles in the
   floating-point model against 40, because at low frequency the skew estimate takes up part of the gain residue.
 - Tones just off k*fs/(2M) near the band edge under intervention lose SNDR, by more than 10 dB at M = 8 in study runs
   of the floating-point model (`dv/model/loop_study.py`, not part of `make targets`), because the segments between
   skips leave an uncancelled part of the 2-omega term that periodic skips line up. With intervention off such tones
   reach the full SNDR.
-- `loop_stationary` fails at every configuration. A tone that drifts by a fraction of a cycle per window
-  keeps that fraction at all three skip periods, so the agreement check lets a biased window through, and the
-  offsets and gains move by more than 1 LSB in the short run. In the floating-point C2 sweep of `make targets-float`
-  (a -20 dBFS tone near k*fs/M for 50 windows after a converged sinusoid) offsets move by up to 2.7 LSB at M = 8,
-  skew errors reach 2.0e-2 Ts against a converged spread of 1.3e-4 Ts at M = 16, and spurs rise by up to 14.6 dB.
-  The rules studied for it (two skip periods, a direction-product gear, a gear raised at a residue jump, a rollback on
-  any steady rise) either did not hold the loop still or cost more elsewhere, as the first item says.
+- The loops do not hold still on every bad input. After convergence, -20 dBFS tones stationary or drifting by half a
+  cycle per window at a skip period, creeping by 0.05 cycle per window near fs/M, or exactly at fs/M, k*fs/M, fs/(2M)
+  or k*fs/(2M) move the skews from at most 8.1e-5 Ts rms to between 1.7e-4 and 8.0e-2 Ts and raise a sinusoid's
+  interleaving spurs by 3 to 62 dB (`loop_tone_period`, `loop_tone_half`, `loop_tone_creep`, `loop_tone_bins`,
+  `loop_tone_midbins`, every configuration). The half-drifting and creeping tones also move offsets or gains by up to
+  48 LSB at (16, 14), and afterwards the raised gear lets the loop close only 51 to 74% of a 0.002 Ts skew step in 11
+  windows against 75%. At (16, 12) and (16, 14) the window in which a tone at fs/16 joins the sinusoid moves the skews
+  just beyond their converged spread (`loop_tone_start`). `loop_stationary` fails at every configuration for the same
+  reason: a tone that drifts by a fraction of a cycle per window keeps that fraction at all three skip periods, so the
+  agreement check lets biased windows through. In the floating-point C2 sweep of `make targets-float` offsets move by
+  up to 2.7 LSB at M = 8 and skew errors reach 2.0e-2 Ts at M = 16. The decision table finds the same misses at every
+  size and L, and no studied candidate removes them all (design review, Section 9).
 - `loop_noise_spread` fails at every configuration. At L = 2^10 a tone leaves the gear at zero, and the first
   wideband window moves the skews by the estimator noise of about 0.015 Ts at a step of 1/2. In the floating-point
   model the throw is 1.2e-3 to 3.1e-3 Ts at L = 2^13 and 2^10. A direction-product gear removes it (4.5e-5 to
@@ -296,6 +298,8 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
 - The shared noise budget of the filter package is not met at (2, 14), (4, 14) and (8, 14), which CI does not build,
   where `make test` (`py_filters`) reports 1.85, 1.53 and 1.17 of the quantization noise, because the coarse stage's
   own second-order error passes through h1 and is multiplied by the skew again (specification, Section 6.5).
+- At (16, 14) the shared noise budget is met by less than the scatter of its Monte Carlo draw: `py_filters` gives
+  0.98 of the quantization noise at its seed and 0.97 to 1.00 over five other seeds.
 - `make pnr` checks recovery and removal on every asynchronous reset pin, but it was run only on `skw_output`,
   `skw_capture` and `skw_sched`, all positive at both corners, and before the hold-still and coarse-filter changes.
   The other units have no recovery or removal figure. KLayout DRC and LVS have not been run on the unit layouts, and
