@@ -33,6 +33,9 @@ SPLIT_FLOOR_SHIFT  = 6
 SPLIT_HOLD_WINDOWS = 2
 QUALITY_BIAS       = 4
 QUALITY_MAX        = 6
+TAPER_LOG2_PERIOD  = 6
+QUARTER_FACTOR     = 2
+QUARTER_FACTOR_TWO = 8
 
 # skip phase dither, a 16-bit Galois LFSR of x^16 + x^14 + x^13 + x^11 + 1
 DITHER_SEED        = 0xACE1
@@ -340,6 +343,21 @@ class LoopSettings:
     (a noise floor in which a tone near k fs/M cancels from frame to frame) and its half difference exceeds
     2^-split_guard of it. quality_step adds to each loop's shift the log2 ratio of its alternating sum to its
     estimate plus QUALITY_BIAS, within 0 to QUALITY_MAX, so an estimate made of noise moves the coefficients less.
+
+    Revised candidate rules, each off at its default, so the rules above stay as they were. taper_edges off measures a
+    frame's taper distance from piece edges only, d = min(i, Q-1-i), because the window-edge terms leave the sub-ADCs
+    with unequal weight per segment position and a tone at k fs/2M or k fs/M then no longer cancels. split_floor
+    "quarter" takes the quarter split (+1 on the first and last quarter of every segment, -1 on its middle half) as
+    the floor in place of the alternating sum, and a loop disagrees when its half difference exceeds 2^-split_guard
+    of its estimate and quarter_factor times its quarter split; the quarter split cancels a phase ramp that is linear
+    over the segment but carries the same noise and taper ripple as the half difference. quarter_factor 0 takes
+    QUARTER_FACTOR, or QUARTER_FACTOR_TWO at M = 2, where each loop's vector has one degree of freedom and the ratio
+    of two noise-only norms exceeds 2 in about 30% of windows and 8 in about 8%. own_holds gives every loop
+    its own hold counter, so only the loops that disagree are held. dexp_unweighted compares k - TAPER_BITS with
+    DEXP_MIN and DEXP_MAX under the taper, as the weights raise k by up to TAPER_BITS. With a taper, LOG2_PERIOD must
+    be at least TAPER_LOG2_PERIOD, so the taper is at least 8 frames long and its first weight is 0. window_aligned
+    places a skip on the first frame of every window in place of PHASE and the dither, so the window edges fall on
+    segment ends, where the taper is already zero, and every segment of the window is whole.
     """
 
     log2_l:              int  = 13
@@ -387,6 +405,12 @@ class LoopSettings:
     skip_cut:            int  = 0
     split_guard:         int  = 0
     quality_step:        bool = False
+    taper_edges:         bool = True
+    split_floor:         str  = "alternating"
+    quarter_factor:      int  = 0
+    own_holds:           bool = False
+    dexp_unweighted:     bool = False
+    window_aligned:      bool = False
 
 
 class SkipSchedule:
@@ -401,6 +425,10 @@ class SkipSchedule:
         self.dither = settings.phase_dither
         self.rates = settings.rate_count
         self.states = [DITHER_SEED]
+        self.taper_edges = settings.taper_edges
+        self.aligned = settings.window_aligned
+        if settings.skip_cut and self.enabled and self.log2_period - self.rates + 1 < TAPER_LOG2_PERIOD:
+            raise ValueError(f"LOG2_PERIOD {self.log2_period} is below {TAPER_LOG2_PERIOD} with the taper on")
 
     def window_start(self, window):
         return FIRST_WINDOW_FRAME + window * self.span
@@ -411,6 +439,8 @@ class SkipSchedule:
     def window_phase(self, window):
         """PHASE, plus the dither state of the window when dithering."""
         window = np.asarray(window, np.int64)
+        if self.aligned:
+            return self.window_start(window)
         if not self.dither:
             return np.full(window.shape, self.phase, np.int64)
         while len(self.states) <= int(np.max(window, initial=0)):
@@ -426,24 +456,25 @@ class SkipSchedule:
         return (frames >= FIRST_WINDOW_FRAME) & ((frames - self.window_phase(window)) % self.period(window) == 0)
 
     def frame_marks(self, window, cut, pieces=1):
-        """Taper weight and segment half of each measured frame of a window.
+        """Taper weight and segment quarter (0 to 3) of each measured frame of a window.
 
         A frame's distance to the nearest segment end counts from the skip slots of the window's own schedule, from
-        both window edges and, with pieces 2, from the middle of every segment. Without intervention the window is
-        one segment.
+        both window edges unless taper_edges is off and, with pieces 2, from the middle of every segment. Without
+        intervention the window is one segment.
         """
         offset = np.arange(self.length)
-        edge = np.minimum(offset, self.length - 1 - offset)
         period, position = self.length, offset
         if self.enabled:
             period = int(self.period(window))
             position = (self.window_start(window) + offset - int(self.window_phase(window))) % period
         piece = max(period // pieces, 1)
         inside = position % piece
-        edge = np.minimum(edge, np.minimum(inside, piece - 1 - inside))
+        edge = np.minimum(inside, piece - 1 - inside)
+        if self.taper_edges:
+            edge = np.minimum(edge, np.minimum(offset, self.length - 1 - offset))
         cut = min(cut, piece >> 2)
         weight = taper_weights(cut)[np.minimum(edge, cut)] if cut else np.ones(self.length, np.int64)
-        return weight, position * 2 // period
+        return weight, position * 4 // period
 
     def skips_before(self, frame):
         """Number of skip frames from frame 64 up to frame - 1."""
@@ -469,11 +500,16 @@ def taper_weights(cut):
     return np.r_[ramp, 1 << TAPER_BITS]
 
 
-def split_patterns(weight, half):
-    """Frame weights alone, with the sign of the segment half, and with alternating signs from frame to frame."""
-    sign = 1 - 2 * np.asarray(half)
-    alternate = 1 - 2 * (np.arange(len(weight)) & 1)
-    return np.stack([weight, weight * sign, weight * alternate])
+def split_patterns(weight, quarter, floor="alternating"):
+    """Frame weights alone, with the sign of the segment half, and with the floor's signs: alternating from frame to
+    frame, or +1 on the outer quarters of the segment and -1 on its middle half."""
+    quarter = np.asarray(quarter)
+    sign = 1 - 2 * (quarter >> 1)
+    if floor == "quarter":
+        other = np.where((quarter == 0) | (quarter == 3), 1, -1)
+    else:
+        other = 1 - 2 * (np.arange(len(weight)) & 1)
+    return np.stack([weight, weight * sign, weight * other])
 
 
 def pattern_norms(vectors):
@@ -538,6 +574,7 @@ class CalibrationLoop:
         self.history = [None] * self.rates
         self.misses = [0] * self.rates
         self.split_hold = 0
+        self.split_holds = dict.fromkeys(LOOPS, 0)
         self.records = []
         self.previous_residue = np.zeros(m, np.int64)
         self.restart_supervisor()
@@ -588,8 +625,8 @@ class CalibrationLoop:
         # frame weights, and the half and alternating patterns when a rule reads them
         s = self.settings
         split = bool(s.split_guard or s.quality_step)
-        weight, half = self.schedule.frame_marks(self.window, s.skip_cut, 2 if split else 1)
-        patterns = split_patterns(weight, half)
+        weight, quarter = self.schedule.frame_marks(self.window, s.skip_cut, 2 if split else 1)
+        patterns = split_patterns(weight, quarter, s.split_floor)
         if not split:
             patterns = patterns[:1]
         sample_weights = np.repeat(patterns, m, axis=1).astype(float)
@@ -626,13 +663,29 @@ class CalibrationLoop:
         return norms
 
     def split_held(self, norms):
-        """Loops whose estimate stands 2^SPLIT_FLOOR_SHIFT above its alternating sum and whose half difference
-        exceeds 2^-split_guard of it."""
+        """Loops whose half difference exceeds 2^-split_guard of the estimate, and whose estimate stands
+        2^SPLIT_FLOOR_SHIFT above its alternating sum or whose half difference exceeds quarter_factor times its
+        quarter split."""
         s = self.settings
         if not s.split_guard or not s.intervention or norms is None:
             return set()
+        if s.split_floor == "quarter":
+            factor = s.quarter_factor or (QUARTER_FACTOR_TWO if self.m == 2 else QUARTER_FACTOR)
+            return {name for name, (whole, half, quarter) in norms.items()
+                    if half > whole >> s.split_guard and half > factor * quarter}
         return {name for name, (whole, half, alternate) in norms.items()
                 if whole > alternate << SPLIT_FLOOR_SHIFT and half > whole >> s.split_guard}
+
+    def split_decisions(self, disagree):
+        """Loops held by the split guard in this window; one hold counter for all loops, or one per loop."""
+        if self.settings.own_holds:
+            held = {name for name in LOOPS if name in disagree or self.split_holds[name]}
+            for name in LOOPS:
+                self.split_holds[name] = SPLIT_HOLD_WINDOWS if name in disagree else max(self.split_holds[name] - 1, 0)
+            return held
+        held = set(LOOPS) if disagree or self.split_hold else set()
+        self.split_hold = SPLIT_HOLD_WINDOWS if disagree else max(self.split_hold - 1, 0)
+        return held
 
     def quality_shifts(self, norms):
         """Extra shift per loop from the bit lengths of its alternating sum and its estimate."""
@@ -680,7 +733,10 @@ class CalibrationLoop:
             causes.append("LOW_POWER")
         if measurement["clipped"] > s.clip_max:
             causes.append("CLIP")
-        if solution["k"] is None or not s.dexp_min <= solution["k"] <= s.dexp_max:
+        k = solution["k"]
+        if k is not None and s.dexp_unweighted and s.skip_cut:
+            k -= TAPER_BITS
+        if k is None or not s.dexp_min <= k <= s.dexp_max:
             causes.append("DERIVATIVE")
         return causes
 
@@ -861,10 +917,10 @@ class CalibrationLoop:
             self.history[rate] = norms
             figures["norms"] = norms
             disagree = self.split_held(solution["split_norms"])
-            split = set(LOOPS) if disagree or self.split_hold else set()
-            self.split_hold = SPLIT_HOLD_WINDOWS if disagree else max(self.split_hold - 1, 0)
+            split = self.split_decisions(disagree)
             figures["split_held"] = sorted(split)
             figures["split_disagree"] = sorted(disagree)
+            figures["split_norms"] = solution["split_norms"]
             figures["quality"] = solution["quality"]
             enabled = {"skew": s.skew_enable, "offset": s.offset_enable, "gain": s.gain_enable}
             pending = {}
@@ -900,6 +956,7 @@ class CalibrationLoop:
                 self.restart_supervisor()
                 self.history = [None] * self.rates
                 self.split_hold = 0
+                self.split_holds = dict.fromkeys(LOOPS, 0)
                 figures["rollback"] = True
             else:
                 self.store.update(pending)
