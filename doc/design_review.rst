@@ -441,3 +441,212 @@ reviewed after it was built, and its check was corrected as stated below. The ta
      - Low
      - Section 6.4 gives 0.74% at 0.88 pi and says the paper's filter cannot be compared.
      - None needed.
+
+9 Review of the skip schedule and guard decision
+================================================
+
+The three-period cycle met the loop targets in the middle of the band and missed them at 0.44 fs, and it let slowly
+drifting tones near the interleaving spurs move the coefficients. Its replacement was to be chosen by one decision
+table run for today's design and every candidate, before any RTL change. The plan of that table was reviewed first
+(E1 to E5), the table was run (Section 9.2), and the candidate that held still best was reviewed again (S1 to S11).
+
+9.1 Review of the plan
+----------------------
+
+The table below lists the findings on the plan of the decision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - E1
+     - M = 16, L = 2^13, PERIOD 512, a -20 dBFS tone at fs/16 + fs/131072. The per-window skip dither turns the bias
+       of consecutive windows by little (cosine 0.94, 0.78 at M = 8), about 200 LSB per sub-ADC, and 94% of it
+       survives a 30-window average.
+     - High
+     - No guard may rely on the dither (Section 5.2 now says so). The split of each sum at the middle of every
+       segment was studied as a guard (Section 9.2).
+     - ``make test``: ``loop_tone_period`` (fails, listed). ``make decision``: row E1 stationary.
+   * - E2
+     - The same tone drifting 0.05 cycle per window turns its bias by at most about 40 degrees a window and reads
+       as converging mismatch, and a tone that starts restarts REF at its own level.
+     - High
+     - Direction and REF are not used to tell tones from drift.
+     - ``make test``: ``loop_tone_creep`` (fails, listed). ``make decision``: rows E2 drift and tone to noise.
+   * - E3
+     - At M = 2 every zero-sum vector is one spatial sinusoid, and at M = 4 37% of Gaussian mismatch vectors put 90%
+       of their energy in one spatial frequency, so spatial structure cannot tell a tone from mismatch there.
+     - High
+     - The table runs at M = 2, 4, 8 and 16 and L = 2^10, 2^13 and 2^16, with the three AM carriers at M = 2 with
+       intervention on and off.
+     - ``make decision`` (L = 2^16 for the E1 row only).
+   * - E4
+     - With a single period alone, the agreement check of Section 9.7 holds every loop for ever, and a -20 dBFS tone
+       at fs/16 that starts mid-window puts up to 0.32 A of per-sub-ADC bias into one window.
+     - High
+     - A change of schedule rewrites Sections 5.2, 8.1, 9.7 and 10.2 and the register fields together, with an
+       explicit guard for the offset and gain loops. No change of schedule has been made.
+     - ``make test``: ``loop_tone_start`` (fails at (16, 12) and (16, 14), listed). ``make decision``: row E4.
+   * - E5
+     - The per-window rms bias of e at 0.44 fs is largest at a single period (2.2e-4 at M = 16) and smaller at
+       PERIOD/2 and PERIOD/4, so the count of skips does not explain the band-edge loss.
+     - High
+     - The candidates are measured against the absolute criteria rather than against the three-period figures.
+     - ``make decision``, ``make targets``.
+
+9.2 Decision table
+------------------
+
+``make decision`` was run in the floating-point model on a stated subset of its grid: good sinusoids at M = 8 and 16
+(nine tones, parts 1 and 2), noise at M = 8 and 16 (part 1), the AM carriers at every L, every bad input at L = 2^10
+with both full C2 sweeps, every bad input but C2 at L = 2^13 with nine C2 tones at M = 16, and E1 alone at L = 2^16.
+A bad-input cell is met when offsets and gains stay within 1 LSB, the skews within their converged spread, the probe
+spur within 1 dB, and the probe SNDR comes back within 40 windows. The table below summarizes it. The sine figures
+are after 100 windows at L = 2^13, the spur figure is the AM-carrier skew spur at L = 2^13 below the uncorrected one,
+and the last two columns count bad-input cells of 240.
+
+==================================  ===========  ===========  ========  =========  ======  ==============
+Candidate                           Mean M8/M16  Low M8/M16   Settling  AM spur    Met     Offset, gain
+==================================  ===========  ===========  ========  =========  ======  ==============
+Three periods (today)               65.6 / 64.9  63.3 / 59.4  71        63.5 dB    22      144
+Single period                       65.3 / 65.1  60.9 / 62.3  99        56.3 dB    20      117
+Two periods                         65.7 / 65.3  64.3 / 63.0  87        55.6 dB    21      144
+Intervention off                    65.7 / 65.3  64.2 / 62.9  77        8.6 dB     41      148
+Taper of 8 frames, three periods    65.3 / 65.1  61.1 / 61.2  89        62.6 dB    16      124
+Split guard, three periods          65.3 / 63.8  59.4 / 38.2  93        65.5 dB    90      193
+Quality step, three periods         56.8 / 55.6  49.3 / 36.4  85        62.2 dB    58      171
+==================================  ===========  ===========  ========  =========  ======  ==============
+
+No candidate meets every row. Every candidate misses the 40-cycle settling and the skew-spread criterion on nearly
+every tone row, silence, clipping and noise settling pass for all, and intervention off fails the AM carriers. The
+split guard holds still best but held a good 0.44 fs tone at M = 16 from the start (38.2 dB). A single period with a
+32-frame taper and the split guard, probed separately, reached band means of 65.6 and 65.4 dB (one part) and held
+offsets and gains within 1 LSB on every bad input probed at M = 2 to 16, with 63.4 dB for the 0.44 fs tone at M = 16.
+It was chosen for review, and the review below found five High faults in it.
+
+The review's fixes were then made in the floating-point model and measured on the hardest rows (ideal filters,
+L = 2^13). Done as proposed they still missed settling (84 to 86 windows at 0.44 fs at M = 8), and per-loop hold counts
+let the bias into the loops that did not disagree. A variant with one shared hold count, taper only at piece edges,
+the quarter split and windows aligned to the skip schedule (PHASE and the dither then place no skip) reached band means
+of 65.7 dB at M = 8 and 65.4 dB at M = 16, lowest tones of 64.6 and 63.6 dB, and worst settling of 28 and 25 windows
+(one part), with 63.0 to 64.9 dB at 0.44 fs at M = 16 over three parts. It held still at M = 4 to 16 on the
+stationary, half-drifting and creeping tones, closed most of the C2 subset at M = 8, and moved the skews by up to
+3.1e-3 Ts on C2 tones at M = 16 (6.2e-3 today). It regresses on the tone creeping near fs/2 at M = 2, outside the band (offsets moved by 15.5 LSB against 0.16 LSB
+today), and on weak aligned tones in noise (S3). This variant has not been
+run through the whole table, at L = 2^10 or 2^16, with the package filters or in the transaction model, and has not
+been reviewed.
+
+The three-period cycle and its agreement check therefore stay in the RTL and the specification, with the misses
+listed in the README. A change of schedule is built only after its figures meet the table and a fresh review of the
+revised rules finds no fault.
+
+9.3 Review of the candidate
+---------------------------
+
+The candidate reviewed was a single skip period, a 32-frame taper of every product and sample at the window edges
+and at the middle and ends of every segment, and a split guard that holds all three loops for three windows when the
+difference of the two halves of each segment exceeds a sixteenth of the estimate and the estimate exceeds 64 times a
+frame-alternating sum. The candidate has not been built, so the tests named in the last column do not exist yet,
+except where a row of ``make decision`` is named. The table below lists the findings and what the model revision
+above did with each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - The window-edge terms of the taper take weight off the one segment that straddles the window edge, so the
+       weights per sub-ADC and position differ and terms locked to a position no longer cancel over the rotation. Clean
+       tones exactly at k*fs/(2M) or k*fs/M (M = 8 at 0.4375 and 0.125 fs, M = 16 at 0.40625 and 0.0625 fs, M = 2 at
+       0.25 fs) and the three AM carriers at M = 2 are held in every window.
+     - High
+     - Taper only at piece edges, d = min(i, Q-1-i). The first and last partial segments share a rotation and have
+       complementary places. Done in the model. Exact aligned tones then converge from reset at every M (65.3 to 66.2
+       dB) and stay within 0.06 LSB from a converged loop at M = 4 to 16, and the AM carriers come 56 dB down. Removing
+       the edge terms alone slowed the 0.44 fs tone at M = 8 to 86 windows, which windows aligned to the skip schedule
+       bring back to 17 to 28.
+     - ``make decision`` with the exact k*fs/M and k*fs/(2M) rows and the AM carriers at every M.
+   * - S2
+     - The frame-alternating sum cancels the ripple that the taper leaves in the half difference, so tones near (not
+       on) k*fs/(2M) or k*fs/M are held: within about 0.002 fs of fs/16, 7*fs/16 and fs/8 at M = 8, and 0.44 fs at M =
+       8 in 9 to 11 of its first 14 windows (30 of 30 at L = 2^10).
+     - High
+     - A quarter split in place of the alternating sum (+1 on the first and last quarter of a segment, -1 on the middle
+       half), which cancels a linear phase ramp but sees the same ripple and noise as the half difference. Done in the
+       model with a factor of 2 (8 at M = 2). Two points stay open: 0.124 fs at M = 8 is held in every window (43.0 dB,
+       51.1 dB today), and 0.0332 fs at M = 16 ends at 49.6 dB with no hold (60.6 dB today) for a reason not yet found.
+     - A sweep of +-0.005 fs around each in-band k*fs/(2M) and k*fs/M at M = 2 to 16 and L = 2^10, 2^13, 2^16, and
+       settling at 0.44 fs.
+   * - S3
+     - The factor of 64 over the noise floor lets a bias of up to 64 times the per-window noise through. M = 16, white
+       noise of 200 LSB rms and a k = 1 tone stationary for the offset sums at 150 LSB: no window held, offsets pulled
+       to 145 LSB.
+     - High
+     - A ramp detector leaves a residual bias of about 1/tan(pi*k/(2M)) times its threshold, which must be stated, or a
+       second period kept. Open. With the quarter split no window is held for a tone of 30 LSB or less in 200 LSB rms
+       noise, and offsets were pulled by up to 3.9 LSB over 150 windows, about A/13 below -26 dBFS. Today's design
+       stays within 0.3 LSB there.
+     - A k = 1 stationary tone in -20 dBFS noise at M = 8 and 16, offsets within 1 LSB.
+   * - S4
+     - A second tone exactly at fs/(4M) puts its 2-omega term at half a cycle per frame into the alternating sum and
+       masks a tone stationary for the correlators at fs/(2M) + fs/(2*M^2*P): no loop held in 8 of 8 windows.
+     - High
+     - The quarter split of S2. Done in the model, all 50 windows held.
+     - A two-tone stillness case at M = 8 and 16.
+   * - S5
+     - Noise low-passed to 0.02 to 0.1 fs stalls the loops at M = 2 and 4 (0 to 5 of 24 windows applied), because slow
+       in-band fluctuation shows in the half sums and cancels in the alternating sums.
+     - High
+     - The quarter split of S2. Done in the model at M = 4 (14 to 24 of 24 windows applied), mostly at M = 2 (15 to
+       24).
+     - Convergence on noise low-passed to 0.02 to 0.1 fs at M = 2 and 4.
+   * - S6
+     - One loop's disagreement holds all three: a tone at fs/(2M) + fs/(2*M^2*P) with only offsets mismatched leaves
+       the offsets at 2 LSB while skew and gain disagree in every window.
+     - Medium
+     - A hold count per loop. Measured and rejected. Per-loop counts let the bias into the loops that agree (5.8 LSB of
+       gain at M = 4 on E1, 0.05 Ts of skew in the S3 case), so one shared count stays and the offset loop waits with
+       the others.
+     - The same case, the offset loop converging.
+   * - S7
+     - The taper scales S by about 12 to 14, so k rises by 3 or 4 and DEXP_MIN accepts derivative terms 8 to 16 times
+       weaker. The weight sum is 0.75 to 0.99 of 16L, so EP moves by up to 1.
+     - Medium
+     - k - 4 in the DERIVATIVE check and DIAG_DERIV, and the EP tolerance stated. Done in the model. Open in the
+       specification.
+     - Reject bounds at DEXP_MIN and PWR_MIN_EXP at P = 64 and 512 and with intervention off.
+   * - S8
+     - LOG2_PERIOD = 2 gives a taper length of 0. W(0) is 0 only from a taper of 8 frames (P >= 64), and at P <= 256
+       the taper removes a quarter of the weight.
+     - Medium
+     - LOG2_PERIOD legal from 6, the weight tables listed, the broken-pair exclusion kept. Done in the model (weight
+       tables of 8, 16 and 32 frames). Open in the specification.
+     - Register legality and the weight tables against the specification.
+   * - S9
+     - The hold count against FREEZE, the loop enables, INTV_EN and a host load in the same decision is not defined, so
+       the models and the RTL can diverge.
+     - Medium
+     - Section 11 states which decisions count it down or load it. Open.
+     - Directed sequences for each case.
+   * - S10
+     - Section 10.2 step 2 uses the other rates' entries and AGREE_SHIFT, which a single period removes, and
+       AGREE_SHIFT and HOLD_LIMIT stay in the register map.
+     - Medium
+     - Step 2 restated without the rate clause, the growth analysis redone, the fields removed. Open.
+     - Growth, rise and rollback tests with intervention on.
+   * - S11
+     - At N = 14 and L = 2^16 the split sums need 49 bits, the zero-sum vectors 54, the norms 58 and the floor compare
+       63 to 64 bits, and nine norms computed serially take 240 clocks against a gap of 208 frames.
+     - Low
+     - Sums over tags accumulated during the measurement, the widths and the clock of the norms stated. Open.
+     - Lint and elaboration width checks and a timing run.
