@@ -529,17 +529,16 @@ split guard holds still best but held a good 0.44 fs tone at M = 16 from the sta
 offsets and gains within 1 LSB on every bad input probed at M = 2 to 16, with 63.4 dB for the 0.44 fs tone at M = 16.
 It was chosen for review, and the review below found five High faults in it.
 
-The review's fixes were then made in the floating-point model and measured on the hardest rows (ideal filters,
-L = 2^13). Done as proposed they still missed settling (84 to 86 windows at 0.44 fs at M = 8), and per-loop hold counts
-let the bias into the loops that did not disagree. A variant with one shared hold count, taper only at piece edges,
-the quarter split and windows aligned to the skip schedule (PHASE and the dither then place no skip) reached band means
-of 65.7 dB at M = 8 and 65.4 dB at M = 16, lowest tones of 64.6 and 63.6 dB, and worst settling of 28 and 25 windows
-(one part), with 63.0 to 64.9 dB at 0.44 fs at M = 16 over three parts. It held still at M = 4 to 16 on the
-stationary, half-drifting and creeping tones, closed most of the C2 subset at M = 8, and moved the skews by up to
-3.1e-3 Ts on C2 tones at M = 16 (6.2e-3 today). It regresses on the tone creeping near fs/2 at M = 2, outside the band (offsets moved by 15.5 LSB against 0.16 LSB
-today), and on weak aligned tones in noise (S3). This variant has not been
-run through the whole table, at L = 2^10 or 2^16, with the package filters or in the transaction model, and has not
-been reviewed.
+The review's fixes were then made in the floating-point model and measured on the hardest rows (ideal filters, L =
+2^13). Done as proposed they still missed settling (84 to 86 windows at 0.44 fs at M = 8), and per-loop hold counts let
+the bias into the loops that did not disagree. A variant with one shared hold count, taper only at piece edges, the
+quarter split and windows aligned to the skip schedule (PHASE and the dither then place no skip) reached band means of
+65.7 dB at M = 8 and 65.4 dB at M = 16, lowest tones of 64.6 and 63.6 dB, and worst settling of 28 and 25 windows (one
+part), with 63.0 to 64.9 dB at 0.44 fs at M = 16 over three parts. It held still at M = 4 to 16 on the stationary,
+half-drifting and creeping tones, closed most of the C2 subset at M = 8, and moved the skews by up to 3.1e-3 Ts on C2
+tones at M = 16 (6.2e-3 today). It regresses on the tone creeping near fs/2 at M = 2, outside the band (offsets moved
+by 15.5 LSB against 0.16 LSB today), and on weak aligned tones in noise (S3). This variant has not been run through the
+whole table, at L = 2^10 or 2^16, with the package filters or in the transaction model, and has not been reviewed.
 
 The three-period cycle and its agreement check therefore stay in the RTL and the specification, with the misses
 listed in the README. A change of schedule is built only after its figures meet the table and a fresh review of the
