@@ -4,7 +4,6 @@
 # ============================================================================
 
 import argparse
-import importlib.util
 import json
 import sys
 import time
@@ -14,24 +13,12 @@ from pathlib import Path
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import float_model
-from stimulus import check_scenario, json_default
+from stimulus import CASES, check_scenario, json_default, load_case
 from float_model import store_coefficients
-
-CASES = Path(__file__).resolve().parents[1] / "tests" / "cases"
 
 
 def case_names():
     return sorted(path.stem for path in CASES.glob("*.py") if not path.stem.startswith("_"))
-
-
-def load_case(name):
-    path = CASES / f"{name}.py"
-    if not path.exists():
-        sys.exit(f"gen: no case {name} in {CASES}")
-    spec = importlib.util.spec_from_file_location(f"case_{name}", path)
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return module
 
 
 # ============================================================================

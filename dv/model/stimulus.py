@@ -3,9 +3,11 @@
 # ============================================================================
 
 import copy
+import importlib.util
 import itertools
 import json
 import math
+import sys
 from fractions import Fraction
 from pathlib import Path
 
@@ -30,6 +32,19 @@ LOAD_LIMIT         = 1 << 14
 DITHER_SEED        = 0xACE1
 DITHER_TAPS        = 0xB400
 
+
+CASES = Path(__file__).resolve().parents[1] / "tests" / "cases"
+
+
+def load_case(name):
+    """Module of a top-level case, by its path below the case folder without .py."""
+    path = CASES / f"{name}.py"
+    if not path.exists():
+        sys.exit(f"no case {name} in {CASES}")
+    spec = importlib.util.spec_from_file_location(f"case_{name.replace('/', '_')}", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
 
 def clog2(value):
     return 0 if value <= 1 else int(value - 1).bit_length()

@@ -2,27 +2,16 @@
 # loop_tone_bins.py : tones exactly at k*fs/M after convergence
 # ============================================================================
 
-import importlib.util
 import math
 from fractions import Fraction
-from pathlib import Path
 
-from stimulus import Tone
-
-
-def shared():
-    """loop_tone_period, which holds the run of every bad-input case."""
-    path = Path(__file__).resolve().with_name("loop_tone_period.py")
-    spec = importlib.util.spec_from_file_location("loop_tone_period", path)
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return module
+from stimulus import Tone, load_case
 
 
 # k = 1, then the largest k with k*fs/M inside 0.88 Nyquist. At M = 2 and 4 there is none other than k = 1
 # (fs/2 at M = 2), which then plays in both runs.
 def build(m, n, seed):
-    run = shared()
+    run = load_case("loop_tone_period")
     edge = max(1, math.floor(0.44 * m))
     phases = [(f"tone at {k}*fs/M (run {number})", Tone(Fraction(k, m), amplitude=0.1, phase=0.0), 6)
               for number, k in enumerate((1, edge), 1)]

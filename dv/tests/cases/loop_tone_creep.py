@@ -2,20 +2,9 @@
 # loop_tone_creep.py : a tone creeping near fs/M after convergence
 # ============================================================================
 
-import importlib.util
 from fractions import Fraction
-from pathlib import Path
 
-from stimulus import Tone
-
-
-def shared():
-    """loop_tone_period, which holds the run of every bad-input case."""
-    path = Path(__file__).resolve().with_name("loop_tone_period.py")
-    spec = importlib.util.spec_from_file_location("loop_tone_period", path)
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return module
+from stimulus import Tone, load_case
 
 
 # The tone of loop_tone_period moved by 0.05 cycle per window start, L + 256 frames, so the bias of each window is
@@ -24,7 +13,7 @@ CREEP = Fraction(1, 20)
 
 
 def build(m, n, seed):
-    run = shared()
+    run = load_case("loop_tone_period")
     length = 1 << run.LOG2_L
     period = length // m
     drift = CREEP / ((length + 256) * m)

@@ -2,26 +2,15 @@
 # loop_tone_midbins.py : tones exactly at k*fs/(2M) after convergence
 # ============================================================================
 
-import importlib.util
 from fractions import Fraction
-from pathlib import Path
 
-from stimulus import Tone
-
-
-def shared():
-    """loop_tone_period, which holds the run of every bad-input case."""
-    path = Path(__file__).resolve().with_name("loop_tone_period.py")
-    spec = importlib.util.spec_from_file_location("loop_tone_period", path)
-    module = importlib.util.module_from_spec(spec)
-    spec.loader.exec_module(module)
-    return module
+from stimulus import Tone, load_case
 
 
 # k = 1, then the largest odd k with k*fs/(2M) inside 0.88 Nyquist (k = 1 again at M = 2). loop_spur_tone covers
 # one full-scale tone of this kind from reset.
 def build(m, n, seed):
-    run = shared()
+    run = load_case("loop_tone_period")
     edge = max(k for k in range(1, 2 * m, 2) if k <= 0.88 * m)
     phases = [(f"tone at {k}*fs/(2M) (run {number})", Tone(Fraction(k, 2 * m), amplitude=0.1, phase=0.45), 6)
               for number, k in enumerate((1, edge), 1)]
