@@ -19,7 +19,7 @@ import float_model as fm
 from gen_long import check_plain, lane_blocks
 from skw_model import Model, Scenario
 from skw_model_regs import Operation
-from stimulus import REQUEST_LEAD, Scenario as Stimulus, Sequence, Signal, loop_clocks
+from stimulus import REQUEST_LEAD, Scenario as Stimulus, Sequence, Signal, WindowSource, loop_clocks
 
 N           = 12
 SEED        = 1
@@ -40,31 +40,6 @@ def load_inputs(path):
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
     return module
-
-
-class WindowSource(Signal):
-    """A source that is a function of the window, realization w playing from starts[w] on."""
-
-    def __init__(self, m, starts, source):
-        self.m, self.starts, self.source = m, np.asarray(starts, np.int64), source
-        self.parts = {}
-
-    def part(self, number):
-        if number not in self.parts:
-            if len(self.parts) >= 2:
-                del self.parts[min(self.parts)]
-            self.parts[number] = self.source(number)
-        return self.parts[number]
-
-    def evaluate(self, index, offset, tag):
-        index = np.asarray(index)
-        offset = np.broadcast_to(offset, index.shape)
-        number = np.searchsorted(self.starts, index // self.m, side="right") - 1
-        result = np.zeros(index.shape)
-        for value in np.unique(number[number >= 0]):
-            chosen = number == value
-            result[chosen] = self.part(int(value)).evaluate(index[chosen], offset[chosen], None)
-        return result
 
 
 # ============================================================================

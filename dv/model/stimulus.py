@@ -439,6 +439,31 @@ class Sequence(Signal):
         return {"kind": "sequence", "parts": [{"from_clock": start, **part.describe()} for start, part in self.parts]}
 
 
+class WindowSource(Signal):
+    """A source made anew for every window, realization w playing from clock starts[w] on. Only the two latest
+    realizations are kept, because a noise realization holds one inverse FFT per skew offset."""
+
+    def __init__(self, m, starts, source):
+        self.m, self.starts, self.source = m, np.asarray(starts, np.int64), source
+        self.parts = {}
+
+    def part(self, number):
+        if number not in self.parts:
+            if len(self.parts) >= 2:
+                del self.parts[min(self.parts)]
+            self.parts[number] = self.source(number)
+        return self.parts[number]
+
+    def evaluate(self, index, offset, tag):
+        index = np.asarray(index)
+        offset = np.broadcast_to(offset, index.shape)
+        number = np.searchsorted(self.starts, index // self.m, side="right") - 1
+        result = np.zeros(index.shape)
+        for value in np.unique(number[number >= 0]):
+            chosen = number == value
+            result[chosen] = self.part(int(value)).evaluate(index[chosen], offset[chosen], None)
+        return result
+
 class SkewDrift(Signal):
     """Extra sampling-time offset per sub-ADC from a clock on, held for each step of the given length.
 

@@ -2,9 +2,7 @@
 # noise.py : low-passed noise from reset, windows of 2^13 frames
 # ============================================================================
 
-import numpy as np
-
-from stimulus import LowpassNoise, Scenario, Signal, loop_clocks
+from stimulus import LowpassNoise, Scenario, WindowSource, loop_clocks
 
 WINDOWS = 600
 LOG2_L  = 13
@@ -14,31 +12,14 @@ CHANGE  = 128
 EVERY   = 5
 
 
-class WindowNoise(Signal):
+class WindowNoise(WindowSource):
     """Noise low-passed to BAND of Nyquist with a fresh realization for each window, seeded as the floating-point
-    model seeds it. Realization w plays from clock starts[w] on. Only the two latest realizations are kept, because
-    each holds one inverse FFT per skew offset."""
+    model seeds it."""
 
     def __init__(self, m, starts, seed, period):
-        self.m, self.starts, self.seed, self.period = m, np.asarray(starts, np.int64), seed, period
-        self.parts = {}
-
-    def part(self, number):
-        if number not in self.parts:
-            if len(self.parts) >= 2:
-                del self.parts[min(self.parts)]
-            self.parts[number] = LowpassNoise(rms=RMS, band=BAND, seed=[self.seed, number], period=self.period)
-        return self.parts[number]
-
-    def evaluate(self, index, offset, tag):
-        index = np.asarray(index)
-        offset = np.broadcast_to(offset, index.shape)
-        number = np.searchsorted(self.starts, index // self.m, side="right") - 1
-        result = np.zeros(index.shape)
-        for value in np.unique(number[number >= 0]):
-            chosen = number == value
-            result[chosen] = self.part(int(value)).evaluate(index[chosen], offset[chosen], None)
-        return result
+        super().__init__(m, starts, lambda number: LowpassNoise(rms=RMS, band=BAND, seed=[seed, number],
+                                                                period=period))
+        self.seed, self.period = seed, period
 
     def describe(self):
         return {"kind": "window_noise", "rms": RMS, "band": BAND, "seed": self.seed, "period": self.period,
