@@ -267,8 +267,9 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   interleaving spurs by 3 to 62 dB (`loop_tone_period`, `loop_tone_half`, `loop_tone_creep`, `loop_tone_bins`,
   `loop_tone_midbins`, every configuration). The half-drifting and creeping tones also move offsets or gains by up to
   48 LSB at (16, 14), and afterwards the raised gear lets the loop close only 51 to 74% of a 0.002 Ts skew step in 11
-  windows against 75%. At (16, 12) and (16, 14) the window in which a tone at fs/16 joins the sinusoid moves the skews
-  just beyond their converged spread (`loop_tone_start`). `loop_stationary` fails at every configuration for the same
+  windows against 75%. At (16, 12), (16, 10) and (16, 14) the window in which a tone at fs/16 joins the sinusoid moves
+  the skews beyond their converged spread, by 35 to 64% (`loop_tone_start`, which passed at (16, 10) with the earlier
+  filter package). `loop_stationary` fails at every configuration for the same
   reason: a tone that drifts by a fraction of a cycle per window keeps that fraction at all three skip periods, so the
   agreement check lets biased windows through. In the floating-point C2 sweep of `make targets-float` offsets move by
   up to 2.7 LSB at M = 8 and skew errors reach 2.0e-2 Ts at M = 16. The decision table finds the same misses at every
