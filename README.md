@@ -269,7 +269,8 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   48 LSB at (16, 14), and afterwards the raised gear lets the loop close only 51 to 74% of a 0.002 Ts skew step in 11
   windows against 75%. At (16, 12), (16, 10) and (16, 14) the window in which a tone at fs/16 joins the sinusoid moves
   the skews beyond their converged spread, by 35 to 64% (`loop_tone_start`, which passed at (16, 10) with the earlier
-  filter package). `loop_stationary` fails at every configuration for the same
+  filter package). The figures of this item up to here were measured with the earlier filter package, and every case
+  named still fails with the current one. `loop_stationary` fails at every configuration for the same
   reason: a tone that drifts by a fraction of a cycle per window keeps that fraction at all three skip periods, so the
   agreement check lets biased windows through. In the floating-point C2 sweep of `make targets-float` offsets move by
   up to 2.7 LSB at M = 8 and skew errors reach 2.0e-2 Ts at M = 16. The decision table finds the same misses at every
