@@ -448,7 +448,7 @@ reviewed after it was built, and its check was corrected as stated below. The ta
 The three-period cycle met the loop targets in the middle of the band and missed them at 0.44 fs, and it let slowly
 drifting tones near the interleaving spurs move the coefficients. Its replacement was to be chosen by one decision
 table run for today's design and every candidate, before any RTL change. The plan of that table was reviewed first
-(E1 to E5), the table was run (Section 9.2), and the candidate that held still best was reviewed again (S1 to S11).
+(E1 to E5), the table was run (Section 9.2), and the candidate that held still best was reviewed twice (S1 to S11, then V1 to V12 on its revision).
 
 9.1 Review of the plan
 ----------------------
@@ -649,3 +649,99 @@ above did with each.
      - Low
      - Sums over tags accumulated during the measurement, the widths and the clock of the norms stated. Open.
      - Lint and elaboration width checks and a timing run.
+
+9.4 Review of the revised candidate
+-----------------------------------
+
+The revised candidate (a single period aligned to the window start, a taper at piece edges only, the quarter split as
+the floor and one shared hold count) was reviewed from the specification and its rules alone, with window-by-window
+NumPy checks of the sums and the guard (exact products, no loop). The table below lists the findings. They leave the
+candidate unfit to build as it stands, and the tests named do not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - V1
+     - Aligned tones just below k*fs/M are never held. The tone stationary for index M-k ramps by nearly a whole cycle
+       per segment, so the quarter split does not cancel it. M = 8 at 0.124893 fs: no window of 8 held, offset
+       estimates of +-261 LSB. M = 16 at 0.062386, 0.187401 and 0.312416 fs: none held, offsets of 129 to 725 LSB.
+     - High
+     - A floor that a stationary tone cannot raise, for example a split by segment parity, re-measured for every k from
+       both sides.
+     - A sweep over every k of stationary tones from above and below at M = 4, 8 and 16 in ``make decision``.
+   * - V2
+     - A second tone 2/(M*P) above a held aligned tone raises the quarter-split floor, and no window is held while the
+       first tone still biases the offsets by +-292 LSB (M = 8, 0.1250153 and 0.1252594 fs).
+     - High
+     - As V1.
+     - A two-tone stillness case at M = 8 and 16.
+   * - V3
+     - At M = 2 a tone near fs/4, whose 2-omega term is stationary at fs/2, is not held at P = 512 and moves the skew
+       estimate by 0.07 to 0.17 Ts per window, so the store saturates and rolls back.
+     - High
+     - As V1, with the factor at M = 2 derived again.
+     - A sweep near fs/4 and fs/2 at M = 2 for P = 64 to 4096.
+   * - V4
+     - The three AM carriers at M = 2 put a cross-product at fs/2, which the AM turns into a near-aligned tone. An
+       assumed AM index of 0.5 gives a skew bias of 0.013 to 0.016 Ts with no window held, more than the initial
+       mismatch.
+     - High
+     - As V1, with the AM rate swept.
+     - The AM carriers at M = 2 with the AM rate swept through the aligned rates of every legal P.
+   * - V5
+     - Clean tones hold the loop in every window for ever: 0.188 fs at M = 8 leaves the skews at their initial 0.01 Ts
+       (about 39 dB), and 5 of 300 random in-band tones at M = 8 behave so. A single fixed period keeps such a tone at
+       the same place in every window.
+     - High
+     - Alternate two legal periods from window to window, keeping whole segments.
+     - A fine sweep of +-0.002 fs around every k*fs/(2M) at M = 8 and 16, each tone converging within 40 cycles.
+   * - V6
+     - With P <= 256 the skip grid runs straight through the gap, so a weak aligned tone in noise gives the same offset
+       estimate in every window (M = 16, L = 2^12, a 30 LSB tone in 200 LSB rms noise, +-33 LSB each window), and the
+       loop settles on it at any gear.
+     - High
+     - Decorrelate across windows, for example a dithered number of extra skips in the gap.
+     - A run of at least 2000 windows of this input at P = 256 and 512, offsets within 1 LSB.
+   * - V7
+     - Noise alone holds good loops: at M = 4 low-passed noise disagrees in 11 of 30 converged windows, which holds 18
+       to 24 of 30 through the shared count.
+     - Medium
+     - Load the count only after two consecutive disagreements, or use an absolute floor.
+     - Noise settling at M = 2 and 4 with the hold count reported.
+   * - V8
+     - The count rule has two readings (held when nonzero before or after the decrement), which gives 24 or 18 held
+       windows of 30 in the V7 case.
+     - Medium
+     - Held when the count is nonzero at the decision, then decremented.
+     - A directed supervisor sequence.
+   * - V9
+     - The count against FREEZE, the loop enables, an INTV_EN change and a host load in the same decision is undefined
+       (S9 still open).
+     - Medium
+     - Define each case in Section 11.
+     - Directed cases in the supervisor unit test and the transaction model.
+   * - V10
+     - Leftovers of the removed rates: the growth window of Section 10.2, PHASE, AGREE_SHIFT, HOLD_LIMIT, the restart
+       rule of Section 8.1 and the hold bits of DIAG_CAUSE have no defined meaning, and LOG2_PERIOD from 2 to 5 becomes
+       illegal (S10 still open).
+     - Medium
+     - Rewrite step 2, reserve or remove the fields, and define the hold bits.
+     - Register legality and residue-watch tests.
+   * - V11
+     - Norm widths are unstated, and 32-bit norms would clip a full-scale tone's norms (3.1e10 and 6.8e10) and remove
+       the hold. At N = 14 and L = 2^16 the norms need up to 59 bits.
+     - Medium
+     - State the widths, or scale each vector by a shared exponent before its norm.
+     - Width assertions and a full-scale case at N = 14 and L = 2^16.
+   * - V12
+     - The fixed 4 taken from k and EP is off by one whenever the weighted sum crosses a power of two, so an S just
+       above 2^DEXP_MIN is accepted with intervention off and rejected at P = 64 and 512.
+     - Low
+     - State the shift of one, or subtract clog2 of the actual weight sum.
+     - A directed reject test at P = 64 and 512.
