@@ -447,8 +447,9 @@ reviewed after it was built, and its check was corrected as stated below. The ta
 
 The three-period cycle met the loop targets in the middle of the band and missed them at 0.44 fs, and it let slowly
 drifting tones near the interleaving spurs move the coefficients. Its replacement was to be chosen by one decision
-table run for today's design and every candidate, before any RTL change. The plan of that table was reviewed first
-(E1 to E5), the table was run (Section 9.2), and the candidate that held still best was reviewed twice (S1 to S11, then V1 to V12 on its revision).
+table run for today's design and every candidate, before any RTL change. The plan of that table was reviewed first (E1
+to E5), the table was run (Section 9.2), and the candidate that held still best was reviewed twice (S1 to S11, then V1
+to V12 on its revision).
 
 9.1 Review of the plan
 ----------------------
