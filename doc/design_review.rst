@@ -521,10 +521,11 @@ Intervention off                    65.7 / 65.3  64.2 / 62.9  77        8.6 dB  
 Taper of 8 frames, three periods    65.3 / 65.1  61.1 / 61.2  89        62.6 dB    16      124
 Split guard, three periods          65.3 / 63.8  59.4 / 38.2  93        65.5 dB    90      193
 Quality step, three periods         56.8 / 55.6  49.3 / 36.4  85        62.2 dB    58      171
+Revised candidate (Section 9.4)     65.7 / 65.3  64.6 / 62.8  28        56.3 dB    127     180
 ==================================  ===========  ===========  ========  =========  ======  ==============
 
-No candidate meets every row. Every candidate misses the 40-cycle settling and the skew-spread criterion on nearly
-every tone row, silence, clipping and noise settling pass for all, and intervention off fails the AM carriers. The
+No candidate meets every row. Every candidate of the first seven misses the 40-cycle settling, all miss the
+skew-spread criterion on most tone rows, silence, clipping and noise settling pass for all, and intervention off fails the AM carriers. The
 split guard holds still best but held a good 0.44 fs tone at M = 16 from the start (38.2 dB). A single period with a
 32-frame taper and the split guard, probed separately, reached band means of 65.6 and 65.4 dB (one part) and held
 offsets and gains within 1 LSB on every bad input probed at M = 2 to 16, with 63.4 dB for the 0.44 fs tone at M = 16.
@@ -538,8 +539,13 @@ quarter split and windows aligned to the skip schedule (PHASE and the dither the
 part), with 63.0 to 64.9 dB at 0.44 fs at M = 16 over three parts. It held still at M = 4 to 16 on the stationary,
 half-drifting and creeping tones, closed most of the C2 subset at M = 8, and moved the skews by up to 3.1e-3 Ts on C2
 tones at M = 16 (6.2e-3 today). It regresses on the tone creeping near fs/2 at M = 2, outside the band (offsets moved
-by 15.5 LSB against 0.16 LSB today), and on weak aligned tones in noise (S3). This variant has not been run through the
-whole table, at L = 2^10 or 2^16, with the package filters or in the transaction model, and has not been reviewed.
+by 15.5 LSB against 0.16 LSB today), and on weak aligned tones in noise (S3). It has been run neither with the package
+filters nor in the transaction model. The last row of the table above is this variant on the same subset. It meets
+every sine settling within 40 windows and keeps offsets and gains within 1 LSB in 180 of 240 cells, but C2 tones at M =
+16 still move the skews by up to 1.0e-2 Ts at L = 2^13 and 8.4e-2 Ts at L = 2^10, the tone stationary at the period
+still moves offsets by 7 to 48 LSB at M = 2, and the 17 cells of C2 at PERIOD/2 at M = 16 and L = 2^10 count as missed
+because that period is below the taper's legal range. Its review (Section 9.4) found seven High faults on inputs that
+the table does not hold.
 
 The three-period cycle and its agreement check therefore stay in the RTL and the specification, with the misses
 listed in the README. A change of schedule is built only after its figures meet the table and a fresh review of the
