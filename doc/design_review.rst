@@ -524,12 +524,12 @@ Quality step, three periods         56.8 / 55.6  49.3 / 36.4  85        62.2 dB 
 Revised candidate (Section 9.4)     65.7 / 65.3  64.6 / 62.8  28        56.3 dB    127     180
 ==================================  ===========  ===========  ========  =========  ======  ==============
 
-No candidate meets every row. Every candidate of the first seven misses the 40-cycle settling, all miss the
-skew-spread criterion on most tone rows, silence, clipping and noise settling pass for all, and intervention off fails the AM carriers. The
-split guard holds still best but held a good 0.44 fs tone at M = 16 from the start (38.2 dB). A single period with a
-32-frame taper and the split guard, probed separately, reached band means of 65.6 and 65.4 dB (one part) and held
-offsets and gains within 1 LSB on every bad input probed at M = 2 to 16, with 63.4 dB for the 0.44 fs tone at M = 16.
-It was chosen for review, and the review below found five High faults in it.
+No candidate meets every row. Every candidate of the first seven misses the 40-cycle settling, all miss the skew-spread
+criterion on most tone rows, silence, clipping and noise settling pass for all, and intervention off fails the AM
+carriers. The split guard holds still best but held a good 0.44 fs tone at M = 16 from the start (38.2 dB). A single
+period with a 32-frame taper and the split guard, probed separately, reached band means of 65.6 and 65.4 dB (one part)
+and held offsets and gains within 1 LSB on every bad input probed at M = 2 to 16, with 63.4 dB for the 0.44 fs tone at
+M = 16. It was chosen for review, and the review below found five High faults in it.
 
 The review's fixes were then made in the floating-point model and measured on the hardest rows (ideal filters, L =
 2^13). Done as proposed they still missed settling (84 to 86 windows at 0.44 fs at M = 8), and per-loop hold counts let
