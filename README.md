@@ -249,7 +249,8 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
 - Convergence of a sinusoid to within 1 dB of its final SNDR takes 60 cycles at M = 8 and 65 at M = 16 on the
   transaction model over the nine tones of `make targets-model` (the 0.44 fs runs at M = 8, a 0.0489 fs run at M = 16)
   and 60 and 55 cycles on the RTL subset, against 40 cycles. The floating-point model takes 71 at M = 8 and 40 at
-  M = 16. Every candidate of the decision table also misses 40 cycles, by 44 to 99 cycles.
+  M = 16. In the decision table the revised schedule candidate settles within 28 windows in the floating-point
+  model, but it is not built because its review found faults (design review, Section 9).
 - Low-passed noise at M = 16 comes within 1 dB of its final 55.3 dB only after 500 cycles in the floating-point
   model over 800 windows, against 400. The transaction model over the same 800 windows and the RTL run of 600 windows
   settle at 300 cycles, and M = 8 takes 250 in all three. The skew spread keeps falling after convergence at both sizes.
