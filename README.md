@@ -124,16 +124,16 @@ Both were run on the design as it stands, `make targets-model` in 17 minutes and
 each with three jobs, and every RTL run was bit-exact with the model. A mean is taken over the runs in dB, and the
 lowest run of each mean is given beside it.
 
-| Target | Required | Transaction model (`make targets-model`) | Floating-point model, beside it | RTL subset (`make targets-rtl`) |
-| --- | --- | --- | --- | --- |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | 65.4 dB, lowest 61.5 dB at 0.44 fs | 65.6 dB, lowest 63.3 dB at 0.44 fs | 65.0 dB, lowest 61.5 dB at 0.44 fs |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 64.7 dB, lowest 59.1 dB at 0.44 fs | 64.7 dB, lowest 59.4 dB at 0.44 fs | 64.0 dB (missed), lowest 59.1 dB at 0.44 fs |
-| Convergence of a sinusoid to within 1 dB, M = 8 | 40 cycles | 60 cycles (missed), 0.44 fs | 71 cycles (missed), 0.44 fs | 60 cycles (missed), 0.44 fs |
-| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 65 cycles (missed), 0.0489 fs | 40 cycles | 55 cycles (missed), 0.44 fs |
-| Convergence of low-passed noise to within 1 dB, M = 8 | 400 cycles | 250 cycles | 250 cycles | 250 cycles over 600 windows |
-| Convergence of low-passed noise to within 1 dB, M = 16 | 400 cycles | 350 cycles | 500 cycles (missed) | 300 cycles over 600 windows |
-| Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -70.3 dBc (-38.8 dBc before) | not run | -70.3 dBc (-38.8 dBc before) |
-| Coefficient movement under silence and under clipping, M = 8 and 16 | 1 LSB over 50 windows | 0 LSB, every window rejected | not run | 0 LSB, every window rejected |
+| Target | Required | Transaction model (`make targets-model`) | Lowest tone, transaction model | Floating-point model, beside it | RTL subset (`make targets-rtl`) |
+| --- | --- | --- | --- | --- | --- |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | 65.4 dB | 61.5 dB at 0.44 fs | 65.6 dB, lowest 63.3 dB at 0.44 fs | 65.0 dB, lowest 61.5 dB at 0.44 fs |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 64.7 dB | 59.1 dB at 0.44 fs | 64.7 dB, lowest 59.4 dB at 0.44 fs | 64.0 dB (missed), lowest 59.1 dB at 0.44 fs |
+| Convergence of a sinusoid to within 1 dB, M = 8 | 40 cycles | 60 cycles (missed), 0.44 fs | - | 71 cycles (missed), 0.44 fs | 60 cycles (missed), 0.44 fs |
+| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 65 cycles (missed), 0.0489 fs | - | 40 cycles | 55 cycles (missed), 0.44 fs |
+| Convergence of low-passed noise to within 1 dB, M = 8 | 400 cycles | 250 cycles | - | 250 cycles | 250 cycles over 600 windows |
+| Convergence of low-passed noise to within 1 dB, M = 16 | 400 cycles | 350 cycles | - | 500 cycles (missed) | 300 cycles over 600 windows |
+| Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -70.3 dBc (-38.8 dBc before) | - | not run | -70.3 dBc (-38.8 dBc before) |
+| Coefficient movement under silence and under clipping, M = 8 and 16 | 1 LSB over 50 windows | 0 LSB, every window rejected | - | not run | 0 LSB, every window rejected |
 
 `make targets-float` runs the floating-point model's own full-length checks (the sinusoids and noise above, tone
 bursts, stationary tones and the C2 sweep), outside `make targets`. Its probe of the spur-coincident input reaches
