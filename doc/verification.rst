@@ -329,13 +329,13 @@ Name                         A hit shows                                        
 6.4 Results
 -----------
 
-The figures below come from ``make coverage`` over the 36 top-level cases at the six configurations and the register
+The figures below come from ``make coverage`` over the 42 top-level cases at the six configurations and the register
 unit test at three.
 
 ============  ===========================  ===========================
 Figure        Before exclusions            After exclusions
 ============  ===========================  ===========================
-Lines         93.3% (1526 of 1635)         100.0% (1527 of 1527)
+Lines         93.4% (1531 of 1640)         100.0% (1532 of 1532)
 Branch arms   97.8% (539 of 551)           100.0% (539 of 539)
 Cover points  98 of 98                     98 of 98
 ============  ===========================  ===========================

@@ -145,9 +145,8 @@ and 50 clipped windows (`loop_still_long`). The pipeline latency is 21 to 33 clo
 through skips (`make test`, table above).
 
 `make coverage` merges the line and user coverage of every top-level case at every configuration and of the register
-unit test. In its last run, made before the filter package of the shared noise budget and the split adds of the
-correction filters, it reported 100.0% of lines (1527 of 1527) and 100.0% of branch arms (539 of 539) of `rtl/` after
-the listed exclusions, against 90%, and all 98 cover points of the test plan hit. The method and the exclusions are
+unit test. In its last run, on the design as it stands, it reported 100.0% of lines (1532 of 1532) and 100.0% of
+branch arms (539 of 539) of `rtl/` after the listed exclusions, against 90%, and all 98 cover points of the test plan hit. The method and the exclusions are
 in `doc/verification.rst`.
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
