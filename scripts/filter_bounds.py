@@ -110,7 +110,7 @@ def coarse_full_bound(m, n):
 
 @lru_cache(maxsize=None)
 def coarse_unit_bound(m):
-    grid = budget_grid()
+    grid = check_grid(BUDGET_DFT_SIZE)
     tau_dot = parts(m, BOUND_PARTS)
     worst = 0.0
     for chunk in np.array_split(np.arange(len(grid)), CHUNKS):
@@ -129,14 +129,9 @@ def coarse_design_bound():
 # Combined figure
 # ============================================================================
 
-def check_grid():
-    steps = int(np.floor(BETA * CHECK_DFT_SIZE / 2))
-    return np.append(2.0 * np.pi * np.arange(steps + 1) / CHECK_DFT_SIZE, BETA * np.pi)
-
-
-def budget_grid():
-    steps = int(np.floor(BETA * BUDGET_DFT_SIZE / 2))
-    return np.append(2.0 * np.pi * np.arange(steps + 1) / BUDGET_DFT_SIZE, BETA * np.pi)
+def check_grid(size=CHECK_DFT_SIZE):
+    steps = int(np.floor(BETA * size / 2))
+    return np.append(2.0 * np.pi * np.arange(steps + 1) / size, BETA * np.pi)
 
 
 def wrapped(w):
@@ -162,7 +157,12 @@ def modulated(tau_dot, eigenvalues):
 
 def noise_ratio(n, envelope):
     # Power of a full-scale tone's error with complex envelope e[n] over the sub-ADCs, against 1/12 LSB^2
-    return 12.0 * 2.0 ** (2 * n - 3) * np.mean(np.abs(envelope) ** 2, axis=-1)
+    return full_scale_ratio(n, np.mean(np.abs(envelope) ** 2, axis=-1))
+
+
+def full_scale_ratio(n, power):
+    # An error power of a unit tone, scaled to a full-scale N-bit tone, against 1/12 LSB^2
+    return 12.0 * 2.0 ** (2 * n - 3) * power
 
 
 def rounding_share(n, w):
@@ -221,7 +221,7 @@ class Correction:
         mirror = np.mean(wave * carrier[:, None, :], axis=2, keepdims=True)
         rest = wave - own * carrier[:, None, :] - mirror * np.conj(carrier)[:, None, :]
         power = np.mean(np.abs(rest) ** 2, axis=2) + np.abs(np.mean(rest**2, axis=2))
-        return 12.0 * 2.0 ** (2 * n - 3) * power + rounding_share(n, grid)[:, None]
+        return full_scale_ratio(n, power) + rounding_share(n, grid)[:, None]
 
 
 def combined_figure(m, n, coarse, first, second):
