@@ -448,8 +448,8 @@ reviewed after it was built, and its check was corrected as stated below. The ta
 The three-period cycle met the loop targets in the middle of the band and missed them at 0.44 fs, and it let slowly
 drifting tones near the interleaving spurs move the coefficients. Its replacement was to be chosen by one decision
 table run for today's design and every candidate, before any RTL change. The plan of that table was reviewed first (E1
-to E5), the table was run (Section 9.2), and the candidate that held still best was reviewed twice (S1 to S11, then V1
-to V12 on its revision).
+to E5), the table was run (Section 9.2), and the candidate that held still best was reviewed three times (S1 to S11,
+V1 to V12 on its revision, and D1 to D11 on the candidate that took the fixes of that review, Section 9.5).
 
 9.1 Review of the plan
 ----------------------
@@ -752,3 +752,137 @@ candidate unfit to build as it stands, and the tests named do not exist yet.
      - Low
      - State the shift of one, or subtract clog2 of the actual weight sum.
      - A directed reject test at P = 64 and 512.
+
+9.5 Review and measurement of the parity-floor candidate
+--------------------------------------------------------
+
+The last candidate took the fixes that Section 9.4 proposed. It kept the single aligned period, the piece-edge taper
+and the half split of the revised candidate, alternated the period between PERIOD in even windows and PERIOD/2 in odd
+ones (V5), took the segment-parity split as the floor, in which a tone lined up with the schedule cancels (V1 to V4),
+and placed ``D_w mod M`` consecutive skips in every gap, so that the rotation at each window start changes at random
+(V6). The hold count's precedence against loads, rollbacks, FREEZE, the enables and rejected windows was defined, the
+rate leftovers were removed, the norms were taken exact and DEXP_MIN was raised by the weight bits (V7 to V12). A loop
+disagreed when ``NH > N >> 4`` and ``NH > NP << 1`` (``<< 3`` at M = 2), and a disagreement held all three loops in its
+window and in the next two accepted windows. The specification was rewritten for it and a bit-exact transaction model
+of it was written, but neither is part of the design, because the candidate was not built.
+
+Three checks were made. A fresh review worked the rules through with exact window sums in NumPy (D1 to D11 below).
+The transaction model of the candidate ran the top-level cases at L = 2^10, and the floating-point model ran the
+decision table. The table below lists the findings of the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - D1
+     - The taper leaves a small remainder of every tone in each half segment, which adds in the half split and cancels
+       in the plain and parity splits whenever the tone's phasor turns by about half a cycle over a piece. Once a loop
+       is near its target ``N >> 4`` no longer protects it. Of 150 random -1 dBFS tones, 78 at M = 8 and 72 at M = 16
+       are held in every window. From reset with skews alone mismatched, 0.2113 fs at M = 16 and 0.30017 fs at M = 8
+       are held in 20 of 20 windows and nothing moves.
+     - High
+     - A floor from a fourth split, the half split with the segment parity applied (NHP), in which a lined-up tone
+       cancels and a tone that is not lined up shows as much as in the half split, with a larger FLOOR_SHIFT. With
+       ``max(NP, NHP)`` and FLOOR_SHIFT 3, 5% of tones at M = 8 and 15% at M = 16 are still held in most windows.
+     - None, the candidate was not built. The transaction-model sweep of ``loop_tone`` below.
+   * - D2
+     - Any term that turns by half a cycle per segment without a ramp inside it lifts the parity floor. A -13 dBFS tone
+       at fs/2 beside a tone lined up at P = 512 (M = 16, 0.312416 fs), or a tone at fs/4 beside one whose 2-omega
+       term is lined up, leaves every window unheld with skew biases of 0.07 Ts and gain biases of 0.20 per window.
+     - High
+     - The NHP floor alone resists the masker, while ``max(NP, NHP)`` does not. Not measured on both rows.
+     - None, the candidate was not built.
+   * - D3
+     - The three AM carriers at M = 2 (373 + 139 = 512) put a cross product at fs/2 that lifts the skew floor in every
+       window, so with AM the skews move by up to 0.09 Ts per window and V4 is not fixed.
+     - High
+     - As D2.
+     - None, the candidate was not built.
+   * - D4
+     - At M = 2 and P = 512 the tones exactly lined up near fs/4 are held, but the tones between them are not and move
+       the skews by up to 0.10 Ts per window (0.2502 fs), where the skew is nearly unobservable.
+     - High
+     - None within this form of guard. A reject on weak observability or more segments per window narrows the band.
+     - None, the candidate was not built.
+   * - D5
+     - Noise alone disagrees often at small M. A converged loop on white noise is held in 50% of windows at M = 2, 80%
+       at M = 4 and 45% at M = 8, and 82% at M = 8 on noise low-passed to 0.02 to 0.1 fs, because the hold count
+       stretches every disagreement over three windows.
+     - High at M = 2 and 4
+     - A FLOOR_SHIFT per M chosen from the false-disagreement rate, the NHP floor, or an absolute floor.
+     - None, the candidate was not built.
+   * - D6
+     - The gap skips turn a weak aligned tone's bias into a random walk of about ``b * sqrt(mu/2)`` rather than into
+       zero. A 30 LSB tone at k = 1 in 200 LSB rms noise (M = 16, L = 2^12, P = 256) leaves offsets of 14 LSB at gear 0
+       and above 1 LSB until the step falls to about 0.003, worse than without gap skips.
+     - Medium
+     - State the residual, or use a dither whose running sum is balanced over short runs.
+     - None, the candidate was not built.
+   * - D7
+     - At LOG2_PERIOD 6 the odd windows run at P = 32, where the first taper weight is 1, so one tag keeps one broken
+       pair fewer than the others.
+     - Low
+     - A weight of 0 on the last frame of every segment.
+     - None, the candidate was not built.
+   * - D8
+     - Section 11 says that nothing changes under FREEZE or with a host load, while the count still counts. A settings
+       change does not clear the count, and rejected windows with intervention off keep it for later.
+     - Medium
+     - List the count as an exception in Section 11 and define the clears.
+     - None, the candidate was not built.
+   * - D9
+     - The weight sum is 0.75 of 16L at P <= 256 and 0.875 at P = 512, so the DERIVATIVE and LOW_POWER thresholds
+       alternate with the period and an input near them is accepted in every other window.
+     - Low
+     - Subtract clog2 of the actual weight sum from k and EP, or state the thresholds per period.
+     - None, the candidate was not built.
+   * - D10
+     - The norms need up to 57 bits at N = 14, L = 2^16, and the floor compare 64 bits at FLOOR_SHIFT 7. The widths and
+       the clock count of the serial norms are not stated.
+     - Low
+     - State the widths and the timing.
+     - None, the candidate was not built.
+   * - D11
+     - A tone at 0.437492 fs at M = 16 (2-omega term lined up at P = 512) makes S negative in some of its own windows.
+       Rejected windows leave the count alone and the odd windows in between count it down, so some odd windows pass
+       with skew biases of 0.044 Ts. This is the starved rate of E4 again.
+     - High
+     - Count down only after an accepted window without disagreement at each period. Not measured against D1.
+     - None, the candidate was not built.
+
+The review also re-ran the failing cases of V1 to V12. V1, V2, V8 and V9 are fixed, V3, V6, V11 and V12 partly,
+and V4, V5 (as a class, D1) and V7 are not.
+
+The transaction model confirms D1 on the top-level cases. The table below gives the tones of the ``loop_tone`` case
+(20 windows at L = 2^10, -1 dBFS, the case's own checks) that pass, out of eleven spread from 0.03 to 0.44 fs, for
+today's design, the candidate as reviewed, and the candidate with the NHP floor alone, no hold count and FLOOR_SHIFT 3
+(4 at M = 2).
+
+===========================  =========  =========  =========  =========
+Design                       M = 2      M = 4      M = 8      M = 16
+===========================  =========  =========  =========  =========
+Three periods (today)        9          10         10         10
+Candidate as reviewed        1          1          3          0
+NHP floor, no hold count     9          10         8          9
+===========================  =========  =========  =========  =========
+
+The candidate as reviewed holds the loops from the first window on most tones, so at M = 16 every bad-input case
+fails already on its first check, the convergence of the sinusoid before the bad input. With the NHP floor and no hold
+count the loops converge, but the bad inputs are not held better than today. At M = 16 it passes ``loop_tone_half``
+and the stillness checks of ``loop_stationary``, but it throws the interleaving spur to -19.5 dBc on the creeping tone
+(-29.8 dBc today), to -42.5 dBc on the mid-bin tones (-61.8 dBc) and to -49.8 dBc on the tone stationary at the period
+(-54.5 dBc), and the tone that starts mid-window moves the offsets by 775 LSB (within 1 LSB today). At M = 4 it
+passes none of the seven cases, where today's design passes ``loop_tone_start``.
+
+No candidate of the table and its three reviews meets the band-edge figures and the stillness criteria without
+stalling a loop on clean tones. The split guard of every form tried sees how coherent a term is across segments and
+inside them, but not whether its bias in the plain estimate matters against the mismatch, so at the thresholds that
+catch lined-up tones it also holds clean tones, and at the thresholds that let clean tones converge it passes the bad
+inputs. The three-period cycle and its agreement check therefore stay in the RTL and the specification, because they
+never stall a loop and hold still at least as well as the best candidate that converges, and the band-edge and
+stillness misses stay listed in the README with their best figures.
