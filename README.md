@@ -242,14 +242,16 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   it at M = 16 (64.0 dB). 0.44 fs lies 0.0025 fs from 7*fs/16, and the part of the pair products at twice the input
   frequency that the window and segment ends leave uncancelled keeps its phase for several windows there. The
   decision table of the skip schedule (`make decision`, design review Section 9) measured a single period, two
-  periods, a taper at each skip, a split guard and a step that follows the estimate, and none of them reaches both
-  the band-edge figures and stillness on aligned tones, so the three-period cycle stays (Section 9 of the design
-  review gives the table and the candidate under study).
+  periods, a taper at each skip, a split guard and a step that follows the estimate, and three reviews worked
+  through the candidates that held still best. None of them reaches both the band-edge figures and stillness on
+  aligned tones without stalling a loop on clean tones, so the three-period cycle stays and these figures are the
+  best this design reaches (design review, Section 9.5).
 - Convergence of a sinusoid to within 1 dB of its final SNDR takes 60 cycles at M = 8 and 65 at M = 16 on the
   transaction model over the nine tones of `make targets-model` (the 0.44 fs runs at M = 8, a 0.0489 fs run at M = 16)
   and 60 and 55 cycles on the RTL subset, against 40 cycles. The floating-point model takes 71 at M = 8 and 40 at
   M = 16. In the decision table the revised schedule candidate settles within 28 windows in the floating-point
-  model, but it is not built because its review found faults (design review, Section 9).
+  model, but it is not built because its reviews found faults, among them clean tones that hold the loops for good
+  (design review, Sections 9.4 and 9.5).
 - Low-passed noise at M = 16 comes within 1 dB of its final 55.3 dB only after 500 cycles in the floating-point
   model over 800 windows, against 400. The transaction model over the same 800 windows and the RTL run of 600 windows
   settle at 300 cycles, and M = 8 takes 250 in all three. The skew spread keeps falling after convergence at both sizes.
