@@ -55,8 +55,11 @@ build_testbench() {
 # Reset from unknown state
 # ============================================================================
 run_reset() {
+  local latency
   [ -s "$work/netlist_tb.vvp" ] || { echo "FAIL netlist testbench not built"; return 1; }
-  timeout 1200 vvp -n "$work/netlist_tb.vvp" +check=reset > "$work/reset_sim.txt" 2>&1
+  latency=$(cd "$root/dv/model" && $python -c "from check import LATENCY; print(LATENCY[($m, $n)])") \
+    || { echo "FAIL no latency for M=$m N=$n in the checker's table"; return 1; }
+  timeout 1200 vvp -n "$work/netlist_tb.vvp" +check=reset +latency="$latency" > "$work/reset_sim.txt" 2>&1
   local status=$?
   cat "$work/reset_sim.txt"
   [ "$status" -eq 0 ] || { echo "FAIL simulator exit status $status"; return 1; }

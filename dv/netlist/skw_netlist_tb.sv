@@ -769,15 +769,11 @@ module skw_netlist_tb #(
     if (failures <= FailureShownLimit) $display("clock %0d: %s", clock, text);
   endtask
 
-  // latency of each built configuration, the specification's table
+  // latency of the configuration, from the checker's table of the specification
   function automatic int latency_of();
-    if (M == 16 && N == 12) return 20;
-    if (M == 8 && N == 12) return 21;
-    if (M == 4 && N == 12) return 23;
-    if (M == 2 && N == 12) return 28;
-    if (M == 16 && N == 10) return 19;
-    if (M == 16 && N == 14) return 20;
-    return -1;
+    int latency;
+    if (!$value$plusargs("latency=%d", latency)) return -1;
+    return latency;
   endfunction
 
   // ==========================================================================
@@ -930,7 +926,7 @@ module skw_netlist_tb #(
     unknown_before_reset = 0;
     latency              = latency_of();
     if (latency < 0) begin
-      $display("FAIL reset: no latency in the specification's table for M=%0d N=%0d", M, N);
+      $display("FAIL reset: no +latency given for M=%0d N=%0d", M, N);
       return;
     end
 
