@@ -522,6 +522,7 @@ Taper of 8 frames, three periods    65.3 / 65.1  61.1 / 61.2  89        62.6 dB 
 Split guard, three periods          65.3 / 63.8  59.4 / 38.2  93        65.5 dB    90      193
 Quality step, three periods         56.8 / 55.6  49.3 / 36.4  85        62.2 dB    58      171
 Revised candidate (Section 9.4)     65.7 / 65.3  64.6 / 62.8  28        56.3 dB    127     180
+Parity-floor candidate (9.5)        53.6 / 49.1  32.3 / 29.4  83        54.5 dB    63      117
 ==================================  ===========  ===========  ========  =========  ======  ==============
 
 No candidate meets every row. Every candidate of the first seven misses the 40-cycle settling, all miss the skew-spread
@@ -878,6 +879,18 @@ and the stillness checks of ``loop_stationary``, but it throws the interleaving 
 (-29.8 dBc today), to -42.5 dBc on the mid-bin tones (-61.8 dBc) and to -49.8 dBc on the tone stationary at the period
 (-54.5 dBc), and the tone that starts mid-window moves the offsets by 775 LSB (within 1 LSB today). At M = 4 it
 passes none of the seven cases, where today's design passes ``loop_tone_start``.
+
+The floating-point model agrees. On the subset of Section 9.2 (``make decision``, the last row of its table) the
+candidate reached band means of 53.6 dB at M = 8 and 49.1 dB at M = 16, with 29 to 40 dB at 0.44 fs, because clean
+tones are held. On the reviewers' rows (stationary tones from both sides of every k*fs/M, two-tone masking, tones
+near fs/4 and fs/2 and swept AM carriers at M = 2, weak tones in noise and low-passed noise) it met 37 of 61 runs,
+against 28 for the revised candidate and 13 for today's design, and held the V1 tones still in 19 of 22 cells. No
+setting of GUARD_SHIFT, FLOOR_SHIFT and HOLD_WINDOWS brought the sines to the target while holding the stationary
+tones. Without the hold count the means rose to 63.1 and 61.3 dB (one part) but the loops followed the tone
+stationary at the period in every E1 cell and in 17 of the 22 V1 cells, and with GUARD_SHIFT 2 as well they reached
+65.4 and 63.6 dB and held 4 of the 22. A single period in place of the alternation held E1 and V1 in every cell and
+left the sines as low. Run with unquantized taper weights, the 0.2 fs tone at M = 8 is no longer held, so the 4-bit
+weights add to the leak of D1.
 
 No candidate of the table and its three reviews meets the band-edge figures and the stillness criteria without
 stalling a loop on clean tones. The split guard of every form tried sees how coherent a term is across segments and
