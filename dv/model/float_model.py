@@ -36,6 +36,9 @@ QUALITY_MAX        = 6
 TAPER_LOG2_PERIOD  = 6
 QUARTER_FACTOR     = 2
 QUARTER_FACTOR_TWO = 8
+FLOOR_SHIFT_RESET  = 1
+FLOOR_SHIFT_TWO    = 3
+GAP_SKIP_FIRST     = 128
 
 # skip phase dither, a 16-bit Galois LFSR of x^16 + x^14 + x^13 + x^11 + 1
 DITHER_SEED        = 0xACE1
@@ -358,6 +361,19 @@ class LoopSettings:
     be at least TAPER_LOG2_PERIOD, so the taper is at least 8 frames long and its first weight is 0. window_aligned
     places a skip on the first frame of every window in place of PHASE and the dither, so the window edges fall on
     segment ends, where the taper is already zero, and every segment of the window is whole.
+
+    Rules of the alternating aligned schedule, off at their defaults. alternate_periods takes PERIOD in even windows
+    and PERIOD/2 in odd ones, so no tone stays lined up with the skips in every window. gap_skips "grid" keeps the
+    aligned skip grid running through the gap, "dither" places d = D mod M consecutive skips from gap offset
+    GAP_SKIP_FIRST instead, D being the dither state of the window, so the rotation at the next window start moves by
+    a random amount, and "none" places no skip in the gap. split_floor "parity" takes the segment-parity split (+1 on
+    even segments of the window, -1 on odd ones) as the floor, and a loop disagrees when its half difference exceeds
+    2^-split_guard of its estimate (GUARD_SHIFT) and 2^floor_shift times its parity split (FLOOR_SHIFT); a tone lined
+    up with the skips gives the same contribution in every segment, so it cancels in the parity split but not in the
+    half difference. floor_shift None takes FLOOR_SHIFT_RESET, or FLOOR_SHIFT_TWO at M = 2. hold_windows
+    (HOLD_WINDOWS) is loaded into the shared hold count by a disagreement, None taking SPLIT_HOLD_WINDOWS. Under the
+    alternating periods LOG2_PERIOD itself must be at least TAPER_LOG2_PERIOD, as PERIOD/2 still gives a taper of
+    4 frames. The derivative bounds of that schedule are moved by dexp_min (DEXP_MIN 12) rather than dexp_unweighted.
     """
 
     log2_l:              int  = 13
@@ -411,12 +427,17 @@ class LoopSettings:
     own_holds:           bool = False
     dexp_unweighted:     bool = False
     window_aligned:      bool = False
+    alternate_periods:   bool = False
+    gap_skips:           str  = "grid"
+    floor_shift:         int  = None
+    hold_windows:        int  = None
 
 
 class SkipSchedule:
     """Windows from frame 64, L + 256 frames apart; skip period PERIOD, PERIOD/2, PERIOD/4 by window."""
 
     def __init__(self, m, settings):
+        self.m = m
         self.length = 1 << settings.log2_l
         self.span = self.length + WINDOW_GAP
         self.log2_period = settings.log2_l - clog2(m) if settings.log2_period is None else settings.log2_period
@@ -427,6 +448,9 @@ class SkipSchedule:
         self.states = [DITHER_SEED]
         self.taper_edges = settings.taper_edges
         self.aligned = settings.window_aligned
+        self.alternate = settings.alternate_periods
+        self.gap_skips = settings.gap_skips
+        self.counts = []
         if settings.skip_cut and self.enabled and self.log2_period - self.rates + 1 < TAPER_LOG2_PERIOD:
             raise ValueError(f"LOG2_PERIOD {self.log2_period} is below {TAPER_LOG2_PERIOD} with the taper on")
 
@@ -434,7 +458,15 @@ class SkipSchedule:
         return FIRST_WINDOW_FRAME + window * self.span
 
     def period(self, window):
-        return 1 << (self.log2_period - np.asarray(window) % self.rates)
+        window = np.asarray(window)
+        return 1 << (self.log2_period - (window % 2 if self.alternate else window % self.rates))
+
+    def dither_state(self, window):
+        window = np.asarray(window, np.int64)
+        while len(self.states) <= int(np.max(window, initial=0)):
+            state = self.states[-1]
+            self.states.append((state >> 1) ^ (DITHER_TAPS if state & 1 else 0))
+        return np.asarray(self.states, np.int64)[window]
 
     def window_phase(self, window):
         """PHASE, plus the dither state of the window when dithering."""
@@ -443,30 +475,39 @@ class SkipSchedule:
             return self.window_start(window)
         if not self.dither:
             return np.full(window.shape, self.phase, np.int64)
-        while len(self.states) <= int(np.max(window, initial=0)):
-            state = self.states[-1]
-            self.states.append((state >> 1) ^ (DITHER_TAPS if state & 1 else 0))
-        return self.phase + np.asarray(self.states, np.int64)[window]
+        return self.phase + self.dither_state(window)
 
     def skip(self, frames):
         frames = np.asarray(frames, np.int64)
         if not self.enabled:
             return np.zeros(frames.shape, bool)
         window = np.maximum(frames - FIRST_WINDOW_FRAME, 0) // self.span
-        return (frames >= FIRST_WINDOW_FRAME) & ((frames - self.window_phase(window)) % self.period(window) == 0)
+        started = frames >= FIRST_WINDOW_FRAME
+        grid = (frames - self.window_phase(window)) % self.period(window) == 0
+        if not self.aligned or self.gap_skips == "grid":
+            return started & grid
+
+        # gap skips
+        offset = frames - self.window_start(window)
+        skips = started & grid & (offset < self.length)
+        if self.gap_skips == "dither":
+            gap = offset - self.length - GAP_SKIP_FIRST
+            skips |= started & (gap >= 0) & (gap < self.dither_state(window) % self.m)
+        return skips
 
     def frame_marks(self, window, cut, pieces=1):
-        """Taper weight and segment quarter (0 to 3) of each measured frame of a window.
+        """Taper weight, segment quarter (0 to 3) and segment parity of each measured frame of a window.
 
         A frame's distance to the nearest segment end counts from the skip slots of the window's own schedule, from
         both window edges unless taper_edges is off and, with pieces 2, from the middle of every segment. Without
         intervention the window is one segment.
         """
         offset = np.arange(self.length)
-        period, position = self.length, offset
+        period, position, segment = self.length, offset, np.zeros(self.length, np.int64)
         if self.enabled:
             period = int(self.period(window))
-            position = (self.window_start(window) + offset - int(self.window_phase(window))) % period
+            shifted = self.window_start(window) + offset - int(self.window_phase(window))
+            position, segment = shifted % period, shifted // period
         piece = max(period // pieces, 1)
         inside = position % piece
         edge = np.minimum(inside, piece - 1 - inside)
@@ -474,18 +515,29 @@ class SkipSchedule:
             edge = np.minimum(edge, np.minimum(offset, self.length - 1 - offset))
         cut = min(cut, piece >> 2)
         weight = taper_weights(cut)[np.minimum(edge, cut)] if cut else np.ones(self.length, np.int64)
-        return weight, position * 4 // period
+        return weight, position * 4 // period, segment & 1
 
     def skips_before(self, frame):
         """Number of skip frames from frame 64 up to frame - 1."""
         if not self.enabled or frame <= FIRST_WINDOW_FRAME:
             return 0
+        if self.aligned and self.gap_skips != "grid":
+            return self.counted_skips_before(frame)
         windows = np.arange((frame - 1 - FIRST_WINDOW_FRAME) // self.span + 1)
         low = self.window_start(windows)
         high = np.minimum(self.window_start(windows + 1), frame)
         period = self.period(windows)
         first = self.window_phase(windows) % period
         return int(np.sum((high - 1 - first) // period - (low - 1 - first) // period))
+
+    def counted_skips_before(self, frame):
+        """skips_before by counting the skip frames of every earlier window, kept from call to call."""
+        window = (frame - 1 - FIRST_WINDOW_FRAME) // self.span
+        while len(self.counts) < window:
+            start = self.window_start(len(self.counts))
+            self.counts.append(int(np.sum(self.skip(np.arange(start, start + self.span)))))
+        start = self.window_start(window)
+        return sum(self.counts[:window]) + int(np.sum(self.skip(np.arange(start, frame))))
 
 
 # ============================================================================
@@ -500,13 +552,16 @@ def taper_weights(cut):
     return np.r_[ramp, 1 << TAPER_BITS]
 
 
-def split_patterns(weight, quarter, floor="alternating"):
+def split_patterns(weight, quarter, floor="alternating", odd=None):
     """Frame weights alone, with the sign of the segment half, and with the floor's signs: alternating from frame to
-    frame, or +1 on the outer quarters of the segment and -1 on its middle half."""
+    frame, +1 on the outer quarters of the segment and -1 on its middle half, or +1 on even segments and -1 on odd
+    ones."""
     quarter = np.asarray(quarter)
     sign = 1 - 2 * (quarter >> 1)
     if floor == "quarter":
         other = np.where((quarter == 0) | (quarter == 3), 1, -1)
+    elif floor == "parity":
+        other = 1 - 2 * np.asarray(odd)
     else:
         other = 1 - 2 * (np.arange(len(weight)) & 1)
     return np.stack([weight, weight * sign, weight * other])
@@ -625,8 +680,8 @@ class CalibrationLoop:
         # frame weights, and the half and alternating patterns when a rule reads them
         s = self.settings
         split = bool(s.split_guard or s.quality_step)
-        weight, quarter = self.schedule.frame_marks(self.window, s.skip_cut, 2 if split else 1)
-        patterns = split_patterns(weight, quarter, s.split_floor)
+        weight, quarter, odd = self.schedule.frame_marks(self.window, s.skip_cut, 2 if split else 1)
+        patterns = split_patterns(weight, quarter, s.split_floor, odd)
         if not split:
             patterns = patterns[:1]
         sample_weights = np.repeat(patterns, m, axis=1).astype(float)
@@ -664,11 +719,17 @@ class CalibrationLoop:
 
     def split_held(self, norms):
         """Loops whose half difference exceeds 2^-split_guard of the estimate, and whose estimate stands
-        2^SPLIT_FLOOR_SHIFT above its alternating sum or whose half difference exceeds quarter_factor times its
-        quarter split."""
+        2^SPLIT_FLOOR_SHIFT above its alternating sum, or whose half difference exceeds quarter_factor times its
+        quarter split, or 2^floor_shift times its parity split."""
         s = self.settings
         if not s.split_guard or not s.intervention or norms is None:
             return set()
+        if s.split_floor == "parity":
+            shift = s.floor_shift
+            if shift is None:
+                shift = FLOOR_SHIFT_TWO if self.m == 2 else FLOOR_SHIFT_RESET
+            return {name for name, (whole, half, parity) in norms.items()
+                    if half > whole >> s.split_guard and half > parity << shift}
         if s.split_floor == "quarter":
             factor = s.quarter_factor or (QUARTER_FACTOR_TWO if self.m == 2 else QUARTER_FACTOR)
             return {name for name, (whole, half, quarter) in norms.items()
@@ -683,8 +744,9 @@ class CalibrationLoop:
             for name in LOOPS:
                 self.split_holds[name] = SPLIT_HOLD_WINDOWS if name in disagree else max(self.split_holds[name] - 1, 0)
             return held
+        windows = SPLIT_HOLD_WINDOWS if self.settings.hold_windows is None else self.settings.hold_windows
         held = set(LOOPS) if disagree or self.split_hold else set()
-        self.split_hold = SPLIT_HOLD_WINDOWS if disagree else max(self.split_hold - 1, 0)
+        self.split_hold = windows if disagree else max(self.split_hold - 1, 0)
         return held
 
     def quality_shifts(self, norms):
