@@ -31,6 +31,11 @@ CANDIDATES = {
     "skip cut":            {"skip_cut": 8},
     "split guard":         {"split_guard": 3},
     "quality step":        {"quality_step": True},
+    "revised candidate":   {"rate_count": 1, "skip_cut": 32, "split_guard": 4, "taper_edges": False,
+                            "split_floor": "quarter", "dexp_unweighted": True, "window_aligned": True},
+    "chosen":              {"rate_count": 1, "alternate_periods": True, "window_aligned": True, "gap_skips": "dither",
+                            "skip_cut": 32, "taper_edges": False, "split_guard": 4, "split_floor": "parity",
+                            "hold_windows": 2, "dexp_min": 12},
 }
 
 # sizes
@@ -51,6 +56,13 @@ BAD_WINDOWS    = 50
 RECOVER_RUN    = 50
 HOLD_RUN       = 10
 AM_WINDOWS     = 100
+REVIEW_LOG2_L  = (10, 13)
+REVIEW_SHORT   = ("V3", "V4")
+WEAK_SIZES     = ((16, 12), (16, 13))
+WEAK_WINDOWS   = 2000
+NEAR_M         = (8, 16)
+NEAR_WINDOWS   = 60
+NEAR_TAIL      = 20
 
 # criteria
 TARGET_SNDR    = 64.5
@@ -141,14 +153,18 @@ def bad_run(job):
     loop, spread, (sndr_before, spur_before) = job["loop"]
     m, log2_l, log2_period, row = job["m"], job["log2_l"], job["log2_period"], job["row"]
     start_frame = loop.schedule.window_start(loop.window)
-    inputs = di.c2_inputs(m, log2_period) if row.startswith("C2") else \
-        di.bad_inputs(m, log2_l, log2_period, start_frame)
+    if row.startswith("C2"):
+        inputs = di.c2_inputs(m, log2_period)
+    else:
+        inputs = dict(di.bad_inputs(m, log2_l, log2_period, start_frame), **di.review_inputs(m, log2_l),
+                      **di.weak_tone(m, log2_l))
     signal = inputs[row]
     start = loop.applied()
     offset = gain = move = error = 0.0
-    held = 0
-    for _ in range(BAD_WINDOWS):
+    held = applied_all = 0
+    for _ in range(job.get("windows", BAD_WINDOWS)):
         figures = loop.step(source_of(signal, loop.window), metrics=False)
+        applied_all += len(figures["applied"]) == len(fm.LOOPS)
         now = loop.applied()
         offset = max(offset, float(np.max(np.abs(now[1] - start[1]))))
         gain = max(gain, float(np.max(np.abs(now[2] - start[2]))) * 2.0 ** (N - 1))
@@ -176,7 +192,7 @@ def bad_run(job):
     return {"offset_lsb": offset, "gain_lsb": gain, "skew_move": move, "skew_rms": error, "spread": spread,
             "spur_before": spur_before, "spur_after": spur_after, "sndr_before": sndr_before,
             "sndr_after": sndr_after, "held": held, "gear": gear, "settled": settled, "final_db": final,
-            "resumed": None if None in resumed else max(resumed)}
+            "resumed": None if None in resumed else max(resumed), "applied": applied_all}
 
 
 def sine_run(job):
@@ -184,6 +200,16 @@ def sine_run(job):
     loop = fm.run_loop(m, N, di.good_tone(freq, seed), SINE_WINDOWS, seed=seed, **job["fields"])
     settled, final = fm.settled_window(loop.records)
     return {"sndr_db": loop.records[-1]["sndr_db"], "settled": settled, "final_db": final}
+
+
+def near_run(job):
+    """A full-scale tone near k fs/2M from reset: settling, final SNDR and windows held."""
+    m, freq, seed = job["m"], job["freq"], job["seed"]
+    loop = fm.run_loop(m, N, di.good_tone(freq, seed), NEAR_WINDOWS, seed=seed, **job["fields"])
+    settled, final = fm.settled_window(loop.records)
+    held = [bool(entry["held"]) for entry in loop.records]
+    return {"sndr_db": loop.records[-1]["sndr_db"], "settled": settled, "final_db": final, "held": sum(held),
+            "held_tail": sum(held[-NEAR_TAIL:])}
 
 
 def noise_run(job):
@@ -215,7 +241,7 @@ def am_run(job):
             "skew_rms": loop.records[-1]["skew_rms"]}
 
 
-RUNS = {"bad": bad_run, "sine": sine_run, "noise": noise_run, "am": am_run}
+RUNS = {"bad": bad_run, "sine": sine_run, "noise": noise_run, "am": am_run, "near": near_run}
 
 
 def run(job):
@@ -268,6 +294,21 @@ def plan(candidates, args):
                     for log2_period in (default, default - 1):
                         for row in list(di.c2_inputs(m, log2_period))[::step]:
                             add("bad", m=m, log2_l=log2_l, log2_period=log2_period, row=row)
+        if not args.review:
+            continue
+        for log2_l in REVIEW_LOG2_L:
+            for m in args.bad_m:
+                for row in di.review_inputs(m, log2_l):
+                    if log2_l == GOOD_LOG2_L or row.startswith(REVIEW_SHORT):
+                        add("bad", m=m, log2_l=log2_l, log2_period=di.default_log2_period(m, log2_l), row=row)
+        for m, log2_l in WEAK_SIZES if args.weak_windows else ():
+            add("bad", m=m, log2_l=log2_l, log2_period=di.default_log2_period(m, log2_l), row="V6 weak tone",
+                windows=args.weak_windows)
+        for m in args.near_m:
+            for freq in di.near_tones(m):
+                add("near", m=m, freq=freq, seed=1)
+    jobs = [job for job in jobs if job["kind"] in args.kinds and
+            (job["kind"] != "bad" or not args.rows or job["row"].startswith(tuple(args.rows)))]
     for job in jobs:
         job["key"] = job_key(job)
     return jobs
@@ -276,8 +317,8 @@ def plan(candidates, args):
 def weight(job):
     """Rough run time, to start the longest jobs first."""
     size = job["m"] << job.get("log2_l", GOOD_LOG2_L)
-    windows = {"bad": BAD_WINDOWS + RECOVER_RUN, "sine": SINE_WINDOWS, "noise": 4 * NOISE_WINDOWS,
-               "am": AM_WINDOWS}[job["kind"]]
+    windows = {"bad": job.get("windows", BAD_WINDOWS) + RECOVER_RUN, "sine": SINE_WINDOWS,
+               "noise": 4 * NOISE_WINDOWS, "am": AM_WINDOWS, "near": NEAR_WINDOWS}[job["kind"]]
     return size * windows
 
 
@@ -311,6 +352,8 @@ def execute(jobs, cache, workers, cached):
 
 def row_group(job):
     row = job["row"]
+    if ": " in row:
+        return row.split(": ")[0]
     if row.startswith("C2"):
         return "C2 PERIOD" if job["log2_period"] == di.default_log2_period(job["m"], job["log2_l"]) else \
             "C2 PERIOD/2"
@@ -346,7 +389,7 @@ LEGEND = ("Bad-input cells: ok, or the criteria missed, o offset move over 1 LSB
 
 DETAIL_HEADER = (f"{'candidate':22} {'size':11} {'LP':>2} {'input':16} {'offset':>7} {'gain':>7} {'skew mv':>8} "
                  f"{'skew err':>8} {'spread':>8} {'spur 0':>7} {'spur 1':>7} {'SNDR 0':>6} {'SNDR 1':>6} {'held':>4} "
-                 f"{'gear':>4} {'back':>4} {'all':>4} {'time':>6}")
+                 f"{'gear':>4} {'back':>4} {'all':>4} {'appl':>4} {'time':>6}")
 
 
 def size_name(m, log2_l):
@@ -379,12 +422,59 @@ def good_lines(name, jobs, results, verdicts):
     return lines
 
 
+def near_lines(name, jobs, results, verdicts):
+    """V5 tones: a tone misses when it settles after 40 windows (c) or is held in more than half of the last
+    NEAR_TAIL windows (h)."""
+    lines = []
+    for m in sorted({job["m"] for job in jobs if job["kind"] == "near"}):
+        runs = [(job, results[job["key"]]) for job in jobs if job["kind"] == "near" and job["m"] == m]
+        failed = []
+        for job, result in runs:
+            misses = []
+            if result["settled"] > SINE_SETTLE:
+                misses.append(f"c{result['settled']}")
+            if 2 * result["held_tail"] > NEAR_TAIL:
+                misses.append(f"h{result['held_tail']}")
+            if misses:
+                failed.append(misses)
+                lines.append(f"    V5 M={m} {job['freq']:.4f} fs: {result['final_db']:.2f} dB, settled "
+                             f"{result['settled']}, held {result['held']} ({result['held_tail']} of the last "
+                             f"{NEAR_TAIL}) {' '.join(misses)}")
+        values = [result["final_db"] for _, result in runs]
+        lowest = min(runs, key=lambda run: run[1]["final_db"])
+        worst = max(result["settled"] for _, result in runs)
+        lines.insert(len(lines) - len(failed), f"  V5 near k fs/2M M={m:<2} {len(failed)} of {len(runs)} missed, "
+                     f"mean {np.mean(values):.2f} dB, lowest {lowest[1]['final_db']:.2f} dB at "
+                     f"{lowest[0]['freq']:.4f} fs, worst settling {worst}")
+        count = f"{len(failed)}/{len(runs)} " if failed else ""
+        verdicts.setdefault((name, "V5 near k fs/2M"), []).append(
+            (not failed, f"M{m} L2^{GOOD_LOG2_L} {count}{' '.join(worst_of(failed))}", failed))
+    return lines
+
+
+def bad_summary(name, jobs, results):
+    """Bad-input runs met and runs with offsets and gains within 1 LSB, for the table's own rows and the review
+    rows apart."""
+    lines = []
+    for title, chosen in (("table rows", lambda row: not row.startswith(("V", "S3", "S5"))),
+                          ("review rows", lambda row: row.startswith(("V", "S3", "S5")))):
+        runs = [(job, results[job["key"]]) for job in jobs if job["kind"] == "bad" and chosen(job["row"])]
+        if not runs:
+            continue
+        met = sum(not bad_misses(result, job["row"] == "tone to noise" or job["row"].startswith("S5"))
+                  for job, result in runs)
+        still = sum(result["offset_lsb"] <= MOVE_LIMIT and result["gain_lsb"] <= MOVE_LIMIT for _, result in runs)
+        lines.append(f"  {title}: {met} of {len(runs)} runs met, offsets and gains within 1 LSB in {still}")
+    return lines
+
+
 def verdict_row(job):
     if job["kind"] == "bad":
         return row_group(job)
     if job["kind"] == "am":
         return f"AM carriers, intervention {'on' if job['intervention'] else 'off'}"
-    return {"sine": "sine mean SNDR >= 64.5 dB", "noise": "noise settling <= 400"}[job["kind"]]
+    return {"sine": "sine mean SNDR >= 64.5 dB", "noise": "noise settling <= 400",
+            "near": "V5 near k fs/2M"}[job["kind"]]
 
 
 def candidate_lines(name, jobs, results, verdicts, detail):
@@ -403,6 +493,8 @@ def candidate_lines(name, jobs, results, verdicts, detail):
         lines.append(f"  crashed: {verdict_row(job)}, {where}: {last}")
         verdicts.setdefault((name, verdict_row(job)), []).append((False, f"{where} crashed"))
     lines += good_lines(name, jobs, results, verdicts)
+    lines += near_lines(name, jobs, results, verdicts)
+    lines += bad_summary(name, jobs, results)
     for job in (job for job in jobs if job["kind"] == "am"):
         result = results[job["key"]]
         down = result["raw_dbc"] - result["spur_dbc"]
@@ -419,7 +511,7 @@ def candidate_lines(name, jobs, results, verdicts, detail):
     cells = {}
     for job in bad:
         result = results[job["key"]]
-        misses = bad_misses(result, job["row"] == "tone to noise")
+        misses = bad_misses(result, job["row"] == "tone to noise" or job["row"].startswith("S5"))
         cells.setdefault((row_group(job), job["m"], job["log2_l"]), []).append(misses)
         detail.append(f"{name:22} {size_name(job['m'], job['log2_l']):11} {job['log2_period']:2d} {job['row']:16} "
                       f"{result['offset_lsb']:7.2f} {result['gain_lsb']:7.2f} {result['skew_move']:8.2e} "
@@ -427,7 +519,8 @@ def candidate_lines(name, jobs, results, verdicts, detail):
                       f"{result['spread']:8.2e} {result['spur_before']:7.1f} {result['spur_after']:7.1f} "
                       f"{result['sndr_before']:6.2f} {result['sndr_after']:6.2f} "
                       f"{result['held']:4d} {result['gear']:4d} {result['settled']:4d} "
-                      f"{'-' if result['resumed'] is None else result['resumed']:>4} {result['seconds']:6.1f}"
+                      f"{'-' if result['resumed'] is None else result['resumed']:>4} "
+                      f"{result.get('applied', -1):4d} {result['seconds']:6.1f}"
                       f"{'  ' + ' '.join(misses) if misses else ''}")
     width = 12
     lines.append("  " + f"{'bad input':16}" + "".join(f"{size_name(*size):>{width}}" for size in sizes))
@@ -513,6 +606,11 @@ def main():
     parser.add_argument("--c2-step", type=int, default=1, help="every n-th tone of the C2 sweep at L = 2^13")
     parser.add_argument("--noise-m", type=int, nargs="*", default=list(GOOD_M))
     parser.add_argument("--cached", action="store_true", help="report the runs in the cache, run nothing")
+    parser.add_argument("--review", action="store_true", help="add the rows of the review of the revised candidate")
+    parser.add_argument("--near-m", type=int, nargs="*", default=list(NEAR_M), help="M of the V5 sweep")
+    parser.add_argument("--weak-windows", type=int, default=WEAK_WINDOWS, help="windows of the V6 run, 0 for none")
+    parser.add_argument("--kinds", nargs="+", default=list(RUNS), help="kinds of run to plan")
+    parser.add_argument("--rows", nargs="*", help="plan only the bad inputs whose names begin so")
     args = parser.parse_args()
 
     registry = dict(CANDIDATES, **json.loads(args.add))
@@ -538,7 +636,8 @@ def main():
     lines += skipped
     lines += ["", "Bad inputs: offset and gain moves (LSB), skew move, largest skew error and converged spread (rms,",
               "Ts), probe worst spur (dBc) and SNDR (dB) before and after, windows held, gear at the end, windows",
-              "until the probe SNDR is back and until every loop has applied, run time (s), misses", DETAIL_HEADER]
+              "until the probe SNDR is back and until every loop has applied, bad windows in which every loop",
+              "applied, run time (s), misses", DETAIL_HEADER]
     lines += detail
     table = "\n".join(lines) + "\n"
     (out / "decision_table.txt").write_text(table)
