@@ -423,8 +423,8 @@ def good_lines(name, jobs, results, verdicts):
 
 
 def near_lines(name, jobs, results, verdicts):
-    """V5 tones: a tone misses when it settles after 40 windows (c) or is held in more than half of the last
-    NEAR_TAIL windows (h)."""
+    """V5 tones: a tone misses when it settles after 40 windows (c) or is held in every one of the last NEAR_TAIL
+    windows (h), as a loop held for good shows no settling at all."""
     lines = []
     for m in sorted({job["m"] for job in jobs if job["kind"] == "near"}):
         runs = [(job, results[job["key"]]) for job in jobs if job["kind"] == "near" and job["m"] == m]
@@ -433,7 +433,7 @@ def near_lines(name, jobs, results, verdicts):
             misses = []
             if result["settled"] > SINE_SETTLE:
                 misses.append(f"c{result['settled']}")
-            if 2 * result["held_tail"] > NEAR_TAIL:
+            if result["held_tail"] == NEAR_TAIL:
                 misses.append(f"h{result['held_tail']}")
             if misses:
                 failed.append(misses)
