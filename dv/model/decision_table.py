@@ -301,7 +301,7 @@ def plan(candidates, args):
                 for row in di.review_inputs(m, log2_l):
                     if log2_l == GOOD_LOG2_L or row.startswith(REVIEW_SHORT):
                         add("bad", m=m, log2_l=log2_l, log2_period=di.default_log2_period(m, log2_l), row=row)
-        for m, log2_l in WEAK_SIZES if args.weak_windows else ():
+        for m, log2_l in [size for size in WEAK_SIZES if size[1] in args.weak_log2_l] if args.weak_windows else ():
             add("bad", m=m, log2_l=log2_l, log2_period=di.default_log2_period(m, log2_l), row="V6 weak tone",
                 windows=args.weak_windows)
         for m in args.near_m:
@@ -609,6 +609,8 @@ def main():
     parser.add_argument("--review", action="store_true", help="add the rows of the review of the revised candidate")
     parser.add_argument("--near-m", type=int, nargs="*", default=list(NEAR_M), help="M of the V5 sweep")
     parser.add_argument("--weak-windows", type=int, default=WEAK_WINDOWS, help="windows of the V6 run, 0 for none")
+    parser.add_argument("--weak-log2-l", type=int, nargs="*", default=[size[1] for size in WEAK_SIZES],
+                        help="L of the V6 run")
     parser.add_argument("--kinds", nargs="+", default=list(RUNS), help="kinds of run to plan")
     parser.add_argument("--rows", nargs="*", help="plan only the bad inputs whose names begin so")
     args = parser.parse_args()
