@@ -154,7 +154,7 @@ def swept_am(rate):
     return carriers
 
 
-def review_inputs(m, log2_l, seed=1):
+def aligned_inputs(m, log2_l, seed=1):
     """Bad inputs near the aligned frequencies at the default PERIOD, by name; the name before a colon is the row.
 
     Stationary tones from above and below every in-band k fs/M at M = 4 to 16; two-tone masking at M = 8 and 16,

@@ -56,8 +56,8 @@ BAD_WINDOWS    = 50
 RECOVER_RUN    = 50
 HOLD_RUN       = 10
 AM_WINDOWS     = 100
-REVIEW_LOG2_L  = (10, 13)
-REVIEW_SHORT   = ("V3", "V4")
+ALIGNED_LOG2_L = (10, 13)
+SHORT_ROWS     = ("V3", "V4")
 WEAK_SIZES     = ((16, 12), (16, 13))
 WEAK_WINDOWS   = 2000
 NEAR_M         = (8, 16)
@@ -156,7 +156,7 @@ def bad_run(job):
     if row.startswith("C2"):
         inputs = di.c2_inputs(m, log2_period)
     else:
-        inputs = dict(di.bad_inputs(m, log2_l, log2_period, start_frame), **di.review_inputs(m, log2_l),
+        inputs = dict(di.bad_inputs(m, log2_l, log2_period, start_frame), **di.aligned_inputs(m, log2_l),
                       **di.weak_tone(m, log2_l))
     signal = inputs[row]
     start = loop.applied()
@@ -296,10 +296,10 @@ def plan(candidates, args):
                             add("bad", m=m, log2_l=log2_l, log2_period=log2_period, row=row)
         if not args.review:
             continue
-        for log2_l in REVIEW_LOG2_L:
+        for log2_l in ALIGNED_LOG2_L:
             for m in args.bad_m:
-                for row in di.review_inputs(m, log2_l):
-                    if log2_l == GOOD_LOG2_L or row.startswith(REVIEW_SHORT):
+                for row in di.aligned_inputs(m, log2_l):
+                    if log2_l == GOOD_LOG2_L or row.startswith(SHORT_ROWS):
                         add("bad", m=m, log2_l=log2_l, log2_period=di.default_log2_period(m, log2_l), row=row)
         for m, log2_l in [size for size in WEAK_SIZES if size[1] in args.weak_log2_l] if args.weak_windows else ():
             add("bad", m=m, log2_l=log2_l, log2_period=di.default_log2_period(m, log2_l), row="V6 weak tone",
@@ -453,11 +453,11 @@ def near_lines(name, jobs, results, verdicts):
 
 
 def bad_summary(name, jobs, results):
-    """Bad-input runs met and runs with offsets and gains within 1 LSB, for the table's own rows and the review
-    rows apart."""
+    """Bad-input runs met and runs with offsets and gains within 1 LSB, for the table's own rows and the rows
+    near the aligned frequencies apart."""
     lines = []
     for title, chosen in (("table rows", lambda row: not row.startswith(("V", "S3", "S5"))),
-                          ("review rows", lambda row: row.startswith(("V", "S3", "S5")))):
+                          ("aligned rows", lambda row: row.startswith(("V", "S3", "S5")))):
         runs = [(job, results[job["key"]]) for job in jobs if job["kind"] == "bad" and chosen(job["row"])]
         if not runs:
             continue
@@ -606,7 +606,8 @@ def main():
     parser.add_argument("--c2-step", type=int, default=1, help="every n-th tone of the C2 sweep at L = 2^13")
     parser.add_argument("--noise-m", type=int, nargs="*", default=list(GOOD_M))
     parser.add_argument("--cached", action="store_true", help="report the runs in the cache, run nothing")
-    parser.add_argument("--review", action="store_true", help="add the rows of the review of the revised candidate")
+    parser.add_argument("--aligned", "--review", dest="review", action="store_true",
+                        help="add the bad inputs near the aligned frequencies, the V5 sweep and the V6 run")
     parser.add_argument("--near-m", type=int, nargs="*", default=list(NEAR_M), help="M of the V5 sweep")
     parser.add_argument("--weak-windows", type=int, default=WEAK_WINDOWS, help="windows of the V6 run, 0 for none")
     parser.add_argument("--weak-log2-l", type=int, nargs="*", default=[size[1] for size in WEAK_SIZES],
