@@ -370,23 +370,25 @@ in ``NETLIST_CASES`` is replayed. The default cases are ``host_load``, which has
 skews, no skips and no loop adaptation, and ``latency_skips``, whose skips, down to one in every frame, exercise the
 skip request, the rotation and the early-terminated words on the netlist.
 
-The table below gives the results at (2, 12) from the last run, on a shared machine of eight cores, with both default
-cases. That run was made on the RTL before the hold-still rules and the 17-tap coarse differentiator, and has not
-been repeated since.
+The table below gives the results at (2, 12) from the last run, on the RTL of the release, on a shared machine of
+eight cores, with both default cases.
 
 =================  ==============  ==========================================================================
 Step               Time            Result
 =================  ==============  ==========================================================================
-Synthesis          14 min          78,467 cells
-Reset              44 s            Pass, 214 clocks
-``host_load``      9.5 min         Pass, 2,432 beats, 19 APB accesses and the interrupt equal to the model
-``latency_skips``  10 min          Pass, 2,712 beats, 961 skips, 8 APB accesses equal to the model
+Synthesis          9 min           90,988 cells
+Reset              17 s            Pass, 228 clocks
+``host_load``      4.6 min         Pass, 2,425 beats, 19 APB accesses and the interrupt equal to the model
+``latency_skips``  4.7 min         Pass, 2,705 beats, 961 skips, 8 APB accesses equal to the model
 =================  ==============  ==========================================================================
+
+The reset check takes the latency it waits for from the checker's table of Section 7.2 of the specification
+(``dv/model/check.py``), which run.sh passes as ``+latency``.
 
 ``make netlist-rtl`` runs the same checks on the RTL as Yosys elaborates and writes it, with no synthesis. Its
 flip-flops are behavioural and an unknown value takes the branch that the RTL gives it, so a pass there shows that the
-testbench works and not that the netlist leaves reset with its outputs known. On the current RTL at (2, 12) it passes
-the reset check and both default cases, in 85 s on one core.
+testbench works and not that the netlist leaves reset with its outputs known. On the RTL of the release at (2, 12) it
+passes the reset check and both default cases, in 2.3 minutes on one core.
 
 8 Not yet covered
 =================
