@@ -383,7 +383,7 @@ Reset              17 s            Pass, 228 clocks
 =================  ==============  ==========================================================================
 
 The reset check takes the latency it waits for from the checker's table of Section 7.2 of the specification
-(``dv/model/check.py``), which run.sh passes as ``+latency``.
+(``dv/model/check.py``), which ``dv/netlist/run.sh`` passes as ``+latency``.
 
 ``make netlist-rtl`` runs the same checks on the RTL as Yosys elaborates and writes it, with no synthesis. Its
 flip-flops are behavioural and an unknown value takes the branch that the RTL gives it, so a pass there shows that the
