@@ -138,8 +138,10 @@ formal:
 mutants:
 	@scripts/run_mutants.sh dv/mutants/mutants.tsv $(BUILD)/mutants
 
+# make mutants-draw DRAW="UNIT TEST CONTROL_COUNT DATA_COUNT FILE..."
 mutants-draw:
-	@scripts/draw_mutants.sh dv/mutants/mutants.tsv
+	@test -n "$(DRAW)" || { echo "FAIL mutants-draw needs DRAW=\"UNIT TEST CONTROL_COUNT DATA_COUNT FILE...\""; exit 1; }
+	@scripts/draw_mutants.sh dv/mutants/mutants.tsv $(DRAW)
 
 # ============================================================================
 # Coverage
