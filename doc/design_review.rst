@@ -16,7 +16,7 @@ of Section 4, the review of the rise run added those of Section 5, and the revie
 clip and load rules added those of Section 6, the review of the 17-tap coarse differentiator added those of
 Section 7, the review of the shared filter noise budget added those of Section 8, and the review of the skip schedule
 and guard decision added those of Section 9. The covering test or run is named by its make target and case. A
-finding whose covering test does not exist yet says so.
+finding that no test or run covers says so.
 
 2 First review
 ==============
@@ -68,7 +68,8 @@ The table below lists the findings of the first review.
      - Freeze and loop disable block commit, snapshot and rollback and hold the supervisor's counts. A host load is
        the only thing that moves a coefficient under freeze (Sections 10.2 and 11).
      - ``make test``: the top case ``loop_freeze`` (snapshot, freeze, residue rise, host load under freeze), and
-       ``make formal``: the store proof that a decision with no apply bit changes no coefficient.
+       ``make formal``: the store proofs ``store_whole`` and ``store_freeze``, that a decision with no apply bit
+       changes no coefficient.
    * - R6
      - The snapshot reference was a running minimum, so after a level drop no window beat it, snapshots stopped and a
        later rollback restored stale coefficients.
@@ -88,9 +89,10 @@ The table below lists the findings of the first review.
        63.0 dB, below the 64.5 dB target.
      - Medium
      - The skew store has 24 fraction bits, so one unit moves tau by at most 2^-16 Ts (Section 6.1).
-     - ``make targets``: mean SNDR after 100 cycles at M = 8 and M = 16 in the floating-point model of the same
-       rules (``targets-model``) and on the RTL for two parts and four tones at L = 2^13 (``targets-rtl``), every
-       beat compared with the transaction model.
+     - ``make targets``: mean SNDR after 100 cycles at M = 8 and M = 16 on the transaction model with the
+       floating-point model beside it (``targets-model``) and on the RTL for two parts and four tones at L = 2^13
+       (``targets-rtl``), every beat compared with the transaction model. The RTL mean at M = 16
+       (``targets_rtl_sine_mean_16``) misses the target and is listed among the known issues.
    * - R9
      - One lane of the main path is about 12,000 cells, so M = 16 is about 200,000 and M = 4 already exceeds the
        40,000-cell layout threshold.
@@ -98,13 +100,16 @@ The table below lists the findings of the first review.
      - The estimate is restated and layout runs at M = 2 whole if under 40,000 cells, otherwise unit by unit.
      - ``make synth`` at M = 2 and M = 16 and ``make unit-cells`` at M = 16. Both sizes exceed 40,000 cells, so
        layout runs unit by unit at M = 2 in ``make pnr``, where all twelve units route with positive setup and
-       hold slack at both corners.
+       hold slack at both corners. The ``make synth`` and ``make pnr`` runs were made on an earlier RTL and filter
+       package and have not been repeated on the release, where the synthesis step of ``make netlist`` gave
+       90,988 cells at M = 2 in its last run.
    * - R10
      - The 33-tap first-derivative tree at N = 14 plus its final add is about 52 logic levels, beyond one clock.
      - Medium
      - A tree whose final add exceeds one 32-bit add is split over two stages.
-     - ``make synth`` timing at M = 2 and 16 with N = 12 and at M = 16 with N = 14. The latency check of
-       ``make test`` covers the extra stage.
+     - ``make synth`` timing at M = 2 and 16 with N = 12 and at M = 16 with N = 14, on an earlier RTL and filter
+       package and not repeated on the release. The latency limit checked in every top-level case of ``make test``
+       covers the extra stage.
    * - R11
      - At M = 2 the first measured frame's fine taps reach 6 frames back and their coarse taps 4 more, so frames
        corrected with the old bank entered a measured output.
@@ -148,8 +153,9 @@ The table below lists the cases of the second review of the plan.
      - The supervisor raises the effective skew shift by one gear after each run of windows in which the residue
        stops falling, up to SKEW_SHIFT_MAX, and returns to the base shift after reset, rollback or host load
        (Section 10.2).
-     - The gear rule was revised (Section 10.2 of the specification) and ``make targets`` measures the skew spread on
-       low-passed noise at full length. The top case ``loop_noise_spread`` fails at L = 2^10 and is listed among the
+     - The gear rule was revised (Section 10.2 of the specification) and ``make targets-float`` measures the skew
+       spread on low-passed noise at full length, where the run at M = 16 misses its settling target and is listed
+       among the known issues. The top case ``loop_noise_spread`` fails at L = 2^10 and is listed among the
        known issues.
    * - S3
      - A divider glitch that skips once without a request leaves the divider one rotation ahead. At the next skip only
@@ -187,8 +193,8 @@ The table below lists the cases of the review of the gear rule, the periodic-ski
      - A growth window needs its residue vector to point the same way as the last applied one and, with intervention
        on, residues that agree across the rates. A growth window no longer changes the gear, which only a rollback,
        a host load, a STEP change and reset return to zero (Section 10.2).
-     - ``make targets`` (burst check, floating-point model) and ``make test``: the top case ``loop_burst`` at every
-       configuration.
+     - ``make test``: the floating-point check ``loop_burst`` of ``py_float_model`` and the top case ``loop_burst``
+       at every configuration, and ``make targets-float`` (the burst check at full length).
    * - C2
      - M = 16, PERIOD 512, L = 2^13: a tone at fs/M + 1.5 fs/(M^2 PERIOD) at -20 dBFS passes a two-rate agreement check,
        and the offset loop cancels it.
@@ -196,23 +202,26 @@ The table below lists the cases of the review of the gear rule, the periodic-ski
      - Three skip periods in turn and a per-window dither of the skip phase (Section 5.2), and the agreement check of
        Section 9.7. The fractional drift of such a tone is the same at all three periods, so the check alone does not
        remove the bias, and the dither makes its phase change from window to window.
-     - ``make test``: the top case ``loop_stationary`` and the floating-point check ``loop_stationary_tone``, both
-       listed among the known issues. ``make targets`` runs the frequency sweep.
+     - ``make test``: the top case ``loop_stationary``, which fails and is listed among the known issues, and the
+       floating-point check ``loop_stationary_tone`` of ``py_float_model`` (one tone at M = 8). ``make targets-float``
+       runs the frequency sweep, whose four sweeps at M = 8 and 16 miss and are listed among the known issues.
    * - C3
      - A tone stationary at one rate makes every window disagree, and held windows used to raise the gear, so a later
        sinusoid converged in thousands of windows.
      - High
      - Windows whose skew update is not applied change neither REF, nor the runs, nor the gear. The effective shift is
        min(SKEW_SHIFT + gear, SKEW_SHIFT_MAX) and a STEP change returns the gear to zero (Sections 9.3 and 10.2).
-     - ``make test``: the floating-point check ``loop_stationary`` (C3) and the second phase of the top case
-       ``loop_stationary``.
+     - ``make test``: the floating-point check ``loop_stationary`` (C3) of ``py_float_model`` and the sinusoid phase
+       of the top case ``loop_stationary``, which fails and is listed among the known issues. At full length in
+       ``make targets-float`` the run at M = 16 and k = 1 misses and is listed as well.
    * - C4
      - PHASE at or above half the period gave no skip in the shorter-period windows, LOG2_PERIOD 0 had no half period,
        and a LOG2_PERIOD write could put two windows on the same rate.
      - Medium
      - PHASE is taken modulo the period in use, LOG2_PERIOD is legal from 2, and the agreement history restarts at
        any change of the window settings (Sections 5.2, 8.1 and 12.3).
-     - ``make test``: the top case ``loop_rates``, the capture unit case ``rates`` and the scheduler proof.
+     - ``make test``: the top case ``loop_rates``, the capture unit case ``rates`` and the scheduler proof
+       ``sched_prove``.
    * - C5
      - A read held through reset was captured in reset and completed with PRDATA 0, and an unmapped address completed
        without PSLVERR.
@@ -252,20 +261,24 @@ the cases of its review.
      - Medium
      - None. A lower threshold removed the snapshots of the noise phase of ``loop_snapshots`` at M = 4. The limit of
        ``1 + a/2`` per window is stated in Section 10.2 and listed among the known issues.
-     - Floating-point study runs only.
+     - Not covered by the suite. The growth study of the floating-point model (``dv/model/loop_study.py growth``,
+       outside CI) runs growth by 1.1, which at M = 8 and seed 1 was rolled back at windows 7 and 28.
    * - G3
      - Reset values, growth of 1.13 per window. RES/REF climbs slowly, a good run completes at window 14 after the
        growth began, and the rollback at window 33 restores that snapshot.
      - Medium
      - None, for the reason of G2. Stated in Section 10.2 and listed among the known issues.
-     - Floating-point study runs only.
+     - Not covered by the suite. The growth study of the floating-point model (``dv/model/loop_study.py growth``,
+       outside CI) still shows it at M = 8, with snapshots taken during growth by 1.1 and 1.2 and restored by a
+       later rollback.
    * - G4
      - REF of 2 at REF_SHIFT 2 and residues of 4 and 5 with positive direction. The REF update rounds to zero, every
        window is a rise window and a rollback follows at the sixth.
      - Low
-     - None. Residues below 2^(REF_SHIFT+1) were not seen through the ports, where the smallest was about 50 at M = 2.
-       Listed among the known issues.
-     - A direct call of the transaction model only.
+     - None at the time. Residues below 2^(REF_SHIFT+1) were not seen through the ports, where the smallest was about
+       50 at M = 2. The REF fraction bits of Section 6 later removed the case (Section 10.2).
+     - ``make test``: the supervisor unit test with small residues at REF_SHIFT 2 and 15, and the floating-point
+       check ``ref_fraction`` of ``py_float_model``.
    * - G5
      - Rise windows count toward the gear run, so the gear can rise during growth and slow the loop.
      - Low
@@ -387,13 +400,14 @@ reviewed before it was merged. The table below lists its cases.
        9-tap filter was not stated.
      - Low
      - Section 1 cites Appendices A to C and Section 6.4 states the change.
-     - None needed.
+     - Not covered by a test, because the fix is to the text of the specification only.
    * - F5
      - The synthesis figures were taken with the 9-tap filter, and the coarse unit grows by about half.
      - Low
      - ``make pnr`` of ``skw_coarse_corr`` with the 17-tap filter passes with positive setup and hold. The
-       ``make synth`` table is re-run at release.
-     - ``make pnr`` and ``make synth``.
+       ``make synth`` table has not been re-run.
+     - Not covered on the release. Neither ``make pnr`` nor ``make synth`` has been run with the 23-tap coarse
+       filter of F1.
 
 8 Review of the shared filter noise budget
 ==========================================
@@ -440,7 +454,7 @@ reviewed after it was built, and its check was corrected as stated below. The ta
        0.8% for the package filter, which is its band maximum rather than its error at 0.88 pi (0.74%).
      - Low
      - Section 6.4 gives 0.74% at 0.88 pi and says the paper's filter cannot be compared.
-     - None needed.
+     - Not covered by a test, because the fix is to the text of the specification only.
 
 9 Review of the skip schedule and guard decision
 ================================================
@@ -492,7 +506,8 @@ The table below lists the findings on the plan of the decision.
      - High
      - A change of schedule rewrites Sections 5.2, 8.1, 9.7 and 10.2 and the register fields together, with an
        explicit guard for the offset and gain loops. No change of schedule has been made.
-     - ``make test``: ``loop_tone_start`` (fails at (16, 12) and (16, 14), listed). ``make decision``: row E4.
+     - ``make test``: ``loop_tone_start`` (fails at (16, 10), (16, 12) and (16, 14), listed). ``make decision``:
+       row E4.
    * - E5
      - The per-window rms bias of e at 0.44 fs is largest at a single period (2.2e-4 at M = 16) and smaller at
        PERIOD/2 and PERIOD/4, so the count of skips does not explain the band-edge loss.
@@ -558,9 +573,10 @@ revised rules finds no fault.
 The candidate reviewed was a single skip period, a 32-frame taper of every product and sample at the window edges
 and at the middle and ends of every segment, and a split guard that holds all three loops for three windows when the
 difference of the two halves of each segment exceeds a sixteenth of the estimate and the estimate exceeds 64 times a
-frame-alternating sum. The candidate has not been built, so the tests named in the last column do not exist yet,
-except where a row of ``make decision`` is named. The table below lists the findings and what the model revision
-above did with each.
+frame-alternating sum. The candidate has not been built, so the last column names only rows of the decision table
+in the floating-point model, and otherwise the test that a build would need. The rows of the reviewers' inputs run
+when the decision table is started with ``--aligned`` (``dv/model/decision_table.py --aligned``), which
+``make decision`` does not pass. The table below lists the findings and what the model revision above did with each.
 
 .. list-table::
    :header-rows: 1
@@ -582,7 +598,7 @@ above did with each.
        dB) and stay within 0.06 LSB from a converged loop at M = 4 to 16, and the AM carriers come 56 dB down. Removing
        the edge terms alone slowed the 0.44 fs tone at M = 8 to 86 windows, which windows aligned to the skip schedule
        bring back to 17 to 28.
-     - ``make decision`` with the exact k*fs/M and k*fs/(2M) rows and the AM carriers at every M.
+     - ``make decision`` with the exact k*fs/M and k*fs/(2M) rows at every M and the AM carriers at M = 2.
    * - S2
      - The frame-alternating sum cancels the ripple that the taper leaves in the half difference, so tones near (not
        on) k*fs/(2M) or k*fs/M are held: within about 0.002 fs of fs/16, 7*fs/16 and fs/8 at M = 8, and 0.44 fs at M =
@@ -592,8 +608,9 @@ above did with each.
        half), which cancels a linear phase ramp but sees the same ripple and noise as the half difference. Done in the
        model with a factor of 2 (8 at M = 2). Two points stay open: 0.124 fs at M = 8 is held in every window (43.0 dB,
        51.1 dB today), and 0.0332 fs at M = 16 ends at 49.6 dB with no hold (60.6 dB today) for a reason not yet found.
-     - A sweep of +-0.005 fs around each in-band k*fs/(2M) and k*fs/M at M = 2 to 16 and L = 2^10, 2^13, 2^16, and
-       settling at 0.44 fs.
+     - Partly. The ``--aligned`` row V5 sweeps +-0.002 fs around every in-band k*fs/(2M) at M = 8 and 16, and the
+       sine rows of ``make decision`` give the settling at 0.44 fs. A build would need the sweep of +-0.005 fs at
+       M = 2 to 16 and L = 2^10, 2^13 and 2^16.
    * - S3
      - The factor of 64 over the noise floor lets a bias of up to 64 times the per-window noise through. M = 16, white
        noise of 200 LSB rms and a k = 1 tone stationary for the offset sums at 150 LSB: no window held, offsets pulled
@@ -603,20 +620,21 @@ above did with each.
        second period kept. Open. With the quarter split no window is held for a tone of 30 LSB or less in 200 LSB rms
        noise, and offsets were pulled by up to 3.9 LSB over 150 windows, about A/13 below -26 dBFS. Today's design
        stays within 0.3 LSB there.
-     - A k = 1 stationary tone in -20 dBFS noise at M = 8 and 16, offsets within 1 LSB.
+     - The ``--aligned`` rows S3, a k = 1 stationary tone of 30 or 150 LSB in 200 LSB rms noise at M = 8 and 16,
+       offsets within 1 LSB.
    * - S4
      - A second tone exactly at fs/(4M) puts its 2-omega term at half a cycle per frame into the alternating sum and
        masks a tone stationary for the correlators at fs/(2M) + fs/(2*M^2*P): no loop held in 8 of 8 windows.
      - High
      - The quarter split of S2. Done in the model, all 50 windows held.
-     - A two-tone stillness case at M = 8 and 16.
+     - None, the candidate was not built. A build would need a two-tone stillness case at M = 8 and 16.
    * - S5
      - Noise low-passed to 0.02 to 0.1 fs stalls the loops at M = 2 and 4 (0 to 5 of 24 windows applied), because slow
        in-band fluctuation shows in the half sums and cancels in the alternating sums.
      - High
      - The quarter split of S2. Done in the model at M = 4 (14 to 24 of 24 windows applied), mostly at M = 2 (15 to
        24).
-     - Convergence on noise low-passed to 0.02 to 0.1 fs at M = 2 and 4.
+     - The ``--aligned`` rows S5, convergence on noise low-passed to 0.02, 0.05 and 0.1 fs at M = 2 and 4.
    * - S6
      - One loop's disagreement holds all three: a tone at fs/(2M) + fs/(2*M^2*P) with only offsets mismatched leaves
        the offsets at 2 LSB while skew and gain disagree in every window.
@@ -624,39 +642,41 @@ above did with each.
      - A hold count per loop. Measured and rejected. Per-loop counts let the bias into the loops that agree (5.8 LSB of
        gain at M = 4 on E1, 0.05 Ts of skew in the S3 case), so one shared count stays and the offset loop waits with
        the others.
-     - The same case, the offset loop converging.
+     - None, the candidate was not built. A build would need the same case with the offset loop converging.
    * - S7
      - The taper scales S by about 12 to 14, so k rises by 3 or 4 and DEXP_MIN accepts derivative terms 8 to 16 times
        weaker. The weight sum is 0.75 to 0.99 of 16L, so EP moves by up to 1.
      - Medium
      - k - 4 in the DERIVATIVE check and DIAG_DERIV, and the EP tolerance stated. Done in the model. Open in the
        specification.
-     - Reject bounds at DEXP_MIN and PWR_MIN_EXP at P = 64 and 512 and with intervention off.
+     - None, the candidate was not built. A build would need reject bounds at DEXP_MIN and PWR_MIN_EXP at P = 64
+       and 512 and with intervention off.
    * - S8
      - LOG2_PERIOD = 2 gives a taper length of 0. W(0) is 0 only from a taper of 8 frames (P >= 64), and at P <= 256
        the taper removes a quarter of the weight.
      - Medium
      - LOG2_PERIOD legal from 6, the weight tables listed, the broken-pair exclusion kept. Done in the model (weight
        tables of 8, 16 and 32 frames). Open in the specification.
-     - Register legality and the weight tables against the specification.
+     - None, the candidate was not built. A build would need register legality and the weight tables against the
+       specification.
    * - S9
      - The hold count against FREEZE, the loop enables, INTV_EN and a host load in the same decision is not defined, so
        the models and the RTL can diverge.
      - Medium
      - Section 11 states which decisions count it down or load it. Open.
-     - Directed sequences for each case.
+     - None, the candidate was not built. A build would need directed sequences for each case.
    * - S10
      - Section 10.2 step 2 uses the other rates' entries and AGREE_SHIFT, which a single period removes, and
        AGREE_SHIFT and HOLD_LIMIT stay in the register map.
      - Medium
      - Step 2 restated without the rate clause, the growth analysis redone, the fields removed. Open.
-     - Growth, rise and rollback tests with intervention on.
+     - None, the candidate was not built. A build would need growth, rise and rollback tests with intervention on.
    * - S11
      - At N = 14 and L = 2^16 the split sums need 49 bits, the zero-sum vectors 54, the norms 58 and the floor compare
        63 to 64 bits, and nine norms computed serially take 240 clocks against a gap of 208 frames.
      - Low
      - Sums over tags accumulated during the measurement, the widths and the clock of the norms stated. Open.
-     - Lint and elaboration width checks and a timing run.
+     - None, the candidate was not built. A build would need lint and elaboration width checks and a timing run.
 
 9.4 Review of the revised candidate
 -----------------------------------
@@ -664,7 +684,8 @@ above did with each.
 The revised candidate (a single period aligned to the window start, a taper at piece edges only, the quarter split as
 the floor and one shared hold count) was reviewed from the specification and its rules alone, with window-by-window
 NumPy checks of the sums and the guard (exact products, no loop). The table below lists the findings. They leave the
-candidate unfit to build as it stands, and the tests named do not exist yet.
+candidate unfit to build as it stands. The last column names the ``--aligned`` rows of the decision table where they
+exist, and otherwise the test that a build would need.
 
 .. list-table::
    :header-rows: 1
@@ -682,77 +703,82 @@ candidate unfit to build as it stands, and the tests named do not exist yet.
      - High
      - A floor that a stationary tone cannot raise, for example a split by segment parity, re-measured for every k from
        both sides.
-     - A sweep over every k of stationary tones from above and below at M = 4, 8 and 16 in ``make decision``.
+     - The ``--aligned`` rows V1, stationary tones from above and below every in-band k*fs/M at M = 4, 8 and 16.
    * - V2
      - A second tone 2/(M*P) above a held aligned tone raises the quarter-split floor, and no window is held while the
        first tone still biases the offsets by +-292 LSB (M = 8, 0.1250153 and 0.1252594 fs).
      - High
      - As V1.
-     - A two-tone stillness case at M = 8 and 16.
+     - The ``--aligned`` rows V2, two-tone stillness at M = 8 and 16.
    * - V3
      - At M = 2 a tone near fs/4, whose 2-omega term is stationary at fs/2, is not held at P = 512 and moves the skew
        estimate by 0.07 to 0.17 Ts per window, so the store saturates and rolls back.
      - High
      - As V1, with the factor at M = 2 derived again.
-     - A sweep near fs/4 and fs/2 at M = 2 for P = 64 to 4096.
+     - Partly. The ``--aligned`` rows V3 run near fs/4 and fs/2 at M = 2 at P = 512 and 4096 only. A build would
+       need every P from 64 to 4096.
    * - V4
      - The three AM carriers at M = 2 put a cross-product at fs/2, which the AM turns into a near-aligned tone. An
        assumed AM index of 0.5 gives a skew bias of 0.013 to 0.016 Ts with no window held, more than the initial
        mismatch.
      - High
      - As V1, with the AM rate swept.
-     - The AM carriers at M = 2 with the AM rate swept through the aligned rates of every legal P.
+     - The ``--aligned`` rows V4, the AM carriers at M = 2 with the AM rate swept through the aligned rates of every
+       legal P.
    * - V5
      - Clean tones hold the loop in every window for ever: 0.188 fs at M = 8 leaves the skews at their initial 0.01 Ts
        (about 39 dB), and 5 of 300 random in-band tones at M = 8 behave so. A single fixed period keeps such a tone at
        the same place in every window.
      - High
      - Alternate two legal periods from window to window, keeping whole segments.
-     - A fine sweep of +-0.002 fs around every k*fs/(2M) at M = 8 and 16, each tone converging within 40 cycles.
+     - The ``--aligned`` row V5, a fine sweep of +-0.002 fs around every k*fs/(2M) at M = 8 and 16, each tone
+       converging within 40 cycles.
    * - V6
      - With P <= 256 the skip grid runs straight through the gap, so a weak aligned tone in noise gives the same offset
        estimate in every window (M = 16, L = 2^12, a 30 LSB tone in 200 LSB rms noise, +-33 LSB each window), and the
        loop settles on it at any gear.
      - High
      - Decorrelate across windows, for example a dithered number of extra skips in the gap.
-     - A run of at least 2000 windows of this input at P = 256 and 512, offsets within 1 LSB.
+     - The ``--aligned`` row V6, 2000 windows of this input at P = 256 and 512, offsets within 1 LSB.
    * - V7
      - Noise alone holds good loops: at M = 4 low-passed noise disagrees in 11 of 30 converged windows, which holds 18
        to 24 of 30 through the shared count.
      - Medium
      - Load the count only after two consecutive disagreements, or use an absolute floor.
-     - Noise settling at M = 2 and 4 with the hold count reported.
+     - The ``--aligned`` rows S5, noise settling at M = 2 and 4 with the held windows reported.
    * - V8
      - The count rule has two readings (held when nonzero before or after the decrement), which gives 24 or 18 held
        windows of 30 in the V7 case.
      - Medium
      - Held when the count is nonzero at the decision, then decremented.
-     - A directed supervisor sequence.
+     - None, the candidate was not built. A build would need a directed supervisor sequence.
    * - V9
      - The count against FREEZE, the loop enables, an INTV_EN change and a host load in the same decision is undefined
        (S9 still open).
      - Medium
      - Define each case in Section 11.
-     - Directed cases in the supervisor unit test and the transaction model.
+     - None, the candidate was not built. A build would need directed cases in the supervisor unit test and the
+       transaction model.
    * - V10
      - Leftovers of the removed rates: the growth window of Section 10.2, PHASE, AGREE_SHIFT, HOLD_LIMIT, the restart
        rule of Section 8.1 and the hold bits of DIAG_CAUSE have no defined meaning, and LOG2_PERIOD from 2 to 5 becomes
        illegal (S10 still open).
      - Medium
      - Rewrite step 2, reserve or remove the fields, and define the hold bits.
-     - Register legality and residue-watch tests.
+     - None, the candidate was not built. A build would need register legality and residue-watch tests.
    * - V11
      - Norm widths are unstated, and 32-bit norms would clip a full-scale tone's norms (3.1e10 and 6.8e10) and remove
        the hold. At N = 14 and L = 2^16 the norms need up to 59 bits.
      - Medium
      - State the widths, or scale each vector by a shared exponent before its norm.
-     - Width assertions and a full-scale case at N = 14 and L = 2^16.
+     - None, the candidate was not built. A build would need width assertions and a full-scale case at N = 14 and
+       L = 2^16.
    * - V12
      - The fixed 4 taken from k and EP is off by one whenever the weighted sum crosses a power of two, so an S just
        above 2^DEXP_MIN is accepted with intervention off and rejected at P = 64 and 512.
      - Low
      - State the shift of one, or subtract clog2 of the actual weight sum.
-     - A directed reject test at P = 64 and 512.
+     - None, the candidate was not built. A build would need a directed reject test at P = 64 and 512.
 
 9.5 Review and measurement of the parity-floor candidate
 --------------------------------------------------------
@@ -790,7 +816,8 @@ decision table. The table below lists the findings of the review.
      - A floor from a fourth split, the half split with the segment parity applied (NHP), in which a lined-up tone
        cancels and a tone that is not lined up shows as much as in the half split, with a larger FLOOR_SHIFT. With
        ``max(NP, NHP)`` and FLOOR_SHIFT 3, 5% of tones at M = 8 and 15% at M = 16 are still held in most windows.
-     - None, the candidate was not built. The transaction-model sweep of ``loop_tone`` below.
+     - None, the candidate was not built. Measured by the ``loop_tone`` runs below, on a transaction model of the
+       candidate that is not part of the release.
    * - D2
      - Any term that turns by half a cycle per segment without a ramp inside it lifts the parity floor. A -13 dBFS tone
        at fs/2 beside a tone lined up at P = 512 (M = 16, 0.312416 fs), or a tone at fs/4 beside one whose 2-omega
