@@ -428,7 +428,7 @@ def near_lines(name, jobs, results, verdicts):
     lines = []
     for m in sorted({job["m"] for job in jobs if job["kind"] == "near"}):
         runs = [(job, results[job["key"]]) for job in jobs if job["kind"] == "near" and job["m"] == m]
-        failed = []
+        failed, missed_lines = [], []
         for job, result in runs:
             misses = []
             if result["settled"] > SINE_SETTLE:
@@ -437,15 +437,15 @@ def near_lines(name, jobs, results, verdicts):
                 misses.append(f"h{result['held_tail']}")
             if misses:
                 failed.append(misses)
-                lines.append(f"    V5 M={m} {job['freq']:.4f} fs: {result['final_db']:.2f} dB, settled "
-                             f"{result['settled']}, held {result['held']} ({result['held_tail']} of the last "
-                             f"{NEAR_TAIL}) {' '.join(misses)}")
+                missed_lines.append(f"    V5 M={m} {job['freq']:.4f} fs: {result['final_db']:.2f} dB, settled "
+                                    f"{result['settled']}, held {result['held']} ({result['held_tail']} of the last "
+                                    f"{NEAR_TAIL}) {' '.join(misses)}")
         values = [result["final_db"] for _, result in runs]
         lowest = min(runs, key=lambda run: run[1]["final_db"])
         worst = max(result["settled"] for _, result in runs)
-        lines.insert(len(lines) - len(failed), f"  V5 near k fs/2M M={m:<2} {len(failed)} of {len(runs)} missed, "
-                     f"mean {np.mean(values):.2f} dB, lowest {lowest[1]['final_db']:.2f} dB at "
-                     f"{lowest[0]['freq']:.4f} fs, worst settling {worst}")
+        lines.append(f"  V5 near k fs/2M M={m:<2} {len(failed)} of {len(runs)} missed, mean {np.mean(values):.2f} dB, "
+                     f"lowest {lowest[1]['final_db']:.2f} dB at {lowest[0]['freq']:.4f} fs, worst settling {worst}")
+        lines += missed_lines
         count = f"{len(failed)}/{len(runs)} " if failed else ""
         verdicts.setdefault((name, "V5 near k fs/2M"), []).append(
             (not failed, f"M{m} L2^{GOOD_LOG2_L} {count}{' '.join(worst_of(failed))}", failed))
