@@ -58,6 +58,7 @@ HOLD_RUN       = 10
 AM_WINDOWS     = 100
 ALIGNED_LOG2_L = (10, 13)
 SHORT_ROWS     = ("V3", "V4")
+ALIGNED_ROWS   = ("V", "S3", "S5")
 WEAK_SIZES     = ((16, 12), (16, 13))
 WEAK_WINDOWS   = 2000
 NEAR_M         = (8, 16)
@@ -363,9 +364,13 @@ def row_group(job):
     return row
 
 
-def bad_misses(result, change):
+def bad_misses(result, row):
     """Failed criteria of a bad row as short figures: o offset and g gain moves (LSB), s skew move over the
-    converged spread, p spur rise (dB), c windows to converge again (x for a loop that never applied)."""
+    converged spread, p spur rise (dB), c windows to converge again (x for a loop that never applied).
+
+    Tone to noise and the S5 rows are a change of good input, judged on the skew move and settling alone.
+    """
+    change = row == "tone to noise" or row.startswith("S5")
     misses = []
     if not change:
         if result["offset_lsb"] > MOVE_LIMIT:
@@ -456,13 +461,12 @@ def bad_summary(name, jobs, results):
     """Bad-input runs met and runs with offsets and gains within 1 LSB, for the table's own rows and the rows
     near the aligned frequencies apart."""
     lines = []
-    for title, chosen in (("table rows", lambda row: not row.startswith(("V", "S3", "S5"))),
-                          ("aligned rows", lambda row: row.startswith(("V", "S3", "S5")))):
-        runs = [(job, results[job["key"]]) for job in jobs if job["kind"] == "bad" and chosen(job["row"])]
+    for title, aligned in (("table rows", False), ("aligned rows", True)):
+        runs = [(job, results[job["key"]]) for job in jobs
+                if job["kind"] == "bad" and job["row"].startswith(ALIGNED_ROWS) == aligned]
         if not runs:
             continue
-        met = sum(not bad_misses(result, job["row"] == "tone to noise" or job["row"].startswith("S5"))
-                  for job, result in runs)
+        met = sum(not bad_misses(result, job["row"]) for job, result in runs)
         still = sum(result["offset_lsb"] <= MOVE_LIMIT and result["gain_lsb"] <= MOVE_LIMIT for _, result in runs)
         lines.append(f"  {title}: {met} of {len(runs)} runs met, offsets and gains within 1 LSB in {still}")
     return lines
@@ -511,7 +515,7 @@ def candidate_lines(name, jobs, results, verdicts, detail):
     cells = {}
     for job in bad:
         result = results[job["key"]]
-        misses = bad_misses(result, job["row"] == "tone to noise" or job["row"].startswith("S5"))
+        misses = bad_misses(result, job["row"])
         cells.setdefault((row_group(job), job["m"], job["log2_l"]), []).append(misses)
         detail.append(f"{name:22} {size_name(job['m'], job['log2_l']):11} {job['log2_period']:2d} {job['row']:16} "
                       f"{result['offset_lsb']:7.2f} {result['gain_lsb']:7.2f} {result['skew_move']:8.2e} "
