@@ -196,21 +196,23 @@ def bad_run(job):
             "resumed": None if None in resumed else max(resumed), "applied": applied_all}
 
 
-def sine_run(job):
+def tone_run(job, windows):
+    """A full-scale tone from reset: the loop, and its last SNDR, settling window and settled SNDR."""
     m, freq, seed = job["m"], job["freq"], job["seed"]
-    loop = fm.run_loop(m, N, di.good_tone(freq, seed), SINE_WINDOWS, seed=seed, **job["fields"])
+    loop = fm.run_loop(m, N, di.good_tone(freq, seed), windows, seed=seed, **job["fields"])
     settled, final = fm.settled_window(loop.records)
-    return {"sndr_db": loop.records[-1]["sndr_db"], "settled": settled, "final_db": final}
+    return loop, {"sndr_db": loop.records[-1]["sndr_db"], "settled": settled, "final_db": final}
+
+
+def sine_run(job):
+    return tone_run(job, SINE_WINDOWS)[1]
 
 
 def near_run(job):
     """A full-scale tone near k fs/2M from reset: settling, final SNDR and windows held."""
-    m, freq, seed = job["m"], job["freq"], job["seed"]
-    loop = fm.run_loop(m, N, di.good_tone(freq, seed), NEAR_WINDOWS, seed=seed, **job["fields"])
-    settled, final = fm.settled_window(loop.records)
+    loop, result = tone_run(job, NEAR_WINDOWS)
     held = [bool(entry["held"]) for entry in loop.records]
-    return {"sndr_db": loop.records[-1]["sndr_db"], "settled": settled, "final_db": final, "held": sum(held),
-            "held_tail": sum(held[-NEAR_TAIL:])}
+    return dict(result, held=sum(held), held_tail=sum(held[-NEAR_TAIL:]))
 
 
 def noise_run(job):
