@@ -449,7 +449,7 @@ class SkipSchedule:
         self.taper_edges = settings.taper_edges
         self.aligned = settings.window_aligned
         self.alternate = settings.alternate_periods
-        self.gap_skips = settings.gap_skips
+        self.gap_skips = settings.gap_skips if self.aligned else "grid"
         self.counts = []
         if settings.skip_cut and self.enabled and self.log2_period - self.rates + 1 < TAPER_LOG2_PERIOD:
             raise ValueError(f"LOG2_PERIOD {self.log2_period} is below {TAPER_LOG2_PERIOD} with the taper on")
@@ -484,7 +484,7 @@ class SkipSchedule:
         window = np.maximum(frames - FIRST_WINDOW_FRAME, 0) // self.span
         started = frames >= FIRST_WINDOW_FRAME
         grid = (frames - self.window_phase(window)) % self.period(window) == 0
-        if not self.aligned or self.gap_skips == "grid":
+        if self.gap_skips == "grid":
             return started & grid
 
         # gap skips
@@ -521,7 +521,7 @@ class SkipSchedule:
         """Number of skip frames from frame 64 up to frame - 1."""
         if not self.enabled or frame <= FIRST_WINDOW_FRAME:
             return 0
-        if self.aligned and self.gap_skips != "grid":
+        if self.gap_skips != "grid":
             return self.counted_skips_before(frame)
         windows = np.arange((frame - 1 - FIRST_WINDOW_FRAME) // self.span + 1)
         low = self.window_start(windows)
