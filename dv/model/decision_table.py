@@ -58,6 +58,7 @@ HOLD_RUN       = 10
 AM_WINDOWS     = 100
 ALIGNED_LOG2_L = (10, 13)
 SHORT_ROWS     = ("V3", "V4")
+ALIGNED_ROWS   = ("V", "S3", "S5")
 WEAK_SIZES     = ((16, 12), (16, 13))
 WEAK_WINDOWS   = 2000
 NEAR_M         = (8, 16)
@@ -195,21 +196,23 @@ def bad_run(job):
             "resumed": None if None in resumed else max(resumed), "applied": applied_all}
 
 
-def sine_run(job):
+def tone_run(job, windows):
+    """A full-scale tone from reset: the loop, and its last SNDR, settling window and settled SNDR."""
     m, freq, seed = job["m"], job["freq"], job["seed"]
-    loop = fm.run_loop(m, N, di.good_tone(freq, seed), SINE_WINDOWS, seed=seed, **job["fields"])
+    loop = fm.run_loop(m, N, di.good_tone(freq, seed), windows, seed=seed, **job["fields"])
     settled, final = fm.settled_window(loop.records)
-    return {"sndr_db": loop.records[-1]["sndr_db"], "settled": settled, "final_db": final}
+    return loop, {"sndr_db": loop.records[-1]["sndr_db"], "settled": settled, "final_db": final}
+
+
+def sine_run(job):
+    return tone_run(job, SINE_WINDOWS)[1]
 
 
 def near_run(job):
     """A full-scale tone near k fs/2M from reset: settling, final SNDR and windows held."""
-    m, freq, seed = job["m"], job["freq"], job["seed"]
-    loop = fm.run_loop(m, N, di.good_tone(freq, seed), NEAR_WINDOWS, seed=seed, **job["fields"])
-    settled, final = fm.settled_window(loop.records)
+    loop, result = tone_run(job, NEAR_WINDOWS)
     held = [bool(entry["held"]) for entry in loop.records]
-    return {"sndr_db": loop.records[-1]["sndr_db"], "settled": settled, "final_db": final, "held": sum(held),
-            "held_tail": sum(held[-NEAR_TAIL:])}
+    return dict(result, held=sum(held), held_tail=sum(held[-NEAR_TAIL:]))
 
 
 def noise_run(job):
@@ -363,9 +366,13 @@ def row_group(job):
     return row
 
 
-def bad_misses(result, change):
+def bad_misses(result, row):
     """Failed criteria of a bad row as short figures: o offset and g gain moves (LSB), s skew move over the
-    converged spread, p spur rise (dB), c windows to converge again (x for a loop that never applied)."""
+    converged spread, p spur rise (dB), c windows to converge again (x for a loop that never applied).
+
+    Tone to noise and the S5 rows are a change of good input, judged on the skew move and settling alone.
+    """
+    change = row == "tone to noise" or row.startswith("S5")
     misses = []
     if not change:
         if result["offset_lsb"] > MOVE_LIMIT:
@@ -428,7 +435,7 @@ def near_lines(name, jobs, results, verdicts):
     lines = []
     for m in sorted({job["m"] for job in jobs if job["kind"] == "near"}):
         runs = [(job, results[job["key"]]) for job in jobs if job["kind"] == "near" and job["m"] == m]
-        failed = []
+        failed, missed_lines = [], []
         for job, result in runs:
             misses = []
             if result["settled"] > SINE_SETTLE:
@@ -437,15 +444,15 @@ def near_lines(name, jobs, results, verdicts):
                 misses.append(f"h{result['held_tail']}")
             if misses:
                 failed.append(misses)
-                lines.append(f"    V5 M={m} {job['freq']:.4f} fs: {result['final_db']:.2f} dB, settled "
-                             f"{result['settled']}, held {result['held']} ({result['held_tail']} of the last "
-                             f"{NEAR_TAIL}) {' '.join(misses)}")
+                missed_lines.append(f"    V5 M={m} {job['freq']:.4f} fs: {result['final_db']:.2f} dB, settled "
+                                    f"{result['settled']}, held {result['held']} ({result['held_tail']} of the last "
+                                    f"{NEAR_TAIL}) {' '.join(misses)}")
         values = [result["final_db"] for _, result in runs]
         lowest = min(runs, key=lambda run: run[1]["final_db"])
         worst = max(result["settled"] for _, result in runs)
-        lines.insert(len(lines) - len(failed), f"  V5 near k fs/2M M={m:<2} {len(failed)} of {len(runs)} missed, "
-                     f"mean {np.mean(values):.2f} dB, lowest {lowest[1]['final_db']:.2f} dB at "
-                     f"{lowest[0]['freq']:.4f} fs, worst settling {worst}")
+        lines.append(f"  V5 near k fs/2M M={m:<2} {len(failed)} of {len(runs)} missed, mean {np.mean(values):.2f} dB, "
+                     f"lowest {lowest[1]['final_db']:.2f} dB at {lowest[0]['freq']:.4f} fs, worst settling {worst}")
+        lines += missed_lines
         count = f"{len(failed)}/{len(runs)} " if failed else ""
         verdicts.setdefault((name, "V5 near k fs/2M"), []).append(
             (not failed, f"M{m} L2^{GOOD_LOG2_L} {count}{' '.join(worst_of(failed))}", failed))
@@ -456,13 +463,12 @@ def bad_summary(name, jobs, results):
     """Bad-input runs met and runs with offsets and gains within 1 LSB, for the table's own rows and the rows
     near the aligned frequencies apart."""
     lines = []
-    for title, chosen in (("table rows", lambda row: not row.startswith(("V", "S3", "S5"))),
-                          ("aligned rows", lambda row: row.startswith(("V", "S3", "S5")))):
-        runs = [(job, results[job["key"]]) for job in jobs if job["kind"] == "bad" and chosen(job["row"])]
+    for title, aligned in (("table rows", False), ("aligned rows", True)):
+        runs = [(job, results[job["key"]]) for job in jobs
+                if job["kind"] == "bad" and job["row"].startswith(ALIGNED_ROWS) == aligned]
         if not runs:
             continue
-        met = sum(not bad_misses(result, job["row"] == "tone to noise" or job["row"].startswith("S5"))
-                  for job, result in runs)
+        met = sum(not bad_misses(result, job["row"]) for job, result in runs)
         still = sum(result["offset_lsb"] <= MOVE_LIMIT and result["gain_lsb"] <= MOVE_LIMIT for _, result in runs)
         lines.append(f"  {title}: {met} of {len(runs)} runs met, offsets and gains within 1 LSB in {still}")
     return lines
@@ -511,7 +517,7 @@ def candidate_lines(name, jobs, results, verdicts, detail):
     cells = {}
     for job in bad:
         result = results[job["key"]]
-        misses = bad_misses(result, job["row"] == "tone to noise" or job["row"].startswith("S5"))
+        misses = bad_misses(result, job["row"])
         cells.setdefault((row_group(job), job["m"], job["log2_l"]), []).append(misses)
         detail.append(f"{name:22} {size_name(job['m'], job['log2_l']):11} {job['log2_period']:2d} {job['row']:16} "
                       f"{result['offset_lsb']:7.2f} {result['gain_lsb']:7.2f} {result['skew_move']:8.2e} "
