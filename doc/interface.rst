@@ -482,7 +482,8 @@ At the end of the measurement, with indices modulo M::
 
 The entries u(d) are 12M times the pseudo-inverse of U (the skew paper, Appendix A), and every row of them sums to zero,
 so v sums to zero for any E, saturated or not. The common denominator 12M is replaced by ``2^(clog2(M) + 4)``. The
-update of the skew store is ``tau_m + v_m``. The solver's arithmetic is only used when S > 0.
+update of the skew store is ``tau_m + v_m``. The solver's arithmetic is only used when S > 0. When S <= 0, k is taken
+as 0 for DIAG_DERIV, and the RES that DIAG_RESIDUE reports for the window is formed with that k.
 
 The residue vector of the window is ``rho_m = sat(e_m >>> sh0, 32)`` (``e_m << -sh0`` when sh0 < 0), which does not
 depend on the step, and the residue is ``RES = min(sum over m of |rho_m|, 2^32 - 1)``, an unsigned 32-bit value. The direction
@@ -801,6 +802,8 @@ AGREE_SHIFT     1              0 to 15
 HOLD_LIMIT      2              0 to 15
 IRQ_EN bits     0              0, 1
 ==============  =============  ===========================================================
+
+Every other field of the map, except those of ID, reads zero after reset.
 
 The loop analysis of the IEICE letter, Section 3, sets the skew step. The correlation gain is negative and the loop is
 stable while the product of the step and the normalized gain stays below 2. The normalized gain after the power-of-two
