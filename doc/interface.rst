@@ -656,7 +656,7 @@ The supervisor also keeps a saturation run. A decision in which the skew loop wo
 saturation (Section 9.4) adds one to it, a decision that applies the skew update clears it, and other decisions leave
 it alone. When it reaches ROLL_RUN, a rollback is ordered (Section 11) and the run restarts from zero. The decision
 of that rollback sets ROLLBACK and not SATURATE. Followed growth
-therefore ends at the edge of the skew range with a return to the snapshot taken before it began. The saturation run
+therefore ends at the edge of the skew range with a return to the latest snapshot. The saturation run
 is zero after reset, a rollback and a carried-out host load.
 A run reaches its limit when its count, after the window's own increment, is at least the limit, so lowering a limit
 below a running count fires at the next counting window. After a rollback and a carried-out host load REF is
@@ -675,11 +675,16 @@ through, so while every window is applied such growth makes no jump. It keeps RE
 part and followed, and orders no rollback by itself. It cannot be told apart from the slow residue creep of a tone near an interleaving
 spur by RES and D alone, and a rollback on such a tone would return the gear to zero and move the coefficients more
 than the tone does. Every window of a steady growth by r > 1 + a/8 (1.03 at the reset values) settles more than REF/8 above REF and,
-with a consistent direction, is a climb window, so it completes no good run. The snapshot therefore stays at the last coefficients before the
-growth rose out of the residue noise, whether the growth is later rolled back or not. Growth that is still inside
+with a consistent direction, is a climb window, so it completes no good run. Up to the first rollback the snapshot
+therefore stays at the last coefficients before the growth rose out of the residue noise. Growth that is still inside
 the noise can complete a good run. Note that climb windows count toward the gear run, so at a small GEAR_RUN the
 gear rises during a slow growth and the loop follows it ever more slowly. The residue then grows faster than the
 input, and the rise run or, at the edge of the skew range, the saturation run orders a rollback to that snapshot.
+
+The snapshot does not stay there after a rollback during growth that goes on. The rollback makes REF invalid, the
+next applied window sets REF to its own residue, and the residue then falls for several windows while the loop catches
+up with the grown skews. Those windows complete a good run, so a snapshot is taken from within the growth and every
+later rollback returns to it.
 
 11 Decision order
 =================
