@@ -94,6 +94,9 @@ Case                      Purpose
 ``loop_growth_slow``      Input skews that grow by 1.05 per window from nothing after convergence, followed with no
                           rollback while the snapshot keeps a bank from before the growth, then skews past the store's
                           range, where the saturation run rolls back to the loaded snapshot
+``loop_growth_snapshot``  Input skews that run away by 1.13 per window with the supervisor fields at reset, no
+                          snapshot from the window in which they have grown fourfold, and every rollback from
+                          there on, also of the saturation run, back to the snapshot held at that window
 ``loop_starved_rate``     Silence in every window, then in every window of one rate, so that rate is left out after
                           HOLD_LIMIT misses and the loops converge on the other two, every loop held at HOLD_LIMIT 0,
                           then another rate starved with a valid entry and a skew step that the loops follow
@@ -149,7 +152,9 @@ Some loop cases fail on the RTL of the release. Their result lines are listed in
 the reason for each, so ``make test`` reports them as known issues and does not fail on them. ``loop_stationary``,
 ``loop_noise_spread``, ``loop_tone_period``, ``loop_tone_half``, ``loop_tone_creep``, ``loop_tone_bins`` and
 ``loop_tone_midbins`` fail at every configuration, and ``loop_tone_start`` fails at (16, 12), (16, 10) and (16, 14).
-No other top-level case is listed.
+``loop_growth_snapshot`` fails at every configuration except (2, 12), where the saturation run orders the second
+rollback before a good run completes. It has been run on the RTL at (8, 12) and (2, 12), and at the other
+configurations on the transaction model alone. No other top-level case is listed.
 
 4 Unit tests and proofs
 =======================
