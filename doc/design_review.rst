@@ -267,10 +267,11 @@ the cases of its review.
      - Reset values, growth of 1.13 per window. RES/REF climbs slowly, a good run completes at window 14 after the
        growth began, and the rollback at window 33 restores that snapshot.
      - Medium
-     - None, for the reason of G2. Stated in Section 10.2 and listed among the known issues.
-     - Not covered by the suite. The growth study of the floating-point model (``dv/model/loop_study.py growth``,
-       outside CI) still shows it at M = 8, with snapshots taken during growth by 1.1 and 1.2 and restored by a
-       later rollback.
+     - None, for the reason of G2. Up to the first rollback the snapshot stays before the growth. After it, the
+       catch-up completes a good run and a snapshot is taken from within the growth, as Section 10.2 now states.
+       Listed among the known issues.
+     - ``make test``: the top case ``loop_growth_snapshot``, growth by 1.13 per window, which fails at every
+       configuration except (2, 12) and is listed among the known issues.
    * - G4
      - REF of 2 at REF_SHIFT 2 and residues of 4 and 5 with positive direction. The REF update rounds to zero, every
        window is a rise window and a rollback follows at the sixth.
