@@ -379,7 +379,7 @@ Name                         A hit shows                                        
 6.4 Results
 -----------
 
-The figures below come from ``make coverage`` over the 42 top-level cases at the six configurations and the register
+The figures below come from ``make coverage`` over the 43 top-level cases at the six configurations and the register
 unit test at three.
 
 ============  ===========================  ===========================
