@@ -96,11 +96,11 @@ def bad_inputs(m, log2_l, log2_period, start_frame, seed=1):
     Each is a Signal, or a function of the window for noise.
     """
     span = (1 << log2_l) + WINDOW_GAP
-    stationary = near_spur(m, log2_period, 1)
+    period_tone = near_spur(m, log2_period, 1)
     inputs = {
-        "E1 stationary": Tone(stationary, LOW_AMPLITUDE, 0.5),
+        "E1 stationary": Tone(period_tone, LOW_AMPLITUDE, 0.5),
         "two-period tone": Tone(near_spur(m, log2_period, Fraction(3, 2)), LOW_AMPLITUDE, 0.5),
-        "E2 drift 0.05": Tone(stationary + DRIFT_CYCLES / (m * span), LOW_AMPLITUDE, 0.5),
+        "E2 drift 0.05": Tone(period_tone + DRIFT_CYCLES / (m * span), LOW_AMPLITUDE, 0.5),
         "E4 mid-window": Sequence(m, [(0, settle_tone()),
                                       (start_frame + (1 << log2_l) // 2,
                                        Tone(mid_window_frequency(m), LOW_AMPLITUDE, 0.5))]),
