@@ -17,21 +17,18 @@ ROLLBACK = 1 << STATUS_BITS["ROLLBACK"]
 # applied. REF follows at about half the residue and no window is a jump, yet a rollback is required.
 
 
-def build(m, n, seed):
-    scenario = Scenario(m, n, seed, clocks=loop_clocks(WINDOWS))
+def runaway(m, n, seed, windows, growth):
+    """Scenario and window plan with the input skews running away from window DRIFT, and the premise checks."""
+    scenario = Scenario(m, n, seed, clocks=loop_clocks(windows))
     tone = Tone(coherent_frequency(0.27, 1024 * m), amplitude=0.891, phase=2.1)
     scenario.configure(log2_l=10, intervention=True, loops=True)
-    plan = scenario.windows()[:WINDOWS]
+    plan = scenario.windows()[:windows]
 
     # skews run away after convergence
     pattern = np.where(np.arange(m) % 2 == 0, 1.0, -1.0)
     step = plan[1]["start"] - plan[0]["start"]
-    scenario.play(SkewDrift(tone, m, scenario.frame_clock(plan[DRIFT]["start"] - 128), pattern, SIZE, growth=GROWTH,
+    scenario.play(SkewDrift(tone, m, scenario.frame_clock(plan[DRIFT]["start"] - 128), pattern, SIZE, growth=growth,
                             step_clocks=step))
-    names = ("ACT_SKEW", "ACT_OFS", "ACT_GAIN", "SNAP_SKEW", "SNAP_OFS", "SNAP_GAIN")
-    for window in plan:
-        scenario.read_window(window, names=names, status=("DIAG_CAUSE", "DIAG_RESIDUE", "ROLLBACK_CNT"))
-    scenario.read("STATUS")
 
     # premise of the case
     drift_swap = scenario.frame_clock(plan[DRIFT]["swap"])
@@ -41,8 +38,18 @@ def build(m, n, seed):
     scenario.expect_property("rises", "residue grows at least eightfold", register="DIAG_RESIDUE", factor=8,
                              first={"from": scenario.frame_clock(plan[DRIFT - 2]["swap"]), "to": drift_swap},
                              last={"from": last_swap, "to": last_swap + 400})
+    return scenario, plan
+
+
+def build(m, n, seed):
+    scenario, plan = runaway(m, n, seed, WINDOWS, GROWTH)
+    names = ("ACT_SKEW", "ACT_OFS", "ACT_GAIN", "SNAP_SKEW", "SNAP_OFS", "SNAP_GAIN")
+    for window in plan:
+        scenario.read_window(window, names=names, status=("DIAG_CAUSE", "DIAG_RESIDUE", "ROLLBACK_CNT"))
+    scenario.read("STATUS")
 
     # rollback in status and counters
+    last_swap = scenario.frame_clock(plan[-1]["swap"])
     swaps = [scenario.frame_clock(window["swap"]) for window in plan]
     scenario.expect_property("rollback", "gradual growth rolls back to the snapshot", swaps=swaps, min_rollbacks=1,
                              pairs=[["ACT_SKEW", "SNAP_SKEW"], ["ACT_OFS", "SNAP_OFS"], ["ACT_GAIN", "SNAP_GAIN"]])
