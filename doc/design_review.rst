@@ -98,18 +98,16 @@ The table below lists the findings of the first review.
        40,000-cell layout threshold.
      - High
      - The estimate is restated and layout runs at M = 2 whole if under 40,000 cells, otherwise unit by unit.
-     - ``make synth`` at M = 2 and M = 16 and ``make unit-cells`` at M = 16. Both sizes exceed 40,000 cells, so
-       layout runs unit by unit at M = 2 in ``make pnr``, where all twelve units route with positive setup and
-       hold slack at both corners. The ``make synth`` and ``make pnr`` runs were made on an earlier RTL and filter
-       package and have not been repeated on the release, where the synthesis step of ``make netlist`` gave
-       90,988 cells at M = 2 in its last run.
+     - ``make synth`` at M = 2 and M = 16 and ``make unit-cells`` at M = 16. On the release both sizes exceed
+       40,000 cells (90,988 and 497,973), so layout runs unit by unit at M = 2 in ``make pnr``, where all twelve
+       units of the release route with no negative setup, hold, recovery or removal slack at either corner.
    * - R10
      - The 33-tap first-derivative tree at N = 14 plus its final add is about 52 logic levels, beyond one clock.
      - Medium
      - A tree whose final add exceeds one 32-bit add is split over two stages.
-     - ``make synth`` timing at M = 2 and 16 with N = 12 and at M = 16 with N = 14, on an earlier RTL and filter
-       package and not repeated on the release. The latency limit checked in every top-level case of ``make test``
-       covers the extra stage.
+     - ``make synth`` timing on the release at M = 2 and 16 with N = 12 and at M = 16 with N = 14, with positive
+       setup slack at all three. The latency limit checked in every top-level case of ``make test`` covers the
+       extra stage.
    * - R11
      - At M = 2 the first measured frame's fine taps reach 6 frames back and their coarse taps 4 more, so frames
        corrected with the old bank entered a measured output.
@@ -405,10 +403,9 @@ reviewed before it was merged. The table below lists its cases.
    * - F5
      - The synthesis figures were taken with the 9-tap filter, and the coarse unit grows by about half.
      - Low
-     - ``make pnr`` of ``skw_coarse_corr`` with the 17-tap filter passes with positive setup and hold. The
-       ``make synth`` table has not been re-run.
-     - Not covered on the release. Neither ``make pnr`` nor ``make synth`` has been run with the 23-tap coarse
-       filter of F1.
+     - The ``make synth`` table and the layout of ``skw_coarse_corr`` are taken again on the release.
+     - ``make synth`` at the three configurations and ``make pnr`` of every unit, both on the release with the
+       23-tap coarse filter of F1.
 
 8 Review of the shared filter noise budget
 ==========================================

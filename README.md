@@ -158,84 +158,72 @@ in `doc/verification.rst`.
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
-gives its figures at 1876 ps, before placement and with ideal clocks. Setup is taken at the slow corner and hold at
-the fast corner. No path runs from an input port to an output port. The (2, 12) and (16, 12) runs were made before
-the clip mark, the load limit, the hold-still rules of the supervisor and the 17-tap coarse differentiator, and the
-(16, 14) run on an earlier RTL still, so none of them is on the RTL as it stands.
+gives its figures at 1876 ps on the RTL of this release, before placement and with ideal clocks. Setup is taken at the
+slow corner and hold at the fast corner. No path runs from an input port to an output port.
 
 | (M, N) | Cells | Setup, register to register | Setup, input to register | Setup, register to output | Hold |
 | --- | --- | --- | --- | --- | --- |
-| (2, 12) | 78,467 | +730 ps | +890 ps | +1335 ps | +10 ps |
-| (16, 12) | 437,321 | +493 ps | +908 ps | +1382 ps | +10 ps |
-| (16, 14) | 520,664 | +462 ps | +903 ps | +1388 ps | +10 ps |
+| (2, 12) | 90,988 | +730 ps | +964 ps | +1330 ps | +10 ps |
+| (16, 12) | 497,973 | +607 ps | +899 ps | +1388 ps | +10 ps |
+| (16, 14) | 585,701 | +327 ps | +875 ps | +1388 ps | +10 ps |
 
-The worst end points at (16, 12) are the low parts of the correlator accumulators, and at (2, 12) the normalized gain
-update and the square sums of the offset and gain loops. The table below gives the cells of each unit in the same runs.
+The worst end points at (2, 12) and (16, 12) are the normalized gain update and the low parts of the offset and gain
+sums, and at (16, 14) the low parts of the correlator accumulators. The table below gives the cells of each unit in
+the same runs.
 
 | Unit | (2, 12) | (16, 12) | (16, 14) |
 | --- | --- | --- | --- |
-| `skw_capture` | 548 | 4,681 | 5,290 |
-| `skw_sched` | 1,846 | 1,929 | 1,939 |
-| `skw_og_cal` | 12,490 | 70,426 | 78,245 |
-| `skw_coarse_corr` | 7,129 | 58,438 | 63,984 |
-| `skw_fine_corr` | 21,835 | 169,045 | 233,770 |
-| `skw_output` | 270 | 1,787 | 1,993 |
-| `skw_corr_bank` | 5,579 | 31,854 | 38,012 |
-| `skw_solver` | 8,715 | 23,821 | 25,213 |
-| `skw_supervisor` | 6,370 | 6,551 | 5,997 |
-| `skw_coef_store` | 7,423 | 41,178 | 38,578 |
+| `skw_capture` | 572 | 4,719 | 5,411 |
+| `skw_sched` | 1,883 | 1,952 | 1,952 |
+| `skw_og_cal` | 12,490 | 70,157 | 79,078 |
+| `skw_coarse_corr` | 13,190 | 100,891 | 109,162 |
+| `skw_fine_corr` | 26,099 | 183,074 | 247,437 |
+| `skw_output` | 270 | 1,781 | 2,082 |
+| `skw_corr_bank` | 5,504 | 31,927 | 35,683 |
+| `skw_solver` | 8,895 | 23,560 | 25,709 |
+| `skw_supervisor` | 8,154 | 8,158 | 8,281 |
+| `skw_coef_store` | 7,541 | 44,169 | 43,323 |
 | `skw_coef_banks` | 1,524 | 12,118 | 12,118 |
-| `skw_regfile` | 4,724 | 15,423 | 15,487 |
-
-None of the synthesis, layout and netlist runs of this section has been repeated with the filter package as it
-stands (the 23-tap coarse differentiator and the longer fine filters of the shared noise budget). The `make synth`
-figures of `skw_coarse_corr` above were taken with the 9-tap coarse differentiator. Synthesized alone with the
-commands of `make unit-cells`, the unit grows with the 17-tap one from 8,151 to 12,436 generic cells at (2, 12) and
-from 65,239 to 98,692 at (16, 12). Its layout below is on the 17-tap filter.
-
-Keeping the units as modules cost about 5% of cells against a flat run of the RTL before the last changes (416,290
-cells at (16, 12) and 74,351 at (2, 12), run outside `make synth`), where the worst setup slack was +325 ps and
-+499 ps.
+| `skw_regfile` | 4,852 | 15,397 | 15,427 |
 
 Both sizes exceed the 40,000 cells up to which the whole block is laid out, so `make pnr` places and routes the units
 one at a time at (2, 12), from one flow configuration and SDC in `syn/pnr/`, with separate minimum (20 ps) and maximum
-(375 ps) delays on every port at the 1876 ps clock. The settings that synthesis and layout share (front end, corners
-and libraries) are kept in `syn/flow.mk`, which both flow configurations include. The port delays are referenced to a
+(375 ps) delays on every port at the 1876 ps clock. The settings that synthesis and layout share (front end, corners and
+libraries) are kept in `syn/flow.mk`, which both flow configurations include. The port delays are referenced to a
 virtual clock of the same period with a source latency of 100 ps, because in the assembled block the flops on the far
-side of every port sit on the same clock tree as the unit's own flops. The reset input of a unit is driven in the
-block by the last flop of the reset synchronizer, so it takes the delays of a data port, and recovery and removal are
-checked on every asynchronous reset pin at both corners. A unit passes only when every such pin that is not tied off
-has both checks at both corners with no negative slack. After routing, the clock insertion delay of the units is 80 to
-183 ps at the slow corner and 37 to 108 ps at the fast corner. The table below gives each unit after routing, with
-setup at the slow corner and hold at the fast corner. Every unit also meets setup at the fast corner and hold at the
-slow corner (+6 ps at least), and the router's antenna check finds no violation. The units were laid out before the
-reset input was timed, so the table has no recovery or removal figure, and all but `skw_coarse_corr` before the clip
-mark, the load limit and the hold-still rules changed `skw_capture`, `skw_coef_store`, `skw_regfile` and
-`skw_supervisor`.
+side of every port sit on the same clock tree as the unit's own flops. The reset input of a unit is driven in the block
+by the last flop of the reset synchronizer, so it takes the delays of a data port, and recovery and removal are checked
+on every asynchronous reset pin at both corners. A unit passes only when every net is routed, the router reports no DRC,
+and every setup, hold, recovery and removal check at both corners has no negative slack, with every asynchronous reset
+pin that is not tied off checked. Every unit of this release passes. After routing, the clock insertion delay of the
+units is 80 to 211 ps at the slow corner and 37 to 123 ps at the fast corner. The table below gives each unit after
+routing, with setup at the slow corner, hold at the fast corner, and recovery and removal at the worse of the two
+corners. Every unit also meets setup at the fast corner and hold at the slow corner (+6 ps at least), and the router's
+antenna check finds no violation.
 
-| Unit | Cells | Unrouted nets | Router DRC | Setup | Hold |
-| --- | --- | --- | --- | --- | --- |
-| `skw_output` | 396 | 0 | 0 | +1105 ps | +14 ps |
-| `skw_capture` | 795 | 0 | 0 | +1172 ps | +24 ps |
-| `skw_coef_banks` | 2,300 | 0 | 0 | +896 ps | +45 ps |
-| `skw_sched` | 2,488 | 0 | 0 | +942 ps | +26 ps |
-| `skw_corr_bank` | 5,425 | 0 | 0 | +757 ps | +28 ps |
-| `skw_regfile` | 5,919 | 0 | 0 | +726 ps | +37 ps |
-| `skw_supervisor` | 7,311 | 0 | 0 | +618 ps | +36 ps |
-| `skw_coef_store` | 7,932 | 0 | 0 | +528 ps | +33 ps |
-| `skw_solver` | 8,596 | 0 | 0 | +583 ps | +34 ps |
-| `skw_coarse_corr` | 10,403 | 0 | 0 | +557 ps | +24 ps |
-| `skw_og_cal` | 12,371 | 0 | 0 | +531 ps | +28 ps |
-| `skw_fine_corr` | 23,030 | 0 | 0 | +554 ps | +21 ps |
+| Unit | Cells | Unrouted nets | Router DRC | Setup | Hold | Recovery | Removal |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `skw_output` | 396 | 0 | 0 | +1105 ps | +14 ps | +1431 ps | +19 ps |
+| `skw_capture` | 818 | 0 | 0 | +1141 ps | +24 ps | +1305 ps | +7 ps |
+| `skw_coef_banks` | 2,322 | 0 | 0 | +957 ps | +46 ps | +1038 ps | +29 ps |
+| `skw_sched` | 2,535 | 0 | 0 | +992 ps | +30 ps | +1039 ps | +27 ps |
+| `skw_corr_bank` | 5,428 | 0 | 0 | +746 ps | +26 ps | +1426 ps | +33 ps |
+| `skw_regfile` | 5,959 | 0 | 0 | +708 ps | +37 ps | +1038 ps | +26 ps |
+| `skw_coef_store` | 8,062 | 0 | 0 | +551 ps | +36 ps | +1049 ps | +25 ps |
+| `skw_solver` | 8,598 | 0 | 0 | +585 ps | +36 ps | +1254 ps | +24 ps |
+| `skw_supervisor` | 9,126 | 0 | 0 | +633 ps | +39 ps | +1045 ps | +50 ps |
+| `skw_og_cal` | 12,376 | 0 | 0 | +566 ps | +27 ps | +1399 ps | +53 ps |
+| `skw_coarse_corr` | 13,703 | 0 | 0 | +709 ps | +24 ps | +1297 ps | +42 ps |
+| `skw_fine_corr` | 26,526 | 0 | 0 | +481 ps | +24 ps | +1284 ps | +50 ps |
 
-`make netlist` synthesizes (2, 12) with the stock flow's synthesis step and simulates the netlist in Icarus Verilog
-with the ASAP7 cell models. The netlist is reset from unknown state, and then each top-level case named in
-`NETLIST_CASES` is replayed into it and compared with the transaction model. The default cases are `host_load`, with
-host-loaded skews and no skips, and `latency_skips`, with skips down to every frame and the early-terminated words
-that follow each skip. The simulation has zero delay. In the last run, made on the RTL before the hold-still rules
-and the 17-tap coarse differentiator, the netlist left reset with every control output known, `host_load` matched the
-transaction model in all 2,432 beats, 19 APB accesses and the interrupt, and `latency_skips` in all 2,712 beats and
-961 skips, in about 35 minutes on a shared machine.
+`make netlist` synthesizes (2, 12) with the stock flow's synthesis step, or takes the netlist that `make synth` left,
+and simulates it in Icarus Verilog with the ASAP7 cell models. The netlist is reset from unknown state, and then each
+top-level case named in `NETLIST_CASES` is replayed into it and compared with the transaction model. The default cases
+are `host_load`, with host-loaded skews and no skips, and `latency_skips`, with skips down to every frame and the
+early-terminated words that follow each skip. The simulation has zero delay. In the last run, on the RTL of this
+release and the netlist of the (2, 12) run above, the netlist left reset with every control output known within
+228 clocks, `host_load` matched the transaction model in all 2,425 beats, 19 APB accesses and the interrupt, and
+`latency_skips` in all 2,705 beats, 961 skips and 9 APB accesses, in 6 minutes on a shared machine.
 
 ## Known issues
 
@@ -318,7 +306,5 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   own second-order error passes through h1 and is multiplied by the skew again (specification, Section 6.5).
 - At (16, 14) the shared noise budget is met by less than the scatter of its Monte Carlo draw: `py_filters` gives
   0.98 of the quantization noise at its seed and 0.97 to 1.00 over five other seeds.
-- `make pnr` checks recovery and removal on every asynchronous reset pin, but it was run only on `skw_output`,
-  `skw_capture` and `skw_sched`, all positive at both corners, and before the hold-still and coarse-filter changes.
-  The other units have no recovery or removal figure. KLayout DRC and LVS have not been run on the unit layouts, and
-  the whole block has not been laid out.
+- The block is laid out only unit by unit at (2, 12). The whole block has not been laid out at any configuration,
+  and KLayout DRC and LVS have not been run on the unit layouts.
