@@ -426,10 +426,10 @@ eight cores, with both default cases.
 =================  ==============  ==========================================================================
 Step               Time            Result
 =================  ==============  ==========================================================================
-Synthesis          9 min           90,988 cells
-Reset              17 s            Pass, 228 clocks
-``host_load``      4.6 min         Pass, 2,425 beats, 19 APB accesses and the interrupt equal to the model
-``latency_skips``  4.7 min         Pass, 2,705 beats, 961 skips, 9 APB accesses equal to the model,
+Synthesis          7 min           90,988 cells, the netlist of ``make synth`` at (2, 12)
+Reset              14 s            Pass, 228 clocks
+``host_load``      3.2 min         Pass, 2,425 beats, 19 APB accesses and the interrupt equal to the model
+``latency_skips``  2.6 min         Pass, 2,705 beats, 961 skips, 9 APB accesses equal to the model,
                                    one of them a read whose value the model leaves open
 =================  ==============  ==========================================================================
 
