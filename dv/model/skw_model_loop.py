@@ -366,16 +366,19 @@ class Loop:
 def diag_words(decision):
     # value and mask of the four diagnostic registers; reserved bits read zero, undefined fields are masked
     solution = decision.solution
-    derivative = decision.measurement.derivative
-    positive = derivative > 0
-    exponent_known = derivative >= 0
+    measurement = decision.measurement
+    positive = measurement.derivative > 0
     exponent = solution["k"] if positive else 0
-    residue, residue_mask = (solution["res"], WORD_MASK) if positive else (0, 0)
+
+    # without a positive S the residue is formed as if k were 0
+    if positive:
+        residue = solution["res"]
+    else:
+        residue = solve_skew(measurement.correlations, 1, len(measurement.correlations), 0, 0)["res"]
     power = decision.power
     return {
-        "DIAG_DERIV":   ((exponent & FIELD_MASK) | (int(positive) << 8),
-                         WORD_MASK if exponent_known else WORD_MASK & ~FIELD_MASK),
-        "DIAG_RESIDUE": (residue, residue_mask),
+        "DIAG_DERIV":   ((exponent & FIELD_MASK) | (int(positive) << 8), WORD_MASK),
+        "DIAG_RESIDUE": (residue, WORD_MASK),
         "DIAG_CAUSE":   (decision.causes | decision.holds, WORD_MASK),
         "DIAG_POWER":   (power & FIELD_MASK, WORD_MASK),
     }
