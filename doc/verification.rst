@@ -153,8 +153,7 @@ the reason for each, so ``make test`` reports them as known issues and does not 
 ``loop_noise_spread``, ``loop_tone_period``, ``loop_tone_half``, ``loop_tone_creep``, ``loop_tone_bins`` and
 ``loop_tone_midbins`` fail at every configuration, and ``loop_tone_start`` fails at (16, 12), (16, 10) and (16, 14).
 ``loop_growth_snapshot`` fails at every configuration except (2, 12), where the saturation run orders the second
-rollback before a good run completes. It has been run on the RTL at (8, 12) and (2, 12), and at the other
-configurations on the transaction model alone. No other top-level case is listed.
+rollback before a good run completes. No other top-level case is listed.
 
 4 Unit tests and proofs
 =======================

@@ -14,7 +14,7 @@ on ASAP7, with an APB4 slave on the same clock for configuration.
                      |        |      |                        | C[M], S
                      |        |   OFFSET/GAIN LOOPS       SKEW SOLVER (circulant U-pseudo-inverse)
                      |        |      |                        |
-                     +------> SUPERVISOR (reject, agreement, residue watch, gear) 
+                     +------> SUPERVISOR (reject, agreement, residue watch, gear)
                                      |
  APB4 <------> REGISTER FILE, STAGING BANK, STORE (LMS update, snapshot), COEFFICIENT BANKS A/B
 ```
@@ -22,9 +22,13 @@ on ASAP7, with an APB4 slave on the same clock for configuration.
 ## Release 1.0
 
 This is release 1.0. It has every feature of the requirements, built and tested at the six configurations named
-under Running, and no known data corruption or hang. Every figure below names the make target that measured it, and
-all of them were measured on the RTL of this release. Some loop targets of the requirements are still missed, at the
-band edge and on bad inputs, and the known issues at the end list each of them with its best figure.
+under Running. Every beat, register read and skip request of every test is bit-exact with the transaction model, and
+no test shows a hung stream or bus. Every figure below names the make target that measured it, on the RTL of
+this release or on its transaction and floating-point models where the figure says so. Some loop targets of the
+requirements are still missed. The mean SNDR at M = 16 on the RTL subset, the settling of a sinusoid within 40
+cycles and stillness on tones at or near the interleaving spurs are among them, and on some of those tones the loop
+leaves the spurs above their uncalibrated level. The rollback to the last good snapshot also holds only up to the
+first rollback of a growth that goes on. The known issues at the end list each miss with its best figure.
 
 ## Features
 
@@ -39,7 +43,7 @@ The table below lists the features of the release.
 | Correlator bank: M adjacent-pair correlators with Mitchell's multiplier and the derivative correlator, every pair of every measured frame | Built |
 | Skew solver: differences, power-of-two normalization, serial circulant U-pseudo-inverse product, residue and direction | Built |
 | Offset and gain loops: per-tag sums at full rate, exactly zero-sum updates on stores with 16 extra fraction bits | Built |
-| Loop supervisor: reject causes, three-rate agreement check with per-rate miss counts that leave a starved rate out, residue watch with snapshot, rollback on jumps, on steady rise and on a run of saturated updates, and gear | Built |
+| Loop supervisor: reject causes, three-rate agreement check with per-rate miss counts that leave a starved rate out, residue watch with snapshot, rollback on a run of growth windows, on a steady rise and on a run of saturated updates, and gear | Built |
 | Coefficient store: zero-sum LMS update, whole-or-nothing saturation, snapshot, rollback, host load with zero-mean projection | Built |
 | APB4 register file with registered responses, status, interrupt, counters, staging bank, two coefficient banks | Built |
 
@@ -47,6 +51,8 @@ The behaviour at the ports and registers is specified in `doc/interface.rst`. Th
 and the tests that cover them are in `doc/design_review.rst`, and the test plan is in `doc/verification.rst`.
 
 ## Layout
+
+The table below lists the folders of the repository.
 
 | Folder | Contents |
 | --- | --- |
@@ -66,7 +72,7 @@ configuration), `make elab` (Yosys reads the whole design and finds no latch, lo
 the transaction model at every configuration), `make mutants` (the planted faults of `dv/mutants/mutants.tsv`) and
 `make coverage` (line, branch and cover-point coverage of the top-level cases). `make targets` (the loop targets at
 full length, `targets-model` on the transaction model with the floating-point model beside it and `targets-rtl` on
-the RTL, `targets-model` taking about 30 minutes on two cores), `make targets-float`, `make synth`, `make pnr`,
+the RTL), `make targets-float`, `make synth`, `make pnr`,
 `make netlist`, `make netlist-rtl`, `make unit-cells`, `make filters` and `make decision` (the decision table of
 the skip schedule in the floating-point model) run outside CI. Python 3 with NumPy and
 SciPy is needed. `.ci/run` installs both into a virtual environment in `build/venv` and puts it first on the path, so
@@ -78,9 +84,9 @@ it also runs where the system Python refuses installs into its own packages. The
 The table below gives figures per configuration, measured by `make test`. Latency is from the frame's nominal arrival
 clock to its beat on the stream, and is the same for skip frames. The host-load SNDR is from the `host_load` case, a
 -1 dBFS tone at 0.4 fs with sub-ADC skews of standard deviation 0.01 Ts, offset and gain errors and noise that limits
-the ENOB to 11 bits, after the host loads the true coefficients. The loop SNDR is from the `loop_tone` case, the same
-kind of input with the loop converging on its own for 20 windows of 2^10 frames, beside the floating-point figure with
-the true coefficients. Every beat of these runs is bit-exact with the transaction model.
+the ENOB to 11 bits, after the host loads the true coefficients. The loop SNDR is from the `loop_tone` case, a -1 dBFS
+tone at 0.37 fs on the same kind of array with the loop converging on its own for 20 windows of 2^10 frames, beside
+the floating-point figure with the true coefficients. Every beat of these runs is bit-exact with the transaction model.
 
 | (M, N) | Latency (clocks) | SNDR after host load | SNDR after 20 loop windows | True-coefficient SNDR |
 | --- | --- | --- | --- | --- |
@@ -91,15 +97,15 @@ the true coefficients. Every beat of these runs is bit-exact with the transactio
 | (16, 10) | 21 | 54.0 dB | 52.9 dB | 53.9 dB |
 | (16, 14) | 23 | 67.0 dB | 64.6 dB | 66.9 dB |
 
-The filter package `rtl/skw_filter_pkg.sv` is written whole by `make filters`, which designs the coarse filter and
-the fine filters of all twelve (M, N) pairs with SciPy's `milp` and ran in 5 minutes 35 seconds with `JOBS=2` on a
-shared machine. One coarse filter of 23 taps of 9 bits serves every configuration. The coarse residual, both fine
-errors and the datapath rounding share one quantization-noise budget (specification, Section 6.5). The table below
-gives the fine filters of the built configurations with the figures of `make test` (`py_filters`): each filter's
-worst magnitude error to 0.88 pi against the skew paper's bound, and the combined figure of Section 6.5 against the
-quantization noise. That figure is the exact error of both correction stages plus the datapath rounding, taken for
-each part at its worst tone up to 0.88 pi (225 tones and every pi k/M at its worst phase), and its 98th percentile
-over 20,000 parts.
+The filter package `rtl/skw_filter_pkg.sv` is written whole by `make filters`, which designs the coarse filter and the
+fine filters of all twelve (M, N) pairs with SciPy's `milp` and ran in 5 minutes 35 seconds with `JOBS=2`. One coarse
+filter of 23 taps of 9 bits serves every configuration. The coarse residual, both fine errors and the datapath rounding
+share one quantization-noise budget (specification, Section 6.5). The table below gives the fine filters of the built
+configurations with the figures of `make test` (`py_filters`): each filter's worst magnitude error to 0.88 pi against
+its bound in the skew paper cited in Section 6.5 of the specification (equations 31 and 33), and the combined figure of
+Section 6.5 against the quantization noise. That figure is the exact error of both correction stages plus the datapath
+rounding, taken for each part at its worst tone up to 0.88 pi (225 tones and every pi k/M at its worst phase), and its
+98th percentile over 20,000 parts.
 
 | (M, N) | h1 taps, bits | h1 error / bound (31) | h2 taps, bits | h2 error / bound (33) | Combined / quantization noise |
 | --- | --- | --- | --- | --- | --- |
@@ -110,9 +116,10 @@ over 20,000 parts.
 | (16, 10) | 21, 9 | 0.54 | 3, 5 | 0.21 | 0.34 |
 | (16, 14) | 35, 13 | 0.54 | 9, 8 | 0.28 | 0.98 |
 
-The parts come from one fixed seed. Over five other seeds the figures of the 12-bit and 10-bit pairs stay within 7%
-of those above, but the figure of (16, 14) lies between 0.969 and 1.003, so that pair meets the budget by less than
-the scatter of the draw. A grid of 901 tones in place of 225 raises no figure by more than 1.1%.
+The parts come from one fixed seed. In runs of the same check with five other seeds and with a grid of 901 tones in
+place of 225, which no make target repeats, the figures of the 12-bit and 10-bit pairs stayed within 7% of those
+above and no figure rose by more than 1.1% on the finer grid, but the figure of (16, 14) lay between 0.969 and 1.003,
+so that pair does not meet the budget at every seed.
 
 With the true coefficients in the floating-point model, a -1 dBFS tone at 0.44 fs loses at most 1.28 dB of SNDR
 against the mismatch-free part after output rounding, over ten parts (seeds 1 to 10) at every built configuration,
@@ -143,18 +150,23 @@ lowest run of each mean is given beside it.
 | Coefficient movement under silence and under clipping, M = 8 and 16 | 1 LSB over 50 windows | 0 LSB, every window rejected | - | not run | 0 LSB, every window rejected |
 
 `make targets-float` runs the floating-point model's own full-length checks (the sinusoids and noise above, tone
-bursts, stationary tones and the C2 sweep), outside `make targets`. Its probe of the spur-coincident input reaches
--96.3 dBc.
+bursts, stationary tones and the C2 sweep), outside `make targets`. Its sinusoid settling runs use tones of their
+own, so their cycles differ from the floating-point column above. The floating-point model's probe of the
+spur-coincident input reaches -96.3 dBc with intervention (`make test`, `py_float_model`).
 
 At L = 2^10 `make test` checks the same input classes at every configuration: the AM carriers at M = 2 reach
--64.3 dBc with intervention on and -10.4 dBc without (`loop_am_carriers`), and no coefficient moves over 50 silent
+-64.7 dBc with intervention on and -10.4 dBc without (`loop_am_carriers`), and no coefficient moves over 50 silent
 and 50 clipped windows (`loop_still_long`). The pipeline latency is 21 to 33 clocks against at most 40, the same
 through skips (`make test`, table above).
 
 `make coverage` merges the line and user coverage of every top-level case at every configuration and of the register
-unit test. In its last run, on the design as it stands, it reported 100.0% of lines (1532 of 1532) and 100.0% of
-branch arms (539 of 539) of `rtl/` after the listed exclusions, against 90%, and all 98 cover points of the test plan hit. The method and the exclusions are
-in `doc/verification.rst`.
+unit test. In its last run, on the design as it stands, it reported 100.0% of lines (1532 of 1532) and 100.0% of branch
+arms (539 of 539) of `rtl/` after the listed exclusions, against 90%, and all 98 cover points of the test plan hit. The
+method and the exclusions are in `doc/verification.rst`.
+
+In the last run of `make ci` on the release, `make test` passed 240 result lines and reported the 50 failures listed in
+`dv/tests/known_issues.txt` as known issues, `make mutants` killed 33 of the 34 planted faults and waived the other
+(M02) as equivalent with its reason, and every proof of `make formal` passed.
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
@@ -186,20 +198,20 @@ the same runs.
 | `skw_coef_banks` | 1,524 | 12,118 | 12,118 |
 | `skw_regfile` | 4,852 | 15,397 | 15,427 |
 
-Both sizes exceed the 40,000 cells up to which the whole block is laid out, so `make pnr` places and routes the units
-one at a time at (2, 12), from one flow configuration and SDC in `syn/pnr/`, with separate minimum (20 ps) and maximum
-(375 ps) delays on every port at the 1876 ps clock. The settings that synthesis and layout share (front end, corners and
-libraries) are kept in `syn/flow.mk`, which both flow configurations include. The port delays are referenced to a
-virtual clock of the same period with a source latency of 100 ps, because in the assembled block the flops on the far
-side of every port sit on the same clock tree as the unit's own flops. The reset input of a unit is driven in the block
-by the last flop of the reset synchronizer, so it takes the delays of a data port, and recovery and removal are checked
-on every asynchronous reset pin at both corners. A unit passes only when every net is routed, the router reports no DRC,
-and every setup, hold, recovery and removal check at both corners has no negative slack, with every asynchronous reset
-pin that is not tied off checked. Every unit of this release passes. After routing, the clock insertion delay of the
-units is 80 to 211 ps at the slow corner and 37 to 123 ps at the fast corner. The table below gives each unit after
-routing, with setup at the slow corner, hold at the fast corner, and recovery and removal at the worse of the two
-corners. Every unit also meets setup at the fast corner and hold at the slow corner (+6 ps at least), and the router's
-antenna check finds no violation.
+Every synthesized configuration exceeds the 40,000 cells up to which the whole block is laid out, so `make pnr` places
+and routes the units one at a time at (2, 12), from one flow configuration and SDC in `syn/pnr/`, with separate minimum
+(20 ps) and maximum (375 ps) delays on every port at the 1876 ps clock. The settings that synthesis and layout share
+(front end, corners and libraries) are kept in `syn/flow.mk`, which both flow configurations include. The port delays
+are referenced to a virtual clock of the same period with a source latency of 100 ps, because in the assembled block the
+flops on the far side of every port sit on the same clock tree as the unit's own flops. The reset input of a unit is
+driven in the block by the last flop of the reset synchronizer, so it takes the delays of a data port, and recovery and
+removal are checked on every asynchronous reset pin at both corners. A unit passes only when every net is routed, the
+router reports no DRC, and every setup, hold, recovery and removal check at both corners has no negative slack, with
+every asynchronous reset pin that is not tied off checked. Every unit of this release passes. After routing, the clock
+insertion delay of the units is 80 to 211 ps at the slow corner and 37 to 123 ps at the fast corner. The table below
+gives each unit after routing, with setup at the slow corner, hold at the fast corner, and recovery and removal at the
+worse of the two corners. Every unit also meets setup at the fast corner and hold at the slow corner (+6 ps at least),
+and the router's antenna check finds no violation.
 
 | Unit | Cells | Unrouted nets | Router DRC | Setup | Hold | Recovery | Removal |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -223,12 +235,13 @@ are `host_load`, with host-loaded skews and no skips, and `latency_skips`, with 
 early-terminated words that follow each skip. The simulation has zero delay. In the last run, on the RTL of this
 release and the netlist of the (2, 12) run above, the netlist left reset with every control output known within
 228 clocks, `host_load` matched the transaction model in all 2,425 beats, 19 APB accesses and the interrupt, and
-`latency_skips` in all 2,705 beats, 961 skips and 9 APB accesses, in 6 minutes on a shared machine.
+`latency_skips` in all 2,705 beats, 961 skips and 9 APB accesses, in 6 minutes.
 
 ## Known issues
 
-Every check that fails, every target not yet met and every feature not yet built is listed below. The tests named here
-stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are reported without failing the run.
+Every check that fails and every target not yet met is listed below, with the weaknesses found by reasoning and by
+probes. The failing tests named here stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are
+reported without failing the run.
 
 - Residual skew distortion stays below the quantization noise in the middle of the band but not at its edge. A
   -1 dBFS tone at 0.44 fs ends at 59.1 and 60.4 dB at M = 16 and at 61.5 and 63.7 dB at M = 8 on the transaction
@@ -248,33 +261,39 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   model, but it is not built because its reviews found faults, among them clean tones that hold the loops for good
   (design review, Sections 9.4 and 9.5).
 - Low-passed noise at M = 16 comes within 1 dB of its final 55.3 dB only after 500 cycles in the floating-point
-  model over 800 windows, against 400. The transaction model over the same 800 windows and the RTL run of 600 windows
-  settle at 300 cycles, and M = 8 takes 250 in all three. The skew spread keeps falling after convergence at both sizes.
-- `make targets-float` reports its misses as failed checks (8 of 54): the sinusoid and noise settling above, the
-  stationary-tone run at M = 16 and k = 1, and the four C2 sweeps (see the bad-input item below).
-- A tone stationary at one rate at M = 16 and 0.0625 fs, followed by a sinusoid, converges in 46 cycles in the
-  floating-point model against 40, because at low frequency the skew estimate takes up part of the gain residue.
+  model over 800 windows, against 400. The transaction model over the same 800 windows settles at 350 cycles
+  (`make targets-model`) and the RTL run of 600 windows at 300 (`make targets-rtl`), and M = 8 takes 250 in all three.
+  The skew spread keeps falling after convergence at both sizes.
+- `make targets-float` reports its misses as failed checks (8 of 54). They are the sinusoid settling at M = 8 and 16
+  and the noise settling at M = 16 on its own tones and parts, the stationary-tone run at M = 16 and k = 1, and the
+  four C2 sweeps (see the bad-input item below).
+- In that stationary-tone run a tone stationary at one rate at M = 16 and 0.0625 fs, followed by a sinusoid, converges
+  in 46 cycles against 40 (`make targets-float`), because at low frequency the skew estimate takes up part of the gain
+  residue.
 - Tones just off k*fs/(2M) near the band edge under intervention lose SNDR, by more than 10 dB at M = 8 in study runs
-  of the floating-point model (`dv/model/loop_study.py`, not part of `make targets`), because the segments between
+  of the floating-point model (`dv/model/loop_study.py`, which no make target runs), because the segments between
   skips leave an uncancelled part of the 2-omega term that periodic skips line up. With intervention off such tones
   reach the full SNDR.
 - The loops do not hold still on every bad input. After convergence, -20 dBFS tones stationary or drifting by half a
-  cycle per window at a skip period, creeping by 0.05 cycle per window near fs/M, or exactly at fs/M, k*fs/M, fs/(2M)
-  or k*fs/(2M) move the skews from at most 8.0e-5 Ts rms to between 2.4e-4 and 8.0e-2 Ts and raise a sinusoid's
-  interleaving spurs by 4 to 63 dB (`make test`: `loop_tone_period`, `loop_tone_half`, `loop_tone_creep`,
-  `loop_tone_bins`, `loop_tone_midbins`, every configuration). The half-drifting and creeping tones also move offsets or gains by up to
-  48 LSB at (16, 14), and afterwards the raised gear lets the loop close only 51 to 74% of a 0.002 Ts skew step in 11
-  windows against 75%. At (16, 12), (16, 10) and (16, 14) the window in which a tone at fs/16 joins the sinusoid moves
-  the skews beyond their converged spread, by 35 to 64%, and at (16, 10) it also raises the spurs by 3.5 dB
-  (`loop_tone_start`, which passed at (16, 10) with the earlier filter package). `loop_stationary` fails at every
-  configuration, with offsets moved by 1.1 to 42 LSB on its half-drifting tone, for the same reason: a tone that drifts by a fraction of a cycle per window keeps that fraction at all three skip periods, so the
-  agreement check lets biased windows through. In the floating-point C2 sweep of `make targets-float` offsets move by
-  up to 2.7 LSB at M = 8 and skew errors reach 2.0e-2 Ts at M = 16. The decision table finds the same misses at every
+  cycle per window at a skip period, creeping by 0.05 cycle per window near fs/M, or exactly at fs/M, k*fs/M, fs/(2M) or
+  k*fs/(2M) move the skews from at most 8.0e-5 Ts rms to between 2.4e-4 and 8.0e-2 Ts and raise a sinusoid's
+  interleaving spurs by 4 to 63 dB (`make test`, `loop_tone_period`, `loop_tone_half`, `loop_tone_creep`,
+  `loop_tone_bins` and `loop_tone_midbins` at every configuration). In 10 of these 30 runs the spurs end above their
+  uncalibrated level, at worst -21.9 dBc against -44.7 dBc on the creeping tone at (16, 14). The half-drifting and
+  creeping tones also move offsets or gains by up to 48 LSB at (16, 14). After each kind of these tones, at one to four
+  configurations, the raised gear lets the loop close only 51 to 74% of a 0.002 Ts skew step in 11 windows against 75%.
+  At (16, 12), (16, 10) and (16, 14) the window in which a tone at fs/16 joins the sinusoid moves the skews beyond their
+  converged spread, by 35 to 64%, and at (16, 10) it also raises the spurs by 3.5 dB (`make test`, `loop_tone_start`).
+  `loop_stationary` fails at every configuration, with offsets moved by 1.1 to 42 LSB on its half-drifting tone, for the
+  same reason. A tone that drifts by a fraction of a cycle per window keeps that fraction at all three skip periods, so
+  the agreement check lets biased windows through. In the floating-point C2 sweep of `make targets-float` offsets move
+  by up to 2.7 LSB at M = 8 and skew errors reach 2.0e-2 Ts at M = 16. The decision table finds the same misses at every
   size and L, and no studied candidate removes them all (design review, Section 9).
 - `loop_noise_spread` fails at every configuration. At L = 2^10 a tone leaves the gear at zero, and the first
   wideband window throws the skews by the estimator noise at a step of 1/2, from a converged rms spread of 1.9e-4 to
-  6.5e-4 Ts to 5.8e-3 to 1.05e-2 Ts (`make test`). In the floating-point
-  model the throw is 1.2e-3 to 3.1e-3 Ts at L = 2^13 and 2^10. A direction-product gear removes it (4.5e-5 to
+  6.5e-4 Ts to 5.8e-3 to 1.05e-2 Ts (`make test`). At (8, 12) and (2, 12) the spread at the end of the noise is larger
+  than the input's own skews with no correction. In study runs of the floating-point model, which no make target
+  repeats, the throw is 1.2e-3 to 3.1e-3 Ts at L = 2^13 and 2^10, a direction-product gear removes it (4.5e-5 to
   3.6e-4 Ts) but costs 3 to 9 dB at the band edge, and a gear raised at a residue jump fired in one of four changes,
   because the noise residue is often under four times REF.
 - A residue that grows by less than 1 + 2^-(REF_SHIFT+1) per window (1.125 at the reset values) orders no rollback by
@@ -290,21 +309,24 @@ stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are rep
   0.042 Ts from the one held before, and later restores up to 0.075 Ts from it (`make test`, `loop_growth_snapshot`,
   which fails at every configuration except (2, 12), where the saturation run orders the second rollback first).
 - When both other rates are starved, a loop adapts on one rate with nothing compared, so the stationary-tone
-  protection lapses until another rate measures again (Section 9.7). At M = 2, where an early-terminated word keeps
-  only 6 bits, such a word within 64 codes of a rail counts as clipped, and a sine with a peak of 2016 LSB gives 58 to
-  230 clipped samples per window. The reset CLIP_MAX of 64 then rejects the windows of the faster skip rates, which
+  protection lapses until another rate measures again (specification, Section 9.7). At M = 2, where an
+  early-terminated word keeps only 6 bits, such a word within 64 codes of a rail counts as clipped, and a sine with a
+  peak of 2016 LSB gives 58 to 230 clipped samples per window, a count made in the design review (Section 6) that no
+  test measures. The reset CLIP_MAX of 64 then rejects the windows of the faster skip rates, which
   HOLD_LIMIT leaves out of the check after two windows.
-- The capture proof runs at N = 8, because N = 12 did not converge within five minutes. The proof that the solver's
-  update sums to zero is bounded (depth 16) at M = 2, because at M = 4 it had not finished after 15 minutes. At other
-  sizes that property is checked by a simulation assertion only. The store proofs take the supervisor's verdict one
-  clock after the decision, as the specification times it, and the store checker asserts that timing in simulation.
+- The capture proof of `make formal` runs at N = 8, because N = 12 did not converge within five minutes. The proof that
+  the solver's update sums to zero is bounded (depth 16) at M = 2, because at M = 4 it had not finished after 15
+  minutes. At other sizes that property is checked by a simulation assertion only. The store proofs take the
+  supervisor's verdict one clock after the decision, as the specification times it, and the store checker asserts that
+  timing in simulation.
 - A sub-ADC whose own offset or gain error lies further from the mean than the half range that a load leaves drives
   its entry to the edge of the store. Every later update of that store is then held whole for as long as the entry
-  wants to move outward, and SAT_CNT counts every such window (`store_limits`).
+  wants to move outward, and SAT_CNT counts every such window (`make test`, `store_limits`).
 - The shared noise budget of the filter package is not met at (2, 14), (4, 14) and (8, 14), which CI does not build,
   where `make test` (`py_filters`) reports 1.85, 1.53 and 1.17 of the quantization noise, because the coarse stage's
   own second-order error passes through h1 and is multiplied by the skew again (specification, Section 6.5).
-- At (16, 14) the shared noise budget is met by less than the scatter of its Monte Carlo draw: `py_filters` gives
-  0.98 of the quantization noise at its seed and 0.97 to 1.00 over five other seeds.
-- The block is laid out only unit by unit at (2, 12). The whole block has not been laid out at any configuration,
-  and KLayout DRC and LVS have not been run on the unit layouts.
+- At (16, 14) the shared noise budget is met at the seed of `make test` (`py_filters`, 0.98 of the quantization
+  noise), but not at every seed. In runs of the same check with five other seeds, which no make target repeats, the
+  figure lay between 0.969 and 1.003.
+- The block is laid out only unit by unit at (2, 12) (`make pnr`). The whole block has not been laid out at any
+  configuration, and KLayout DRC and LVS have not been run on the unit layouts.
