@@ -45,7 +45,7 @@ The table below lists the features of the release.
 | Offset and gain loops: per-tag sums at full rate, exactly zero-sum updates on stores with 16 extra fraction bits | Built |
 | Loop supervisor: reject causes, three-rate agreement check with per-rate miss counts that leave a starved rate out, residue watch with snapshot, rollback on a run of growth windows, on a steady rise and on a run of saturated updates, and gear | Built |
 | Coefficient store: zero-sum LMS update, whole-or-nothing saturation, snapshot, rollback, host load with zero-mean projection | Built |
-| APB4 register file with registered responses, status, interrupt, counters, staging bank, two coefficient banks | Built |
+| APB4 register file with registered responses: freeze, loop enables, step sizes and thresholds, status, interrupt, counters, factory preload through the staging bank and host load, two shadowed coefficient banks swapped only at window boundaries, readback of the active bank and the snapshot | Built |
 
 The behaviour at the ports and registers is specified in `doc/interface.rst`. The review findings on the architecture
 and the tests that cover them are in `doc/design_review.rst`, and the test plan is in `doc/verification.rst`.
