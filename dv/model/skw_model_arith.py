@@ -170,21 +170,27 @@ def pseudo_inverse_matrix(m):
     return pseudo_inverse_entry(distance, m).astype(object)
 
 
-def solve_skew(correlations, derivative, m, skew_shift, gear, skew_shift_max=15):
+def skew_residue(correlations, exponent, m):
+    """Differences, base shift, residue vector and residue norm of a window at derivative exponent k."""
     correlations = [int(c) for c in correlations]
     differences = [correlations[i] - correlations[i - 1] for i in range(m)]
+    base_shift = exponent + clog2(m) + 4 - 24
+    vector = [saturate(signed_shift(e, base_shift), RHO_WIDTH) for e in differences]
+    return differences, base_shift, vector, min(sum(abs(r) for r in vector), NORM_LIMIT)
+
+
+def solve_skew(correlations, derivative, m, skew_shift, gear, skew_shift_max=15):
     exponent = clog2(derivative) if derivative > 0 else None
     if exponent is None:
+        differences = skew_residue(correlations, 0, m)[0]
         return {"e": differences, "k": None, "sh0": None, "sh": None, "E": None, "v": None, "rho": None,
                 "res": None}
 
-    base_shift = exponent + clog2(m) + 4 - 24
+    differences, base_shift, vector, residue = skew_residue(correlations, exponent, m)
     shift = base_shift + min(skew_shift + gear, skew_shift_max)
     scaled = [saturate(signed_shift(e, shift), E_WIDTH) for e in differences]
     matrix = pseudo_inverse_matrix(m)
     update = [int(sum(matrix[i][j] * scaled[j] for j in range(m))) for i in range(m)]
-    vector = [saturate(signed_shift(e, base_shift), RHO_WIDTH) for e in differences]
-    residue = min(sum(abs(r) for r in vector), NORM_LIMIT)
     return {"e": differences, "k": exponent, "sh0": base_shift, "sh": shift, "E": scaled, "v": update,
             "rho": vector, "res": residue}
 

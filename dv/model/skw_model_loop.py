@@ -8,7 +8,7 @@ import numpy as np
 
 from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, STORE_WIDTH, bank_value, direction, gain_update,
                              in_range, judge_load, leading_one, mitchell, offset_update, power_exponent, round_shift,
-                             solve_skew, store_norm, store_value)
+                             skew_residue, solve_skew, store_norm, store_value)
 
 CAUSE_BAD_FRAME  = 1 << 0
 CAUSE_ROTATION   = 1 << 1
@@ -364,17 +364,17 @@ class Loop:
 
 
 def diag_words(decision):
-    # value and mask of the four diagnostic registers; reserved bits read zero, undefined fields are masked
+    # value and mask of the four diagnostic registers; reserved bits read zero
     solution = decision.solution
     measurement = decision.measurement
     positive = measurement.derivative > 0
     exponent = solution["k"] if positive else 0
 
-    # without a positive S the residue is formed as if k were 0
+    # without a positive S the residue is formed with k = 0
     if positive:
         residue = solution["res"]
     else:
-        residue = solve_skew(measurement.correlations, 1, len(measurement.correlations), 0, 0)["res"]
+        residue = skew_residue(measurement.correlations, 0, len(measurement.correlations))[3]
     power = decision.power
     return {
         "DIAG_DERIV":   ((exponent & FIELD_MASK) | (int(positive) << 8), WORD_MASK),
