@@ -470,6 +470,7 @@ module skw_coef_store
             tau: snap_tau_q[m],
             tau1: '0,
             tau2: '0,
+            tau3: '0,
             ofs: bank_limit(bank_round(snap_ofs_q[m])),
             gain: bank_limit(bank_round(snap_gain_q[m]))
         };
@@ -648,6 +649,7 @@ module skw_coef_store
       bank_entry_q.tau  <= square_tau_q;
       bank_entry_q.tau1 <= square_tau1_q;
       bank_entry_q.tau2 <= square_sum_q + square_carry_q + TAU2_W'(square_round_q);
+      bank_entry_q.tau3 <= '0;
       bank_entry_q.ofs  <= bank_limit(square_ofs_q);
       bank_entry_q.gain <= bank_limit(square_gain_q);
     end

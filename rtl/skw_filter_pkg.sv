@@ -886,6 +886,233 @@ package skw_filter_pkg;
     endcase
   endfunction
 
+  // ==========================================================================
+  // Second-order coarse filters
+  // ==========================================================================
+
+  localparam int HC2_TAPS = 5;
+  localparam int HC2_FRAC = 6;
+  localparam int HC2_WIDTH = 9;
+
+  function automatic int hc2_coef(input int k);
+    case (k)
+      0:       return -22;
+      1:       return 117;
+      2:       return -200;
+      3:       return 117;
+      4:       return -22;
+      default: return 0;
+    endcase
+  endfunction
+
+  localparam int GIN_TAPS = 5;
+  localparam int GIN_FRAC = 6;
+  localparam int GIN_WIDTH = 8;
+
+  function automatic int gin_coef(input int k);
+    case (k)
+      0:       return -26;
+      1:       return 61;
+      2:       return 0;
+      3:       return -61;
+      4:       return 26;
+      default: return 0;
+    endcase
+  endfunction
+
+  localparam int GOUT_TAPS = 5;
+  localparam int GOUT_FRAC = 6;
+  localparam int GOUT_WIDTH = 8;
+
+  function automatic int gout_coef(input int k);
+    case (k)
+      0:       return -26;
+      1:       return 61;
+      2:       return 0;
+      3:       return -61;
+      4:       return 26;
+      default: return 0;
+    endcase
+  endfunction
+
+  // ==========================================================================
+  // Third-derivative filters
+  // ==========================================================================
+
+  localparam int H3_TAPS_MAX = 9;
+
+  function automatic int h3_taps(input int m, input int n);
+    case (m)
+      2: begin
+        case (n)
+          14:      return 9;
+          default: return 0;
+        endcase
+      end
+      4: begin
+        case (n)
+          14:      return 9;
+          default: return 0;
+        endcase
+      end
+      8: begin
+        case (n)
+          14:      return 9;
+          default: return 0;
+        endcase
+      end
+      16: begin
+        case (n)
+          14:      return 9;
+          default: return 0;
+        endcase
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int h3_frac(input int m, input int n);
+    case (m)
+      2: begin
+        case (n)
+          14:      return 7;
+          default: return 0;
+        endcase
+      end
+      4: begin
+        case (n)
+          14:      return 7;
+          default: return 0;
+        endcase
+      end
+      8: begin
+        case (n)
+          14:      return 7;
+          default: return 0;
+        endcase
+      end
+      16: begin
+        case (n)
+          14:      return 7;
+          default: return 0;
+        endcase
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int h3_width(input int m, input int n);
+    case (m)
+      2: begin
+        case (n)
+          14:      return 10;
+          default: return 0;
+        endcase
+      end
+      4: begin
+        case (n)
+          14:      return 10;
+          default: return 0;
+        endcase
+      end
+      8: begin
+        case (n)
+          14:      return 10;
+          default: return 0;
+        endcase
+      end
+      16: begin
+        case (n)
+          14:      return 10;
+          default: return 0;
+        endcase
+      end
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int h3_coef(input int m, input int n, input int k);
+    case (m)
+      2: begin
+        case (n)
+          14: begin
+              case (k)
+                0:       return 164;
+                1:       return -281;
+                2:       return 458;
+                3:       return -455;
+                4:       return 0;
+                5:       return 455;
+                6:       return -458;
+                7:       return 281;
+                8:       return -164;
+                default: return 0;
+              endcase
+          end
+          default: return 0;
+        endcase
+      end
+      4: begin
+        case (n)
+          14: begin
+              case (k)
+                0:       return 164;
+                1:       return -281;
+                2:       return 458;
+                3:       return -455;
+                4:       return 0;
+                5:       return 455;
+                6:       return -458;
+                7:       return 281;
+                8:       return -164;
+                default: return 0;
+              endcase
+          end
+          default: return 0;
+        endcase
+      end
+      8: begin
+        case (n)
+          14: begin
+              case (k)
+                0:       return 164;
+                1:       return -281;
+                2:       return 458;
+                3:       return -455;
+                4:       return 0;
+                5:       return 455;
+                6:       return -458;
+                7:       return 281;
+                8:       return -164;
+                default: return 0;
+              endcase
+          end
+          default: return 0;
+        endcase
+      end
+      16: begin
+        case (n)
+          14: begin
+              case (k)
+                0:       return 164;
+                1:       return -281;
+                2:       return 458;
+                3:       return -455;
+                4:       return 0;
+                5:       return 455;
+                6:       return -458;
+                7:       return 281;
+                8:       return -164;
+                default: return 0;
+              endcase
+          end
+          default: return 0;
+        endcase
+      end
+      default: return 0;
+    endcase
+  endfunction
+
   // verilator lint_on UNUSEDPARAM
 
 endpackage

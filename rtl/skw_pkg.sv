@@ -29,6 +29,14 @@ package skw_pkg;
   localparam int TAU1_FRAC   = 18;
   localparam int TAU2_W      = 16;
   localparam int TAU2_FRAC   = 22;
+  localparam int TAU3_W      = 17;
+  localparam int TAU3_FRAC   = 27;
+  // verilog_format: on
+
+  // tau^3/6 as tau1 * tau2 / 3, with 1/3 taken as TAU3_MUL / 2^17
+  // verilog_format: off
+  localparam int TAU3_MUL    = 43691;
+  localparam int TAU3_SHIFT  = TAU1_FRAC + TAU2_FRAC + 17 - TAU3_FRAC;
   // verilog_format: on
 
   // Offset and gain stores carry EXTRA_FRAC fraction bits more than a bank
@@ -143,6 +151,7 @@ package skw_pkg;
     logic signed [TAU_W-1:0]  tau;
     logic signed [TAU1_W-1:0] tau1;
     logic [TAU2_W-1:0]        tau2;
+    logic signed [TAU3_W-1:0] tau3;
     logic signed [OFS_W-1:0]  ofs;
     logic signed [GAIN_W-1:0] gain;
   } skw_coef_t;
@@ -260,6 +269,7 @@ package skw_pkg;
   localparam logic [ADDR_W-1:0] REG_SNAP_SKEW    = 12'h300;
   localparam logic [ADDR_W-1:0] REG_SNAP_OFS     = 12'h340;
   localparam logic [ADDR_W-1:0] REG_SNAP_GAIN    = 12'h380;
+  localparam logic [ADDR_W-1:0] REG_ACT_SKEW3    = 12'h3C0;
 
   localparam logic [15:0] ID_MAGIC = 16'h534B;
   // verilog_format: on
