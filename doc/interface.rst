@@ -35,17 +35,21 @@ The main path is shown below. Every unit after capture works on whole frames of 
 1.1 Parameters
 --------------
 
-The block has two parameters. The table below lists them with the configurations that are built and tested.
+The block has three parameters. The table below lists them with the configurations that are built and tested.
 
-=========  ==============  ===========================================================
-Parameter  Values          Meaning
-=========  ==============  ===========================================================
-M          2, 4, 8, 16     Number of sub-ADCs and of samples per frame
-N          10, 12, 14      Sub-ADC word width in bits
-=========  ==============  ===========================================================
+===========  ==============  ===========================================================
+Parameter    Values          Meaning
+===========  ==============  ===========================================================
+M            2, 4, 8, 16     Number of sub-ADCs and of samples per frame
+N            10, 12, 14      Sub-ADC word width in bits
+THIRD_ORDER  0, 1            Third-order Taylor term, 1 by default where N = 14, else 0
+===========  ==============  ===========================================================
 
-The tested configurations (M, N) are (16, 12), (8, 12), (4, 12), (2, 12), (16, 10) and (16, 14). The default is
-(16, 12).
+The tested configurations (M, N) are (16, 12), (8, 12), (4, 12), (2, 12), (16, 10), (16, 14) and (2, 14), each
+with THIRD_ORDER at its default. The default is (16, 12). THIRD_ORDER adds the terms marked as third-order in
+Sections 6.1, 6.4 and 6.5 and the register ACT_SKEW3. With THIRD_ORDER = 0 these are absent and the block behaves
+as if they were zero. THIRD_ORDER = 1 is legal only where the filter package holds a third-derivative filter for
+(M, N), which it does for N = 14.
 
 1.2 Notation
 ------------
@@ -252,10 +256,13 @@ g_store           32      32         [-0.5, 0.5)
 skew tau (store)  22      24         [-0.125, 0.125) Ts
 tau1              17      18         round(tau, 6)
 tau2              16      22         Unsigned, round(tau_int^2, 27)
+tau3              17      27         Third-order only, round(tau1 * tau2 * 43691, 30)
 ================  ======  =========  =========================================================
 
-Here ``tau_int`` is the integer store value of tau, and tau2 is tau squared over two at 22 fraction bits. Both tau1 and
-tau2 are computed once when a coefficient enters a bank, so no squaring happens per sample.
+Here ``tau_int`` is the integer store value of tau, and tau2 is tau squared over two at 22 fraction bits. tau3 is tau
+cubed over six at 27 fraction bits, formed from tau1 and tau2 as the bank holds them, with 1/3 taken as 43691 / 2^17.
+Its magnitude is at most 43691. tau1, tau2 and tau3 are computed once when a coefficient enters a bank, by a host
+load, a rollback or an update alike, so no power of tau is formed per sample. Where THIRD_ORDER = 0, tau3 is zero.
 
 6.2 Bank selection
 ------------------
@@ -288,6 +295,24 @@ Tap k multiplies the sample 11 - k positions ahead, so with tau1 of the sample's
     c[n]  = sum over k of hc[k] * y[n + 11 - k]
     yc[n] = y[n] - round(c[n] * tau1, HC_FRAC + 18)
 
+With THIRD_ORDER = 1 the coarse stage is of second order. It also cancels the coarse stage's own second-order error,
+``tau^2/2 x'' - tau hc * (tau x')`` (the skew paper, Appendix B), so that only third-order terms of it reach the fine
+filters. Three short filters of the package are added: ``hc2`` (HC2_TAPS symmetric taps with HC2_FRAC fraction bits,
+a second derivative), and ``gin`` and ``gout`` (GIN_TAPS and GOUT_TAPS antisymmetric taps with GIN_FRAC and GOUT_FRAC
+fraction bits, first derivatives). With C2 = (HC2_TAPS-1)/2, GI = (GIN_TAPS-1)/2, GO = (GOUT_TAPS-1)/2, and tau1 and
+tau2 of each sample's own tag from the bank of that sample's own frame::
+
+    c2[n] = sum over k of hc2[k] * y[n + C2 - k]
+    gi[n] = sum over k of gin[k] * y[n + GI - k]
+    p[n]  = round(gi[n] * tau1[n], GIN_FRAC + 18)
+    c3[n] = sum over k of gout[k] * p[n + GO - k]
+    yc[n] = y[n] - round(c[n] * tau1[n], HC_FRAC + 18) - round(c2[n] * tau2[n], HC2_FRAC + 22)
+                 + round(c3[n] * tau1[n], GOUT_FRAC + 18)
+
+This is ``y - tau (hc * y) - tau^2/2 (hc2 * y) + tau (gout * (tau (gin * y)))``. The intermediate p keeps 4 fraction
+bits, and each p[n + j] carries the tau1 of its own sample, so a neighbour in another frame uses that frame's rotation
+and bank. GI + GO is at most 11 and C2 at most 11, so the second-order stage reaches no further than hc.
+
 The magnitude error ``|jw - Hc(w)|`` of its frequency response is at most 0.0219 for ``|w| <= 0.88 pi``. One filter
 serves all twelve (M, N) pairs of the package (M of 2, 4, 8 and 16, N of 10, 12 and 14), and the coarse residual
 (the skew paper, Appendix B) weighs most at (2, 14), so the bound is set there by the coarse share of the noise
@@ -305,26 +330,34 @@ B2 fraction bits, both from ``skw_filter_pkg`` for the configuration (M, N). Wit
     d2[n] = sum over k of h2[k] * yc[n + H2 - k]
     xf[n] = y[n] - round(d1[n] * tau1, B1 + 18) - round(d2[n] * tau2, B2 + 22)
 
-Here y[n] and the two coefficients belong to sample n. The derivative output for the estimator is
+With THIRD_ORDER = 1 the third-derivative filter h3 of L3 taps with B3 fraction bits adds the third Taylor term.
+With H3 = (L3-1)/2::
+
+    d3[n] = sum over k of h3[k] * yc[n + H3 - k]
+    xf[n] = y[n] - round(d1[n] * tau1, B1 + 18) - round(d2[n] * tau2, B2 + 22) - round(d3[n] * tau3, B3 + 27)
+
+h3 is no longer than h1, so the fine stage reaches no further than before. Here y[n] and the coefficients belong to
+sample n. The derivative output for the estimator is
 ``yd[n] = d1[n] >>> (B1 + 4)``, in LSB per Ts.
 
 The coarse and fine filters share one noise budget. The skews of a part are drawn from a normal distribution of
 standard deviation 0.01 Ts and referenced to their mean. A full-scale tone at w is sampled at (n + tau) Ts and
-corrected as Sections 6.4 and 6.5 give, with the integer taps of the package and with exact tau and tau^2/2. The
-power of the difference between xf and the tone sampled at n Ts is taken in full, with no truncation of the Taylor
-series. Added to it is the rounding of y and of both products to 4 fraction bits and of tau1 to 18 fraction bits
-(the last row of the table below). The sum, over the quantization noise of the N-bit output (1/12 LSB^2), is the
-share of the part at that tone, and the figure of the part is its largest share over the tones up to 0.88 pi. At a
-tone pi k/M the spurs of +w and -w fall on the same bins, so every such tone up to 0.88 pi is included at its worst
-phase, and the part of the error in the signal's own bin, which only changes the gain and phase of the tone, is left
-out. The 98th percentile of the figure over the parts must not exceed 1.
+corrected as Sections 6.4 and 6.5 give at the default THIRD_ORDER of (M, N), with the integer taps of the package
+and with exact tau, tau^2/2 and tau^3/6. The power of the difference between xf and the tone sampled at n Ts is taken
+in full, with no truncation of the Taylor series. Added to it is the rounding of y and of every product to 4 fraction
+bits, of p to 4 fraction bits, of tau1 to 18 and of tau3 to 27 fraction bits (the last row of the table below). The
+sum, over the quantization noise of the N-bit output (1/12 LSB^2), is the share of the part at that tone, and the
+figure of the part is its largest share over the tones up to 0.88 pi. At a tone pi k/M the spurs of +w and -w fall on
+the same bins, so every such tone up to 0.88 pi is included at its worst phase, and the part of the error in the
+signal's own bin, which only changes the gain and phase of the tone, is left out. The 98th percentile of the figure
+over the parts must not exceed 1.
 
-The budget holds at (M, N) of (2, 10), (2, 12), (4, 10), (4, 12), (8, 10), (8, 12), (16, 10), (16, 12) and
-(16, 14). It is not met at (2, 14), (4, 14) and (8, 14), which CI does not build. At these pairs the coarse stage
-leaves its own second-order error, ``tau^2/2 x'' - tau hc * (tau x')`` (the skew paper, Appendix B, equations (46)
-to (48)), in yc. The filter h1 passes that error on to the output and tau multiplies it again, and this third-order
-term is not small against the quantization noise of a 14-bit output. The package still holds filters for these
-pairs, but the budget is not claimed for them.
+Without the third-order term the coarse stage leaves its own second-order error, ``tau^2/2 x'' - tau hc * (tau x')``
+(the skew paper, Appendix B, equations (46) to (48)), in yc. The filter h1 passes that error on to the output and tau
+multiplies it again, and together with the Taylor series' own third term, ``tau^3/6 x'''``, this third-order error is
+not small against the quantization noise of a 14-bit output. The second-order coarse stage cancels the first and h3
+the second, which is why THIRD_ORDER is on by default at N = 14. Either half alone makes the figure worse, because the
+two terms have opposite signs.
 
 The filters are designed to a split of the noise among the second-order terms of the error: the h1 error
 ``tau (jw - H1(w))``, the h2 error ``tau^2/2 (-w^2 - H2(w))`` and the coarse residual
@@ -771,6 +804,7 @@ Offset  Name              Access  Fields
 0x300   SNAP_SKEW[m]      RO      Snapshot skew, signed 22 bits
 0x340   SNAP_OFS[m]       RO      Snapshot offset as a bank takes it, signed 16 bits
 0x380   SNAP_GAIN[m]      RO      Snapshot gain as a bank takes it, signed 16 bits
+0x3C0   ACT_SKEW3[m]      RO      tau3 of the active bank, signed 17 bits, listed only where THIRD_ORDER = 1
 ======  ================  ======  ==========================================================================
 
 12.3 Field values
