@@ -47,9 +47,11 @@ THIRD_ORDER  0, 1            Third-order Taylor term, 1 by default where N = 14,
 
 The tested configurations (M, N) are (16, 12), (8, 12), (4, 12), (2, 12), (16, 10), (16, 14) and (2, 14), each
 with THIRD_ORDER at its default. The default is (16, 12). THIRD_ORDER adds the terms marked as third-order in
-Sections 6.1, 6.4 and 6.5 and the register ACT_SKEW3. With THIRD_ORDER = 0 these are absent and the block behaves
-as if they were zero. THIRD_ORDER = 1 is legal only where the filter package holds a third-derivative filter for
-(M, N), which it does for N = 14.
+Sections 6.1, 6.4 and 6.5 and the register ACT_SKEW3. With THIRD_ORDER = 0 these terms are absent, the arithmetic is
+that of the same equations with them taken as zero, and the addresses of ACT_SKEW3 are not listed (Section 12.2).
+THIRD_ORDER = 1 is legal only where the filter package holds a third-derivative filter for (M, N), which it does for
+N = 14, and elaboration stops with an error elsewhere. Software can tell whether the term is built from a read of
+ACT_SKEW3[0], which answers PSLVERR where it is not.
 
 1.2 Notation
 ------------
@@ -297,9 +299,11 @@ Tap k multiplies the sample 11 - k positions ahead, so with tau1 of the sample's
 
 With THIRD_ORDER = 1 the coarse stage is of second order. It also cancels the coarse stage's own second-order error,
 ``tau^2/2 x'' - tau hc * (tau x')`` (the skew paper, Appendix B), so that only third-order terms of it reach the fine
-filters. Three short filters of the package are added: ``hc2`` (HC2_TAPS symmetric taps with HC2_FRAC fraction bits,
-a second derivative), and ``gin`` and ``gout`` (GIN_TAPS and GOUT_TAPS antisymmetric taps with GIN_FRAC and GOUT_FRAC
-fraction bits, first derivatives). With C2 = (HC2_TAPS-1)/2, GI = (GIN_TAPS-1)/2, GO = (GOUT_TAPS-1)/2, and tau1 and
+filters. Three short filters of the package are added: ``hc2`` (HC2_TAPS symmetric taps with HC2_FRAC fraction bits),
+and ``gin`` and ``gout`` (GIN_TAPS and GOUT_TAPS antisymmetric taps with GIN_FRAC and GOUT_FRAC fraction bits). hc2
+approximates the second derivative and gin the first derivative up to 0.88 pi. gout approximates the response of hc
+itself over the whole band, because the product of tau and x' that it must match spreads over the band wherever the
+skews differ between sub-ADCs. With C2 = (HC2_TAPS-1)/2, GI = (GIN_TAPS-1)/2, GO = (GOUT_TAPS-1)/2, and tau1 and
 tau2 of each sample's own tag from the bank of that sample's own frame::
 
     c2[n] = sum over k of hc2[k] * y[n + C2 - k]
@@ -356,8 +360,9 @@ Without the third-order term the coarse stage leaves its own second-order error,
 (the skew paper, Appendix B, equations (46) to (48)), in yc. The filter h1 passes that error on to the output and tau
 multiplies it again, and together with the Taylor series' own third term, ``tau^3/6 x'''``, this third-order error is
 not small against the quantization noise of a 14-bit output. The second-order coarse stage cancels the first and h3
-the second, which is why THIRD_ORDER is on by default at N = 14. Either half alone makes the figure worse, because the
-two terms have opposite signs.
+the second, which is why THIRD_ORDER is on by default at N = 14. The two terms have opposite signs, so h3 alone makes
+the figure worse, and with short coarse filters so can the coarse half alone. Both halves are therefore built under
+one parameter.
 
 The filters are designed to a split of the noise among the second-order terms of the error: the h1 error
 ``tau (jw - H1(w))``, the h2 error ``tau^2/2 (-w^2 - H2(w))`` and the coarse residual
@@ -804,7 +809,7 @@ Offset  Name              Access  Fields
 0x300   SNAP_SKEW[m]      RO      Snapshot skew, signed 22 bits
 0x340   SNAP_OFS[m]       RO      Snapshot offset as a bank takes it, signed 16 bits
 0x380   SNAP_GAIN[m]      RO      Snapshot gain as a bank takes it, signed 16 bits
-0x3C0   ACT_SKEW3[m]      RO      tau3 of the active bank, signed 17 bits, listed only where THIRD_ORDER = 1
+0x3C0   ACT_SKEW3[m]      RO      tau3 of the active bank, signed 17 bits. Listed only where THIRD_ORDER = 1
 ======  ================  ======  ==========================================================================
 
 12.3 Field values
