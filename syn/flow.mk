@@ -5,8 +5,10 @@ export PLATFORM               = asap7
 
 export VERILOG_FILES          = $(SKW_RTL_FILES)
 
-# a unit with only an M parameter ignores N
-export VERILOG_TOP_PARAMS     = M $(SKW_M) N $(SKW_N)
+# A unit ignores the parameters it does not have. THIRD_ORDER is given as the
+# top derives it, because a unit laid out alone has no top to pass it down.
+SKW_THIRD_ORDER              ?= $(if $(filter 14,$(SKW_N)),1,0)
+export VERILOG_TOP_PARAMS     = M $(SKW_M) N $(SKW_N) THIRD_ORDER $(SKW_THIRD_ORDER)
 
 export SYNTH_HDL_FRONTEND     = slang
 export SYNTH_ARGS             = -noabc
