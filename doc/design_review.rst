@@ -136,7 +136,7 @@ The table below lists the cases of the second review of the plan.
      - Severity
      - Fix
      - Covered by
-   * - S1
+   * - B1
      - At M = 16 with intervention on, a tone at fs/8 has the same phase at position 0 of every frame, so a
        derivative correlator fixed to positions 0 and 1 sees a negative or tiny S for a quarter of all phases.
      - High
@@ -144,7 +144,7 @@ The table below lists the cases of the second review of the plan.
        rotation cycles average over all positions (Section 9.2).
      - ``make test``: the top case ``loop_deriv`` (a tone at fs/8 at several phases, intervention on, S positive in
        every window).
-   * - S2
+   * - B2
      - At M = 16 with L = 2^13 and low-passed noise, the estimator noise at a step of 1/2 keeps the skews wandering
        by about 0.007 Ts rms, worse than no correction.
      - Medium
@@ -155,14 +155,14 @@ The table below lists the cases of the second review of the plan.
        spread on low-passed noise at full length, where the run at M = 16 misses its settling target and is listed
        among the known issues. The top case ``loop_noise_spread`` fails at L = 2^10 and is listed among the
        known issues.
-   * - S3
+   * - B3
      - A divider glitch that skips once without a request leaves the divider one rotation ahead. At the next skip only
        two flags differ from the expected pattern, so a majority check misses it and frames stay misordered.
      - High
      - Capture decodes the rotation from the single unflagged lane and raises the rotation error on a mismatch, and
        also when a skip pattern appears where no skip was scheduled (Section 4.4).
      - ``make test``: capture unit test (spontaneous skip) and the top case ``rotation_error``.
-   * - S4
+   * - B4
      - With skips every PERIOD frames, a tone at fs/16 + fs/(M^2 PERIOD) keeps an almost constant phase on each
        sub-ADC and looks like a fixed offset, which the offset loop then cancels.
      - Medium

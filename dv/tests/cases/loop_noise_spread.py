@@ -12,7 +12,7 @@ CHANGE   = 128
 # windows reach the residue watch instead of being held. The spread is the rms distance of the active skews from
 # the array's zero-mean skews. At the end of the noise phase it is the mean over the last SPAN sets, and it must not
 # exceed the spread of the bank in effect when the noise starts, nor the mean over the first half of the noise
-# phase, nor the spread with no correction (the second review's case S2).
+# phase, nor the spread with no correction (the second review's case B2).
 TONE  = 8
 NOISE = 20
 SPAN  = 4
