@@ -210,6 +210,14 @@ decision:
 	@mkdir -p $(DECISION)
 	$(PYTHON) dv/model/decision_table.py --out $(DECISION) --jobs $(JOBS)
 
+.PHONY: decision-aligned
+
+# the same table with the reviewers' rows near the aligned frequencies added; it shares the cache of make decision,
+# so after that target only the added rows run
+decision-aligned:
+	@mkdir -p $(DECISION)
+	$(PYTHON) dv/model/decision_table.py --aligned --out $(DECISION) --jobs $(JOBS)
+
 # ============================================================================
 # Filters
 # ============================================================================
