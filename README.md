@@ -150,6 +150,13 @@ lowest run of each mean is given beside it.
 | Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -70.3 dBc (-38.8 dBc before) | - | not run | -70.3 dBc (-38.8 dBc before) |
 | Coefficient movement under silence and under clipping, M = 8 and 16 | 1 LSB over 50 windows | 0 LSB, every window rejected | - | not run | 0 LSB, every window rejected |
 
+The floating-point runs of `make targets-model` take the tones rounded to six decimals of fs, as the transaction
+model receives them, while the decision table (`make decision`, design review Section 9.2) runs the same nine tones
+unrounded with the same parts, amplitude, phases, ideal filters, run length and mean in dB. The rounding shifts each
+tone's phase from window to window and its SNDR after 100 windows by about 1 dB at 0.0489 fs, so the floating-point
+mean at M = 16 is 64.7 dB here and 64.9 dB there, which study runs of both tone sets (no make target repeats them)
+reproduce.
+
 `make targets-float` runs the floating-point model's own full-length checks (the sinusoids and noise above, tone
 bursts, stationary tones and the C2 sweep), outside `make targets`. Its sinusoid settling runs use tones of their
 own, so their cycles differ from the floating-point column above. The floating-point model's probe of the
