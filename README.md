@@ -73,8 +73,9 @@ the transaction model at every configuration), `make mutants` (the planted fault
 `make coverage` (line, branch and cover-point coverage of the top-level cases). `make targets` (the loop targets at
 full length, `targets-model` on the transaction model with the floating-point model beside it and `targets-rtl` on
 the RTL), `make targets-float`, `make synth`, `make pnr`,
-`make netlist`, `make netlist-rtl`, `make unit-cells`, `make filters` and `make decision` (the decision table of
-the skip schedule in the floating-point model) run outside CI. Python 3 with NumPy and
+`make netlist`, `make netlist-rtl`, `make unit-cells`, `make filters`, `make decision` (the decision table of
+the skip schedule in the floating-point model) and `make decision-aligned` (the same table with the reviewers' rows
+of design review Sections 9.3 and 9.4 added) run outside CI. Python 3 with NumPy and
 SciPy is needed. `.ci/run` installs both into a virtual environment in `build/venv` and puts it first on the path, so
 it also runs where the system Python refuses installs into its own packages. The configurations built are (M, N) =
 (16, 12), (8, 12), (4, 12), (2, 12), (16, 10) and (16, 14).
@@ -148,6 +149,13 @@ lowest run of each mean is given beside it.
 | Convergence of low-passed noise to within 1 dB, M = 16 | 400 cycles | 350 cycles | - | 500 cycles (missed) | 300 cycles over 600 windows |
 | Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -70.3 dBc (-38.8 dBc before) | - | not run | -70.3 dBc (-38.8 dBc before) |
 | Coefficient movement under silence and under clipping, M = 8 and 16 | 1 LSB over 50 windows | 0 LSB, every window rejected | - | not run | 0 LSB, every window rejected |
+
+The floating-point runs of `make targets-model` take the tones rounded to six decimals of fs, as the transaction
+model receives them, while the decision table (`make decision`, design review Section 9.2) runs the same nine tones
+unrounded with the same parts, amplitude, phases, ideal filters, run length and mean in dB. The rounding shifts each
+tone's phase from window to window and its SNDR after 100 windows by about 1 dB at 0.0489 fs, so the floating-point
+mean at M = 16 is 64.7 dB here and 64.9 dB there, which study runs of both tone sets (no make target repeats them)
+reproduce.
 
 `make targets-float` runs the floating-point model's own full-length checks (the sinusoids and noise above, tone
 bursts, stationary tones and the C2 sweep), outside `make targets`. Its sinusoid settling runs use tones of their
