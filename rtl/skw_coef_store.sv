@@ -4,7 +4,8 @@
 module skw_coef_store
   import skw_pkg::*;
 #(
-    parameter int M = 16
+    parameter int M           = 16,
+    parameter bit THIRD_ORDER = 1'b0
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -60,6 +61,7 @@ module skw_coef_store
   localparam int SQ_ROWS    = MAG_W + 2;
   localparam int SQ_LEVELS  = $clog2(SQ_ROWS) - 1;
   localparam int TREE_ROWS  = 2 ** (SQ_LEVELS + 1);
+  localparam int SCALED_W   = 32;
 
   localparam logic [SQ_W-1:0] ROUND_ROW = SQ_W'(1) << (TAU2_SH - 1);
   // verilog_format: on
@@ -631,34 +633,131 @@ module skw_coef_store
     end
   end
 
-  logic                    bank_we_q;
-  logic      [INDEX_W-1:0] bank_index_q;
-  skw_coef_t               bank_entry_q;
+  logic                    entry_valid_q;
+  logic      [INDEX_W-1:0] entry_index_q;
+  skw_coef_t               entry_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      bank_we_q <= 1'b0;
+      entry_valid_q <= 1'b0;
     end else begin
-      bank_we_q <= square_valid_q;
+      entry_valid_q <= square_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (square_valid_q) begin
-      bank_index_q      <= square_index_q;
-      bank_entry_q.tau  <= square_tau_q;
-      bank_entry_q.tau1 <= square_tau1_q;
-      bank_entry_q.tau2 <= square_sum_q + square_carry_q + TAU2_W'(square_round_q);
-      bank_entry_q.tau3 <= '0;
-      bank_entry_q.ofs  <= bank_limit(square_ofs_q);
-      bank_entry_q.gain <= bank_limit(square_gain_q);
+      entry_index_q <= square_index_q;
+      entry_q.tau   <= square_tau_q;
+      entry_q.tau1  <= square_tau1_q;
+      entry_q.tau2  <= square_sum_q + square_carry_q + TAU2_W'(square_round_q);
+      entry_q.tau3  <= '0;
+      entry_q.ofs   <= bank_limit(square_ofs_q);
+      entry_q.gain  <= bank_limit(square_gain_q);
     end
   end
 
-  assign store_bank_we    = bank_we_q;
+  // ==========================================================================
+  // tau3 and bank write
+  // ==========================================================================
+  logic                    bank_we;
+  logic      [INDEX_W-1:0] bank_index;
+  skw_coef_t               bank_entry;
+
+  if (THIRD_ORDER) begin : g_third_order
+    // tau1 and tau2 never exceed 2^15 in magnitude, so tau1 * TAU3_MUL fits
+    // SCALED_W bits and its product with tau2 fits the multiplier tree.
+    logic      [SCALED_W-1:0] scaled_sum;
+    logic      [SCALED_W-1:0] scaled_carry;
+    logic      [SCALED_W-1:0] tau1_scaled_q;
+    logic      [  TAU3_W-1:0] product_sum_q;
+    logic      [  TAU3_W-1:0] product_carry_q;
+    logic                     product_round_q;
+    logic                     product_valid_q;
+    logic      [ INDEX_W-1:0] product_index_q;
+    skw_coef_t                product_entry_q;
+    logic                     cube_valid_q;
+    logic      [ INDEX_W-1:0] cube_index_q;
+    skw_coef_t                cube_entry;
+    skw_coef_t                cube_entry_q;
+
+    // tau1 * TAU3_MUL beside the tau2 add
+    skw_csa_fir #(
+        .TERMS (1),
+        .TERM_W(TAU1_W),
+        .OUT_W (SCALED_W),
+        .COEF  (32'(TAU3_MUL))
+    ) u_scale (
+        .terms_i(square_tau1_q),
+        .sum_o  (scaled_sum),
+        .carry_o(scaled_carry)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (square_valid_q) begin
+        tau1_scaled_q <= scaled_sum + scaled_carry;
+      end
+    end
+
+    // product with tau2, rounded at TAU3_SHIFT
+    skw_csa_mult #(
+        .A_W     (SCALED_W),
+        .B_W     (TAU2_W),
+        .B_SIGNED(1'b0),
+        .SHIFT   (TAU3_SHIFT),
+        .OUT_W   (TAU3_W)
+    ) u_product (
+        .clk_i  (clk_i),
+        .a_i    (tau1_scaled_q),
+        .b_i    (entry_q.tau2),
+        .sum_q  (product_sum_q),
+        .carry_q(product_carry_q),
+        .round_q(product_round_q)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        product_valid_q <= 1'b0;
+        cube_valid_q    <= 1'b0;
+      end else begin
+        product_valid_q <= entry_valid_q;
+        cube_valid_q    <= product_valid_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (entry_valid_q) begin
+        product_index_q <= entry_index_q;
+        product_entry_q <= entry_q;
+      end
+    end
+
+    // final add of the product
+    always_comb begin
+      cube_entry      = product_entry_q;
+      cube_entry.tau3 = product_sum_q + product_carry_q + TAU3_W'(product_round_q);
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (product_valid_q) begin
+        cube_index_q <= product_index_q;
+        cube_entry_q <= cube_entry;
+      end
+    end
+
+    assign bank_we    = cube_valid_q;
+    assign bank_index = cube_index_q;
+    assign bank_entry = cube_entry_q;
+  end else begin : g_second_order
+    assign bank_we    = entry_valid_q;
+    assign bank_index = entry_index_q;
+    assign bank_entry = entry_q;
+  end
+
+  assign store_bank_we    = bank_we;
   assign store_bank_sel   = !sched_reg_bank;
-  assign store_bank_index = ROT_W'(bank_index_q);
-  assign store_bank_entry = bank_entry_q;
+  assign store_bank_index = ROT_W'(bank_index);
+  assign store_bank_entry = bank_entry;
 
   // ==========================================================================
   // Swap request
@@ -668,7 +767,7 @@ module skw_coef_store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       swap_request_q <= 1'b0;
-    end else if (bank_we_q && (bank_index_q == INDEX_W'(M - 1))) begin
+    end else if (bank_we && (bank_index == INDEX_W'(M - 1))) begin
       swap_request_q <= 1'b1;
     end else if (sched_store_swap) begin
       swap_request_q <= 1'b0;

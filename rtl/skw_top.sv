@@ -4,8 +4,9 @@
 module skw_top
   import skw_pkg::*;
 #(
-    parameter int M = 16,
-    parameter int N = 12
+    parameter int M           = 16,
+    parameter int N           = 12,
+    parameter bit THIRD_ORDER = (N == 14)
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -415,7 +416,8 @@ module skw_top
   );
 
   skw_coef_store #(
-      .M(M)
+      .M          (M),
+      .THIRD_ORDER(THIRD_ORDER)
   ) u_coef_store (
       .clk_i                 (clk_i),
       .rst_ni                (rst_sync_n),

@@ -4,7 +4,8 @@
 module skw_store_checker
   import skw_pkg::*;
 #(
-    parameter int M = 16
+    parameter int M           = 16,
+    parameter bit THIRD_ORDER = 1'b0
 ) (
     input logic                                        clk_i,
     input logic                                        rst_ni,
@@ -54,6 +55,7 @@ module skw_store_checker
   localparam int SWAP_BUDGET  = SWAP_DELAY - OUTCOME_LAG;
   localparam int VERDICT_LAG  = 1;
   localparam int READY_MARGIN = 8;
+  localparam int PASS_LAG     = M + (THIRD_ORDER ? 5 : 3);
   localparam int RUN_W        = 4;
   localparam int TAU1_SHIFT   = TAU_FRAC - TAU1_FRAC;
   localparam int TAU2_SHIFT   = 2 * TAU_FRAC + 1 - TAU2_FRAC;
@@ -232,6 +234,15 @@ module skw_store_checker
     return (longint'($signed(tau1)) == first) && (longint'(tau2) == second);
   endfunction
 
+  // tau3 of a bank entry from its own tau1 and tau2, zero without the term
+  function automatic longint tau3_value(input logic [TAU1_W-1:0] tau1,
+                                        input logic [TAU2_W-1:0] tau2);
+    longint product;
+    if (!THIRD_ORDER) return 0;
+    product = longint'($signed(tau1)) * longint'(tau2) * longint'(TAU3_MUL);
+    return (product + (longint'(1) << (TAU3_SHIFT - 1))) >>> TAU3_SHIFT;
+  endfunction
+
   // ==========================================================================
   // Verdict as the store must read it
   // ==========================================================================
@@ -328,6 +339,14 @@ module skw_store_checker
       store_tau_q[store_bank_index[LM-1:0]], store_bank_entry.tau1, store_bank_entry.tau2
   ))
   else report_failure("store: bank tau1 or tau2 is not rounded from the store skew");
+
+  a_bank_tau3 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) store_bank_we |-> longint'($signed(
+      store_bank_entry.tau3
+  )) == tau3_value(
+      store_bank_entry.tau1, store_bank_entry.tau2
+  ))
+  else report_failure("store: bank tau3 is not rounded from the tau1 and tau2 of its entry");
 
   for (genvar m = 0; m < M; m++) begin : g_snap_format
     a_snapshot_format :
@@ -643,6 +662,12 @@ module skw_store_checker
     store_write_en && !load_commit |-> ##(SWAP_DELAY - VERDICT_LAG) store_sched_swap)
   else report_failure("store: shadow bank not ready at the swap frame after a verdict");
 
+  // read, square, entry and, with the term, two product stages
+  a_pass_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    store_write_en |-> ##PASS_LAG store_bank_we && (store_bank_index == ROT_W'(M - 1)))
+  else report_failure("store: last bank write not at the pass length after the store write");
+
   a_pass_done_at_swap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sched_store_swap |-> !pass_active_q && !store_bank_we)
@@ -651,7 +676,8 @@ module skw_store_checker
 endmodule
 
 bind skw_coef_store skw_store_checker #(
-    .M(M)
+    .M          (M),
+    .THIRD_ORDER(THIRD_ORDER)
 ) u_store_checker (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
