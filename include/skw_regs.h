@@ -34,7 +34,8 @@
 #define SKW_DIAG_CAUSE                  0x078u
 #define SKW_DIAG_POWER                  0x07Cu
 
-/* arrays, one word per sub-ADC m below M */
+/* arrays, one word per sub-ADC m below M, and ACT_SKEW3 only in builds
+ * with the third-order term (N = 14 by default) */
 #define SKW_STAGE_SKEW(m)               (0x100u + 4u * (unsigned)(m))
 #define SKW_STAGE_OFS(m)                (0x140u + 4u * (unsigned)(m))
 #define SKW_STAGE_GAIN(m)               (0x180u + 4u * (unsigned)(m))
@@ -45,6 +46,7 @@
 #define SKW_SNAP_SKEW(m)                (0x300u + 4u * (unsigned)(m))
 #define SKW_SNAP_OFS(m)                 (0x340u + 4u * (unsigned)(m))
 #define SKW_SNAP_GAIN(m)                (0x380u + 4u * (unsigned)(m))
+#define SKW_ACT_SKEW3(m)                (0x3C0u + 4u * (unsigned)(m))
 #define SKW_ARRAY_ENTRIES               16u
 
 /* ============================================================================
@@ -198,6 +200,8 @@
 #define SKW_SKEW_FRAC                   24u
 #define SKW_SKEW2_WIDTH                 16u
 #define SKW_SKEW2_FRAC                  22u
+#define SKW_SKEW3_WIDTH                 17u
+#define SKW_SKEW3_FRAC                  27u
 #define SKW_OFS_WIDTH                   16u
 #define SKW_OFS_FRAC                    6u
 #define SKW_GAIN_WIDTH                  16u

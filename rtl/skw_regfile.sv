@@ -4,8 +4,9 @@
 module skw_regfile
   import skw_pkg::*;
 #(
-    parameter int M = 16,
-    parameter int N = 12
+    parameter int M           = 16,
+    parameter int N           = 12,
+    parameter bit THIRD_ORDER = 1'b0
 ) (
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
@@ -174,8 +175,9 @@ module skw_regfile
   assign setup_word = apb_skw_paddr_i[ADDR_W-1:2];
 
   skw_regfile_decode #(
-      .M(M),
-      .N(N)
+      .M          (M),
+      .N          (N),
+      .THIRD_ORDER(THIRD_ORDER)
   ) u_decode (
       .apb_skw_pwrite_i   (apb_skw_pwrite_i),
       .apb_skw_paddr_i    (apb_skw_paddr_i),

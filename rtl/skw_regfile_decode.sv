@@ -4,8 +4,9 @@
 module skw_regfile_decode
   import skw_pkg::*;
 #(
-    parameter int M = 16,
-    parameter int N = 12
+    parameter int M           = 16,
+    parameter int N           = 12,
+    parameter bit THIRD_ORDER = 1'b0
 ) (
     // APB4 setup phase
     input  logic                                        apb_skw_pwrite_i,
@@ -279,6 +280,10 @@ module skw_regfile_decode
       REG_SNAP_GAIN[ADDR_W-1:6]: begin
         setup_rdata  = DATA_W'($signed(store_reg_snap[setup_index].gain));
         setup_mapped = setup_entry_ok;
+      end
+      REG_ACT_SKEW3[ADDR_W-1:6]: begin
+        setup_rdata  = THIRD_ORDER ? DATA_W'($signed(setup_act_entry.tau3)) : '0;
+        setup_mapped = THIRD_ORDER && setup_entry_ok;
       end
       default: setup_mapped = 1'b0;
     endcase

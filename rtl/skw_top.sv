@@ -366,8 +366,9 @@ module skw_top
   // Registers, coefficient store and banks
   // ==========================================================================
   skw_regfile #(
-      .M(M),
-      .N(N)
+      .M          (M),
+      .N          (N),
+      .THIRD_ORDER(THIRD_ORDER)
   ) u_regfile (
       .clk_i                 (clk_i),
       .rst_ni                (rst_sync_n),

@@ -4,8 +4,9 @@
 module skw_regfile_checker
   import skw_pkg::*;
 #(
-    parameter int M = 16,
-    parameter int N = 12
+    parameter int M           = 16,
+    parameter int N           = 12,
+    parameter bit THIRD_ORDER = 1'b0
 ) (
     input logic                                         clk_i,
     input logic                                         rst_ni,
@@ -155,11 +156,14 @@ module skw_regfile_checker
     endcase
   endfunction
 
-  // array block of an address: 0 to 2 staging, 3 to 6 ACT, 7 to 9 snapshot, -1 otherwise
+  // array block of an address: 0 to 2 staging, 3 to 6 ACT, 7 to 9 snapshot,
+  // 10 ACT_SKEW3 where the build lists it, -1 otherwise
   function automatic int array_block(input logic [ADDR_W-1:0] address);
     int offset;
+    int last;
     offset = int'(address);
-    if ((offset < 'h100) || (offset >= 'h3C0) || ((offset >= 'h1C0) && (offset < 'h200))) begin
+    last   = THIRD_ORDER ? 'h400 : 'h3C0;
+    if ((offset < 'h100) || (offset >= last) || ((offset >= 'h1C0) && (offset < 'h200))) begin
       return -1;
     end
     if (((offset % 'h40) / 4) >= M) return -1;
@@ -223,7 +227,7 @@ module skw_regfile_checker
   // current value of a word, the ACT arrays from the bank of this clock
   function automatic logic [31:0] read_word(input logic [ADDR_W-1:0] address);
     int        index;
-    // tau1 of the banks and tau1, tau2 of the snapshot are not readable
+    // tau1 of the banks and tau1, tau2, tau3 of the snapshot are not readable
     /* verilator lint_off UNUSEDSIGNAL */
     skw_coef_t active;
     skw_coef_t snapshot;
@@ -268,6 +272,7 @@ module skw_regfile_checker
       7:       return 32'($signed(snapshot.tau));
       8:       return 32'($signed(snapshot.ofs));
       9:       return 32'($signed(snapshot.gain));
+      10:      return 32'($signed(active.tau3));
       default: return '0;
     endcase
   endfunction
@@ -490,6 +495,34 @@ module skw_regfile_checker
   else report_failure("regfile: PRDATA not zero in a write or failed access");
 
   // ==========================================================================
+  // tau3 readback
+  // ==========================================================================
+  // Where the build lists ACT_SKEW3, a read returns tau3 of the bank active in
+  // its setup clock. Elsewhere the address gets PSLVERR.
+  logic        skew3_read_q;
+  logic        skew3_listed_q;
+  logic [31:0] skew3_value_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skew3_read_q   <= 1'b0;
+      skew3_listed_q <= 1'b0;
+      skew3_value_q  <= '0;
+    end else if (sample) begin
+      skew3_read_q <= !apb_skw_pwrite_i && (apb_skw_paddr_i[1:0] == 2'b00) &&
+          (apb_skw_paddr_i[ADDR_W-1:6] == REG_ACT_SKEW3[ADDR_W-1:6]);
+      skew3_listed_q <= THIRD_ORDER && (int'(apb_skw_paddr_i[5:2]) < M);
+      skew3_value_q <= 32'($signed(bank_reg_coef[sched_reg_bank][apb_skw_paddr_i[2+:LM]].tau3));
+    end
+  end
+
+  a_act_skew3_readback :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) completing_read && skew3_read_q |->
+    (skw_apb_pslverr_o == !skew3_listed_q) &&
+    (skw_apb_prdata_o == (skew3_listed_q ? skew3_value_q : '0)))
+  else report_failure("regfile: ACT_SKEW3 read is not tau3 of the bank active in its setup clock");
+
+  // ==========================================================================
   // Configuration, staging and load request at the unit ports
   // ==========================================================================
   a_config_ports :
@@ -549,8 +582,9 @@ module skw_regfile_checker
 endmodule
 
 bind skw_regfile skw_regfile_checker #(
-    .M(M),
-    .N(N)
+    .M          (M),
+    .N          (N),
+    .THIRD_ORDER(THIRD_ORDER)
 ) u_regfile_checker (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
