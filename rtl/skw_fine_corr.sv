@@ -1,16 +1,17 @@
 // ============================================================================
-// skw_fine_corr.sv : fine first- and second-order skew correction
+// skw_fine_corr.sv : fine skew correction up to the third order
 // ============================================================================
 module skw_fine_corr
   import skw_pkg::*;
   import skw_filter_pkg::*;
 #(
-    parameter  int M    = 16,
-    parameter  int N    = 12,
-    localparam int Y_W  = y_width(N),
-    localparam int YC_W = N + 8,
-    localparam int XF_W = N + 10,
-    localparam int YD_W = N + 8
+    parameter  int M           = 16,
+    parameter  int N           = 12,
+    parameter  bit THIRD_ORDER = (N == 14),
+    localparam int Y_W         = y_width(N),
+    localparam int YC_W        = N + 8,
+    localparam int XF_W        = N + 10,
+    localparam int YD_W        = N + 8
 ) (
     input  logic                         clk_i,
     input  logic                         rst_ni,
@@ -33,19 +34,25 @@ module skw_fine_corr
   localparam int LM       = $clog2(M);
   localparam int H1       = (h1_taps(M, N) - 1) / 2;
   localparam int H2       = (h2_taps(M, N) - 1) / 2;
+  localparam int H3       = THIRD_ORDER ? (h3_taps(M, N) - 1) / 2 : 0;
   localparam int B1       = h1_frac(M, N);
   localparam int B2       = h2_frac(M, N);
-  localparam int HALF     = (H1 > H2) ? H1 : H2;
+  localparam int B3       = THIRD_ORDER ? h3_frac(M, N) : 0;
+  localparam int H12      = (H1 > H2) ? H1 : H2;
+  localparam int HALF     = (H12 > H3) ? H12 : H3;
   localparam int AHEAD    = (HALF + M - 1) / M;
   localparam int PAIR_W   = YC_W + 1;
   localparam int SHIFT1   = B1 + TAU1_FRAC;
   localparam int SHIFT2   = B2 + TAU2_FRAC;
+  localparam int SHIFT3   = B3 + TAU3_FRAC;
+  localparam int H3_TERMS = (H3 > 0) ? H3 : 1;
   localparam int YD_SHIFT = B1 + Y_FRAC;
   localparam int COEF_W   = $bits(h1_coef(M, N, 0));
   // verilog_format: on
 
   typedef logic [H1-1:0][COEF_W-1:0] first_list_t;
   typedef logic [H2:0][COEF_W-1:0] second_list_t;
+  typedef logic [H3_TERMS-1:0][COEF_W-1:0] third_list_t;
 
   function automatic first_list_t first_coefs();
     first_list_t coefs;
@@ -56,6 +63,13 @@ module skw_fine_corr
   function automatic second_list_t second_coefs();
     second_list_t coefs;
     for (int k = 0; k <= H2; k++) coefs[k] = h2_coef(M, N, k);
+    return coefs;
+  endfunction
+
+  function automatic third_list_t third_coefs();
+    third_list_t coefs;
+    coefs = '0;
+    for (int k = 0; k < H3; k++) coefs[k] = h3_coef(M, N, k);
     return coefs;
   endfunction
 
@@ -77,10 +91,26 @@ module skw_fine_corr
     return sum;
   endfunction
 
+  function automatic int third_abs_sum();
+    int sum;
+    sum = 0;
+    for (int k = 0; k < 2 * H3 + 1; k++) sum += magnitude(h3_coef(M, N, k));
+    return sum;
+  endfunction
+
   // verilog_format: off
   localparam int D1_W = $clog2(first_abs_sum()) + YC_W;
   localparam int D2_W = $clog2(second_abs_sum()) + YC_W;
+  localparam int D3_W = $clog2(third_abs_sum()) + YC_W;
   // verilog_format: on
+
+  if (THIRD_ORDER && h3_taps(M, N) == 0) begin : g_third_order_error
+    $fatal(1, "the filter package holds no third-derivative filter for M = %0d, N = %0d", M, N);
+  end
+
+  if (THIRD_ORDER && H3 > H1) begin : g_reach_error
+    $fatal(1, "the third-derivative filter reaches past h1");
+  end
 
   // ==========================================================================
   // Output ranges
@@ -92,9 +122,12 @@ module skw_fine_corr
   function automatic longint xf_bound();
     longint first_term;
     longint second_term;
+    longint third_term;
     first_term = ((deriv_bound(first_abs_sum()) <<< (TAU1_W - 1)) >>> SHIFT1) + 1;
     second_term = ((deriv_bound(second_abs_sum()) * ((longint'(1) <<< TAU2_W) - 1)) >>> SHIFT2) + 1;
-    return (longint'(1) <<< (Y_W - 1)) + first_term + second_term;
+    third_term = 0;
+    if (THIRD_ORDER) third_term = ((deriv_bound(third_abs_sum()) <<< (TAU3_W - 1)) >>> SHIFT3) + 1;
+    return (longint'(1) <<< (Y_W - 1)) + first_term + second_term + third_term;
   endfunction
 
   localparam longint XF_BOUND = xf_bound();
@@ -126,12 +159,22 @@ module skw_fine_corr
     return rows;
   endfunction
 
+  function automatic int third_rows();
+    int rows;
+    rows = 1;
+    for (int k = 0; k < H3; k++) rows += csd_weight(h3_coef(M, N, k));
+    return rows;
+  endfunction
+
   // verilog_format: off
   localparam int FIRST_LEVELS  = tree_levels(first_rows());
   localparam int SECOND_LEVELS = tree_levels(second_rows());
+  localparam int THIRD_LEVELS  = THIRD_ORDER ? tree_levels(third_rows()) : 0;
   localparam bit SPLIT         = (FIRST_LEVELS > FIR_LEVELS_MAX) ||
-                                 (SECOND_LEVELS > FIR_LEVELS_MAX);
-  localparam int ADD_STAGES    = (D1_W > ADD_W_MAX || D2_W > ADD_W_MAX) ? 2 : 1;
+                                 (SECOND_LEVELS > FIR_LEVELS_MAX) ||
+                                 (THIRD_LEVELS > FIR_LEVELS_MAX);
+  localparam int ADD_STAGES    = (D1_W > ADD_W_MAX || D2_W > ADD_W_MAX ||
+                                  (THIRD_ORDER && D3_W > ADD_W_MAX)) ? 2 : 1;
   // verilog_format: on
 
   // verilog_format: off
@@ -179,22 +222,32 @@ module skw_fine_corr
   );
 
   // ==========================================================================
-  // tau1 and tau2 by position
+  // tau1, tau2 and, for the third order, tau3 by position
   // ==========================================================================
+  // tau3 sits above the pair, so tau1 and tau2 keep their bit positions
+  // verilog_format: off
   localparam int TAU_PAIR_W = TAU1_W + TAU2_W;
+  localparam int TAU_SET_W  = THIRD_ORDER ? TAU_PAIR_W + TAU3_W : TAU_PAIR_W;
+  // verilog_format: on
 
-  logic [  1:0][         M-1:0][TAU_PAIR_W-1:0] bank_tau;
-  logic [M-1:0][TAU_PAIR_W-1:0]                 tau_q;
+  logic [  1:0][        M-1:0][TAU_SET_W-1:0] bank_tau;
+  logic [M-1:0][TAU_SET_W-1:0]                tau_q;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     for (genvar m = 0; m < M; m++) begin : g_entry
-      assign bank_tau[b][m] = {bank_dp_coef[b][m].tau1, bank_dp_coef[b][m].tau2};
+      if (THIRD_ORDER) begin : g_set
+        assign bank_tau[b][m] = {
+          bank_dp_coef[b][m].tau3, bank_dp_coef[b][m].tau1, bank_dp_coef[b][m].tau2
+        };
+      end else begin : g_pair
+        assign bank_tau[b][m] = {bank_dp_coef[b][m].tau1, bank_dp_coef[b][m].tau2};
+      end
     end
   end
 
   skw_coef_rotate #(
       .M    (M),
-      .WIDTH(TAU_PAIR_W)
+      .WIDTH(TAU_SET_W)
   ) u_tau_rotate (
       .clk_i (clk_i),
       .bank_i(frame_pipe[STAGE_DERIV-1].bank),
@@ -346,19 +399,106 @@ module skw_fine_corr
         .round_q(second_round_q)
     );
 
-    // y minus both rounded products
-    skw_product_subtract #(
-        .PRODUCTS(2),
-        .Y_W     (Y_W),
-        .OUT_W   (XF_W)
-    ) u_subtract (
-        .clk_i       (clk_i),
-        .y_i         (y_pipe_q[STAGE_PRODUCT][p]),
-        .sum_i       ({second_sum_q, first_sum_q}),
-        .carry_i     ({second_carry_q, first_carry_q}),
-        .round_i     ({second_round_q, first_round_q}),
-        .difference_q(fine_out_xf_q[p])
-    );
+    if (THIRD_ORDER) begin : g_third_order
+      logic [  H3-1:0][PAIR_W-1:0] third_pair_q;
+      logic [D3_W-1:0]             third_sum;
+      logic [D3_W-1:0]             third_carry;
+      logic [D3_W-1:0]             third_add_sum;
+      logic [D3_W-1:0]             third_add_carry;
+      logic [D3_W-1:0]             third_deriv_q;
+      logic [XF_W-1:0]             third_sum_q;
+      logic [XF_W-1:0]             third_carry_q;
+      logic                        third_round_q;
+
+      // third-derivative differences
+      for (genvar k = 0; k < H3; k++) begin : g_third_pair
+        always_ff @(posedge clk_i) begin
+          third_pair_q[k] <= PAIR_W'($signed(window[HALF+p+H3-k])) -
+              PAIR_W'($signed(window[HALF+p-H3+k]));
+        end
+      end
+
+      skw_csa_fir #(
+          .TERMS (H3),
+          .TERM_W(PAIR_W),
+          .OUT_W (D3_W),
+          .COEF  (third_coefs())
+      ) u_third (
+          .terms_i(third_pair_q),
+          .sum_o  (third_sum),
+          .carry_o(third_carry)
+      );
+
+      if (SPLIT) begin : g_split
+        logic [D3_W-1:0] third_sum_split_q;
+        logic [D3_W-1:0] third_carry_split_q;
+
+        always_ff @(posedge clk_i) begin
+          third_sum_split_q   <= third_sum;
+          third_carry_split_q <= third_carry;
+        end
+
+        assign third_add_sum   = third_sum_split_q;
+        assign third_add_carry = third_carry_split_q;
+      end else begin : g_direct
+        assign third_add_sum   = third_sum;
+        assign third_add_carry = third_carry;
+      end
+
+      skw_carry_add #(
+          .WIDTH (D3_W),
+          .STAGES(ADD_STAGES)
+      ) u_third_add (
+          .clk_i  (clk_i),
+          .sum_i  (third_add_sum),
+          .carry_i(third_add_carry),
+          .total_q(third_deriv_q)
+      );
+
+      // product with tau3
+      skw_csa_mult #(
+          .A_W     (D3_W),
+          .B_W     (TAU3_W),
+          .B_SIGNED(1'b1),
+          .SHIFT   (SHIFT3),
+          .OUT_W   (XF_W)
+      ) u_third_product (
+          .clk_i  (clk_i),
+          .a_i    (third_deriv_q),
+          .b_i    (tau_q[p][TAU_SET_W-1:TAU_PAIR_W]),
+          .sum_q  (third_sum_q),
+          .carry_q(third_carry_q),
+          .round_q(third_round_q)
+      );
+
+      // y minus the three rounded products
+      skw_product_subtract #(
+          .PRODUCTS(3),
+          .Y_W     (Y_W),
+          .OUT_W   (XF_W)
+      ) u_subtract (
+          .clk_i       (clk_i),
+          .y_i         (y_pipe_q[STAGE_PRODUCT][p]),
+          .sum_i       ({third_sum_q, second_sum_q, first_sum_q}),
+          .carry_i     ({third_carry_q, second_carry_q, first_carry_q}),
+          .round_i     ({third_round_q, second_round_q, first_round_q}),
+          .difference_q(fine_out_xf_q[p])
+      );
+    end else begin : g_second_order
+      // y minus both rounded products
+      skw_product_subtract #(
+          .PRODUCTS(2),
+          .Y_W     (Y_W),
+          .OUT_W   (XF_W)
+      ) u_subtract (
+          .clk_i       (clk_i),
+          .y_i         (y_pipe_q[STAGE_PRODUCT][p]),
+          .sum_i       ({second_sum_q, first_sum_q}),
+          .carry_i     ({second_carry_q, first_carry_q}),
+          .round_i     ({second_round_q, first_round_q}),
+          .difference_q(fine_out_xf_q[p])
+      );
+    end
 
     // derivative for the estimator
     always_ff @(posedge clk_i) begin

@@ -4,8 +4,9 @@
 module skw_top
   import skw_pkg::*;
 #(
-    parameter int M = 16,
-    parameter int N = 12
+    parameter int M           = 16,
+    parameter int N           = 12,
+    parameter bit THIRD_ORDER = (N == 14)
 ) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
@@ -237,8 +238,9 @@ module skw_top
   );
 
   skw_coarse_corr #(
-      .M(M),
-      .N(N)
+      .M          (M),
+      .N          (N),
+      .THIRD_ORDER(THIRD_ORDER)
   ) u_coarse_corr (
       .clk_i              (clk_i),
       .rst_ni             (rst_sync_n),
@@ -251,8 +253,9 @@ module skw_top
   );
 
   skw_fine_corr #(
-      .M(M),
-      .N(N)
+      .M          (M),
+      .N          (N),
+      .THIRD_ORDER(THIRD_ORDER)
   ) u_fine_corr (
       .clk_i              (clk_i),
       .rst_ni             (rst_sync_n),
