@@ -1,29 +1,36 @@
 // ============================================================================
-// skw_datapath_checker.sv : latency, order and stream rules of the main path
+// skw_datapath_checker.sv : latency, coefficient and stream rules of the main path
 // ============================================================================
 module skw_datapath_checker
   import skw_pkg::*;
 #(
-    parameter int M       = 16,
-    parameter int N       = 12,
-    parameter int LATENCY = 1,
-    parameter bit STREAM  = 1'b0
+    parameter int M         = 16,
+    parameter int N         = 12,
+    parameter int LATENCY   = 1,
+    parameter bit STREAM    = 1'b0,
+    parameter int TAU_STAGE = 0,
+    parameter int TAU_SET   = 0,
+    parameter int TAU_SET_W = 1
 ) (
-    input logic                           clk_i,
+    input logic                              clk_i,
     // The reset clears the model pipeline and disables the properties
     // verilator lint_off SYNCASYNCNET
-    input logic                           rst_ni,
+    input logic                              rst_ni,
     // verilator lint_on SYNCASYNCNET
-    input skw_frame_t                     in_frame_i,
-    input skw_frame_t                     out_frame_i,
-    // The stream inputs are read only where the checker watches the output stage
+    input skw_frame_t                        in_frame_i,
+    input skw_frame_t                        out_frame_i,
+    // The coefficient inputs are read only where the checker watches a
+    // correction unit, and the stream inputs only where it watches the output
+    // stage
     // verilator lint_off UNUSEDSIGNAL
-    input logic       [M-1:0][     N-1:0] sample_i,
-    input logic                           tvalid_i,
-    input logic                           tready_i,
-    input logic       [M-1:0][LANE_W-1:0] tdata_i,
-    input logic       [M-1:0]             tuser_i,
-    input logic                           overflow_i
+    input skw_coef_t  [  1:0][        M-1:0] bank_i,
+    input logic       [M-1:0][TAU_SET_W-1:0] tau_i,
+    input logic       [M-1:0][        N-1:0] sample_i,
+    input logic                              tvalid_i,
+    input logic                              tready_i,
+    input logic       [M-1:0][   LANE_W-1:0] tdata_i,
+    input logic       [M-1:0]                tuser_i,
+    input logic                              overflow_i
     // verilator lint_on UNUSEDSIGNAL
 );
 
@@ -46,6 +53,36 @@ module skw_datapath_checker
 
   a_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_frame_i == expected[LATENCY]);
+
+  // ==========================================================================
+  // Coefficients at the product stage
+  // ==========================================================================
+  // The rotator loads, one clock ahead, the coefficients of every position's
+  // tag from the bank of the frame that reaches the products next. The set
+  // is tau1 (TAU_SET 0), tau1 and tau2 (1), or tau3, tau1 and tau2 (2).
+  if (TAU_STAGE > 0) begin : g_tau
+    skw_frame_t                        rotate_frame;
+    logic       [M-1:0][TAU_SET_W-1:0] bank_set;
+
+    assign rotate_frame = expected[TAU_STAGE-1];
+
+    for (genvar p = 0; p < M; p++) begin : g_position
+      skw_coef_t entry;
+
+      assign entry = bank_i[rotate_frame.bank][(p+int'(rotate_frame.rot))%M];
+
+      if (TAU_SET == 2) begin : g_three
+        assign bank_set[p] = TAU_SET_W'({entry.tau3, entry.tau1, entry.tau2});
+      end else if (TAU_SET == 1) begin : g_two
+        assign bank_set[p] = TAU_SET_W'({entry.tau1, entry.tau2});
+      end else begin : g_one
+        assign bank_set[p] = TAU_SET_W'(entry.tau1);
+      end
+
+      a_tau :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) tau_i[p] == $past(bank_set[p]));
+    end
+  end
 
   // ==========================================================================
   // AXI4-Stream master
@@ -112,6 +149,8 @@ bind skw_og_cal skw_datapath_checker #(
     .rst_ni     (rst_ni),
     .in_frame_i (cap_og_frame_q),
     .out_frame_i(og_coarse_frame_q),
+    .bank_i     ('0),
+    .tau_i      ('0),
     .sample_i   ('0),
     .tvalid_i   (1'b0),
     .tready_i   (1'b0),
@@ -121,15 +160,20 @@ bind skw_og_cal skw_datapath_checker #(
 );
 
 bind skw_coarse_corr skw_datapath_checker #(
-    .M      (M),
-    .N      (N),
-    .LATENCY(COARSE_LATENCY),
-    .STREAM (1'b0)
+    .M        (M),
+    .N        (N),
+    .LATENCY  (COARSE_LATENCY),
+    .STREAM   (1'b0),
+    .TAU_STAGE(PRODUCT_IN),
+    .TAU_SET  (int'(THIRD_ORDER)),
+    .TAU_SET_W(TAU_SET_W)
 ) u_datapath_checker (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .in_frame_i (og_coarse_frame_q),
     .out_frame_i(coarse_fine_frame_q),
+    .bank_i     (bank_dp_coef),
+    .tau_i      (tau_q),
     .sample_i   ('0),
     .tvalid_i   (1'b0),
     .tready_i   (1'b0),
@@ -139,15 +183,20 @@ bind skw_coarse_corr skw_datapath_checker #(
 );
 
 bind skw_fine_corr skw_datapath_checker #(
-    .M      (M),
-    .N      (N),
-    .LATENCY(FINE_LATENCY),
-    .STREAM (1'b0)
+    .M        (M),
+    .N        (N),
+    .LATENCY  (FINE_LATENCY),
+    .STREAM   (1'b0),
+    .TAU_STAGE(STAGE_DERIV),
+    .TAU_SET  (THIRD_ORDER ? 2 : 1),
+    .TAU_SET_W(TAU_SET_W)
 ) u_datapath_checker (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
     .in_frame_i (coarse_fine_frame_q),
     .out_frame_i(fine_out_frame_q),
+    .bank_i     (bank_dp_coef),
+    .tau_i      (tau_q),
     .sample_i   ('0),
     .tvalid_i   (1'b0),
     .tready_i   (1'b0),
@@ -166,6 +215,8 @@ bind skw_output skw_datapath_checker #(
     .rst_ni     (rst_ni),
     .in_frame_i (fine_out_frame_q),
     .out_frame_i(out_corr_frame_q),
+    .bank_i     ('0),
+    .tau_i      ('0),
     .sample_i   (out_corr_sample_q),
     .tvalid_i   (skw_axis_tvalid_o),
     .tready_i   (axis_skw_tready_i),
