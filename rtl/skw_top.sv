@@ -238,8 +238,9 @@ module skw_top
   );
 
   skw_coarse_corr #(
-      .M(M),
-      .N(N)
+      .M          (M),
+      .N          (N),
+      .THIRD_ORDER(THIRD_ORDER)
   ) u_coarse_corr (
       .clk_i              (clk_i),
       .rst_ni             (rst_sync_n),
@@ -252,8 +253,9 @@ module skw_top
   );
 
   skw_fine_corr #(
-      .M(M),
-      .N(N)
+      .M          (M),
+      .N          (N),
+      .THIRD_ORDER(THIRD_ORDER)
   ) u_fine_corr (
       .clk_i              (clk_i),
       .rst_ni             (rst_sync_n),
