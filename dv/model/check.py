@@ -13,7 +13,7 @@ import numpy as np
 from skw_model import FIRST_PRESENTED, Model, Readback, parse_scenario
 from skw_model_arith import to_signed
 from skw_model_metrics import blackman_harris, tone_metrics
-from skw_model_regs import ARRAYS, decode
+from skw_model_regs import ARRAYS, THIRD_ORDER_ARRAYS, decode
 
 try:
     import float_model
@@ -24,8 +24,23 @@ except ImportError:
 LATENCY_LIMIT = 40
 SHOWN_CASES   = 4
 
-# latency of each built configuration, the specification's table
-LATENCY = {(16, 12): 21, (8, 12): 23, (4, 12): 27, (2, 12): 33, (16, 10): 21, (16, 14): 23}
+# Latency of each built configuration, the specification's table of Section 7.2. This table is the one place
+# that sets it: the model-only check, the long runs and the netlist reset check read it, and a logged stream
+# whose latency differs from it fails. A configuration missing from it cannot be checked.
+LATENCY = {
+    (16, 12): 21,
+    (8, 12):  23,
+    (4, 12):  27,
+    (2, 12):  33,
+    (16, 10): 21,
+    (16, 14): 23,
+}
+
+
+def specified_latency(m, n):
+    if (m, n) not in LATENCY:
+        raise KeyError(f"no latency for (M, N) = ({m}, {n}) in the table of check.py")
+    return LATENCY[(m, n)]
 
 
 # ============================================================================
@@ -166,6 +181,12 @@ class Checker:
         self.metrics["LAT"] = latency
         if latency > LATENCY_LIMIT:
             self.fail("latency", f"latency {latency} clocks exceeds the specification's {LATENCY_LIMIT}")
+        specified = LATENCY.get((model.m, model.n))
+        if specified is None:
+            self.fail("latency", f"no specified latency for (M, N) = ({model.m}, {model.n}) to compare "
+                                 f"{latency} clocks with")
+        elif latency != specified:
+            self.fail("latency", f"latency {latency} clocks, the specification gives {specified}")
         model.set_latency(latency)
 
         expected_clocks = set(c for c in model.beat_clocks() if c <= self.limit)
@@ -279,7 +300,7 @@ class Checker:
         self.metrics["write_prdata"] = len(self.log.writes)
 
     def register_name(self, address):
-        target = decode(address, self.model.m)
+        target = decode(address, self.model.m, self.model.third_order)
         if target is None:
             return "unmapped"
         name, index, _ = target
@@ -479,7 +500,7 @@ class ModelChecker(Checker):
     def run(self, meta):
         self.notes = []
         model = self.model
-        latency = LATENCY[(model.m, model.n)]
+        latency = specified_latency(model.m, model.n)
         model.set_latency(latency)
         self.metrics["LAT"] = latency
         self.metrics["beats"] = len(model.beat_clocks())
@@ -561,7 +582,8 @@ class Expectations:
         self.checker = checker
         self.m = checker.model.m
         self.properties = meta.get("expect", {}).get("properties", [])
-        self.formats = {name: (width, signed) for name, _, width, signed in ARRAYS.values()}
+        self.formats = {name: (width, signed)
+                        for name, _, width, signed in list(ARRAYS.values()) + list(THIRD_ORDER_ARRAYS.values())}
 
     def run(self):
         for number, entry in enumerate(self.properties):

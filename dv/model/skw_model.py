@@ -11,7 +11,7 @@ from pathlib import Path
 import numpy as np
 
 from skw_model_arith import (DITHER_SEED, clipped, dither_step, fill, offset_gain, round_shift, saturate, tau_first,
-                             tau_second, to_signed, unresolved_bits)
+                             tau_second, tau_third, to_signed, unresolved_bits)
 from skw_model_filters import load_filters
 from skw_model_loop import Coefficients, Loop, diag_words, measure
 from skw_model_regs import (COUNTERS, EVENT_DELAY, ID_MAGIC, STATUS_BITS, STATUS_MASK, EventSet, Operation, Timeline,
@@ -254,14 +254,16 @@ class MainPath:
         self.yd = np.zeros(self.total, dtype=np.int64)
         self.xf = np.zeros(self.total, dtype=np.int64)
         self.y_front = self.yc_front = self.out_front = 0
-        self.look = max(filters.first_half, filters.second_half)
 
     def add_table(self, coefficients):
+        # tau3 is zero in a build without the third-order term
         tau = np.array(coefficients.skew, dtype=np.int64)
-        self.tables.append({"tau": tau, "tau1": tau_first(tau), "tau2": tau_second(tau),
+        tau3 = tau_third(tau) if self.filters.third_order else np.zeros_like(tau)
+        self.tables.append({"tau": tau, "tau1": tau_first(tau), "tau2": tau_second(tau), "tau3": tau3,
                             "offset": np.array(coefficients.offset, dtype=np.int64),
                             "gain": np.array(coefficients.gain, dtype=np.int64), "values": coefficients.copy()})
-        stacked = {key: np.stack([t[key] for t in self.tables]) for key in ("tau1", "tau2", "offset", "gain")}
+        stacked = {key: np.stack([t[key] for t in self.tables])
+                   for key in ("tau1", "tau2", "tau3", "offset", "gain")}
         self.stacked = stacked
         return len(self.tables) - 1
 
@@ -285,29 +287,29 @@ class MainPath:
                                                self.coefficient("gain", first, target))
             self.y_front = target
 
-        hc = filters.coarse_half
-        target = self.total if self.y_front == self.total else max(self.y_front - hc, self.yc_front)
+        reach = filters.coarse_reach
+        target = self.total if self.y_front == self.total else max(self.y_front - reach, self.yc_front)
         if target > self.yc_front:
-            first = self.yc_front
-            neighbours = self.padded(self.y, first - hc, target + hc)
-            coarse = np.convolve(neighbours, filters.coarse, mode="valid")
-            self.yc[first:target] = self.y[first:target] - round_shift(
-                coarse * self.coefficient("tau1", first, target), filters.coarse_frac + 18)
+            self.yc[self.yc_front:target] = self.coarse(self.yc_front, target)
             self.yc_front = target
 
-        target = self.total if self.yc_front == self.total else max(self.yc_front - self.look, self.out_front)
+        reach = filters.fine_reach
+        target = self.total if self.yc_front == self.total else max(self.yc_front - reach, self.out_front)
         if target > self.out_front:
             first = self.out_front
-            h1, h2 = filters.first_half, filters.second_half
-            first_derivative = np.convolve(self.padded(self.yc, first - h1, target + h1), filters.first, mode="valid")
-            second_derivative = np.convolve(self.padded(self.yc, first - h2, target + h2), filters.second,
-                                            mode="valid")
+            first_derivative = self.derivative(self.yc, filters.first, first, target)
+            second_derivative = self.derivative(self.yc, filters.second, first, target)
             tau1 = self.coefficient("tau1", first, target)
             tau2 = self.coefficient("tau2", first, target)
-            check_range(first_derivative, tau1, second_derivative, tau2)
+            check_range((first_derivative, tau1), (second_derivative, tau2))
             corrected = (self.y[first:target]
                          - round_shift(first_derivative * tau1, filters.first_frac + 18)
                          - round_shift(second_derivative * tau2, filters.second_frac + 22))
+            if filters.third_order:
+                third_derivative = self.derivative(self.yc, filters.third, first, target)
+                tau3 = self.coefficient("tau3", first, target)
+                check_range((third_derivative, tau3))
+                corrected -= round_shift(third_derivative * tau3, filters.third_frac + 27)
             rounded = round_shift(corrected, 4)
             output = saturate(rounded, self.n)
             self.xf[first:target] = corrected
@@ -316,13 +318,42 @@ class MainPath:
             self.yd[first:target] = first_derivative >> (filters.first_frac + 4)
             self.out_front = target
 
+    def derivative(self, values, taps, first, stop):
+        # tap k multiplies values[n + half - k], samples outside the stream taken as zero
+        half = (len(taps) - 1) // 2
+        return np.convolve(self.padded(values, first - half, stop + half), taps, mode="valid")
 
-def check_range(first_derivative, tau1, second_derivative, tau2):
+    def coarse(self, first, stop):
+        filters = self.filters
+        tau1 = self.coefficient("tau1", first, stop)
+        value = self.y[first:stop] - round_shift(self.derivative(self.y, filters.coarse, first, stop) * tau1,
+                                                 filters.coarse_frac + 18)
+        if not filters.third_order:
+            return value
+
+        # second-order coarse stage: the hc2 term with tau2, and the cross term on p, each product of p taken with
+        # the tau1 of its own sample and frame
+        tau2 = self.coefficient("tau2", first, stop)
+        second = self.derivative(self.y, filters.coarse2, first, stop)
+        value -= round_shift(second * tau2, filters.coarse2_frac + 22)
+
+        half = filters.cross_out_half
+        low, high = max(first - half, 0), min(stop + half, self.total)
+        inner = round_shift(self.derivative(self.y, filters.cross_in, low, high) * self.coefficient("tau1", low, high),
+                            filters.cross_in_frac + 18)
+        p = np.zeros(stop - first + 2 * half, dtype=np.int64)
+        p[low - (first - half):high - (first - half)] = inner
+        cross = np.convolve(p, filters.cross_out, mode="valid")
+        check_range((second, tau2), (cross, tau1))
+        return value + round_shift(cross * tau1, filters.cross_out_frac + 18)
+
+
+def check_range(*pairs):
     # products stay inside int64 for every legal format; guard against a package outside them
     limit = 2**62
-    if first_derivative.size and (int(np.abs(first_derivative).max()) * int(np.abs(tau1).max()) >= limit
-                                  or int(np.abs(second_derivative).max()) * int(np.abs(tau2).max()) >= limit):
-        raise OverflowError("fine correction product exceeds the int64 range")
+    for values, coefficients in pairs:
+        if values.size and int(np.abs(values).max()) * int(np.abs(coefficients).max()) >= limit:
+            raise OverflowError("correction product exceeds the int64 range")
 
 
 # ============================================================================
@@ -535,15 +566,17 @@ class Epoch:
 # ============================================================================
 
 class Model:
-    def __init__(self, scenario, package=None, estimator=True, filters=None):
+    def __init__(self, scenario, package=None, estimator=True, filters=None, third_order=None):
+        # third_order is THIRD_ORDER of the build, at its default when None; given filters carry their own
         self.scenario = scenario
         self.m, self.n = scenario.m, scenario.n
         self.estimator = estimator
-        self.filters = filters if filters is not None else load_filters(self.m, self.n, package)
+        self.filters = filters if filters is not None else load_filters(self.m, self.n, package, third_order)
+        self.third_order = self.filters.third_order
         self.unresolved = unresolved_bits(self.m, self.n)
         self.active, epoch_bounds, self.epoch_of = reset_epochs(scenario.reset)
         self.operations = schedule_operations([op for op in scenario.operations], self.active, self.epoch_of)
-        files = apply_writes(self.operations, epoch_bounds, self.m, self.n)
+        files = apply_writes(self.operations, epoch_bounds, self.m, self.n, self.third_order)
         self.epochs = [Epoch(self, i, first, last, files[i]) for i, (first, last) in enumerate(epoch_bounds)]
         for epoch in self.epochs:
             epoch.run()
@@ -638,7 +671,8 @@ class Readback:
             table = epoch.active_table(clock)
             if table is None:
                 return Expected(0, 0xFFFFFFFF, False)
-            key = {"ACT_SKEW": "tau", "ACT_SKEW2": "tau2", "ACT_OFS": "offset", "ACT_GAIN": "gain"}[name]
+            key = {"ACT_SKEW": "tau", "ACT_SKEW2": "tau2", "ACT_SKEW3": "tau3", "ACT_OFS": "offset",
+                   "ACT_GAIN": "gain"}[name]
             return Expected(sign_word(table[key][index]), 0xFFFFFFFF, False)
         if name.startswith("SNAP_"):
             value, certain = epoch.timelines[(name, index)].at(clock)
@@ -755,7 +789,7 @@ def main():
     readback = Readback(model)
     for operation in model.operations:
         expected = readback.expected(operation)
-        target = decode(operation.address, model.m)
+        target = decode(operation.address, model.m, model.third_order)
         name = "unmapped" if target is None else target[0] + ("" if target[1] is None else f"[{target[1]}]")
         kind = "w" if operation.write else "r"
         value = "" if operation.write or expected.slverr else f" {expected.value:08x}/{expected.mask:08x}"

@@ -17,6 +17,8 @@ NORM_LIMIT      = 2**32 - 1
 LOAD_LIMIT      = 2**14
 DITHER_SEED     = 0xACE1
 DITHER_TAPS     = 0xB400
+TAU3_MUL        = 43691
+TAU3_SHIFT      = 30
 
 
 # ============================================================================
@@ -89,6 +91,12 @@ def tau_first(tau):
 def tau_second(tau):
     tau = np.asarray(tau, dtype=np.int64)
     return round_shift(tau * tau, 27)
+
+
+def tau_third(tau):
+    # tau^3/6 at 27 fraction bits from tau1 and tau2 as a bank holds them, 1/3 taken as TAU3_MUL / 2^17
+    tau1 = tau_first(tau)
+    return round_shift(tau1 * tau_second(tau) * TAU3_MUL, TAU3_SHIFT)
 
 
 def bank_value(store, width):

@@ -135,18 +135,54 @@ class Parser:
 # Filter set of one configuration
 # ============================================================================
 
+def third_order_default(n):
+    # THIRD_ORDER of skw_top at its default, on for 14-bit parts
+    return n == 14
+
+
 @dataclass
 class FilterSet:
-    coarse:        np.ndarray
-    coarse_frac:   int
-    first:         np.ndarray
-    first_frac:    int
-    second:        np.ndarray
-    second_frac:   int
+    coarse:         np.ndarray
+    coarse_frac:    int
+    first:          np.ndarray
+    first_frac:     int
+    second:         np.ndarray
+    second_frac:    int
+    coarse2:        np.ndarray = None
+    coarse2_frac:   int = 0
+    cross_in:       np.ndarray = None
+    cross_in_frac:  int = 0
+    cross_out:      np.ndarray = None
+    cross_out_frac: int = 0
+    third:          np.ndarray = None
+    third_frac:     int = 0
+
+    @property
+    def third_order(self):
+        return self.third is not None
 
     @property
     def coarse_half(self):
         return (len(self.coarse) - 1) // 2
+
+    @property
+    def coarse2_half(self):
+        return (len(self.coarse2) - 1) // 2
+
+    @property
+    def cross_in_half(self):
+        return (len(self.cross_in) - 1) // 2
+
+    @property
+    def cross_out_half(self):
+        return (len(self.cross_out) - 1) // 2
+
+    @property
+    def coarse_reach(self):
+        # samples ahead of n that yc[n] reads, the cross term through p included
+        if not self.third_order:
+            return self.coarse_half
+        return max(self.coarse_half, self.coarse2_half, self.cross_in_half + self.cross_out_half)
 
     @property
     def first_half(self):
@@ -156,27 +192,56 @@ class FilterSet:
     def second_half(self):
         return (len(self.second) - 1) // 2
 
+    @property
+    def third_half(self):
+        return (len(self.third) - 1) // 2
 
-def load_filters(m, n, path=None):
+    @property
+    def fine_reach(self):
+        halves = [self.first_half, self.second_half] + ([self.third_half] if self.third_order else [])
+        return max(halves)
+
+
+def odd_taps(name, count, path):
+    if count % 2 != 1:
+        raise ValueError(f"{name} filter in {path} has an even tap count {count}")
+
+
+def load_filters(m, n, path=None, third_order=None):
+    """Taps of (M, N); with third_order (THIRD_ORDER, by default on at N = 14) the coarse second-order set and h3."""
     path = Path(path) if path else DEFAULT_PACKAGE
     if not path.exists():
         raise FileNotFoundError(f"filter package {path} not found")
     parameters, functions = Parser(path.read_text()).package()
 
-    coarse_taps = parameters["HC_TAPS"]
-    if coarse_taps % 2 != 1:
-        raise ValueError(f"coarse filter has an even tap count {coarse_taps}")
-    coarse = np.array([functions["hc_coef"](k) for k in range(coarse_taps)], dtype=np.int64)
+    def coarse_set(prefix):
+        count = parameters[f"{prefix.upper()}_TAPS"]
+        odd_taps(prefix, count, path)
+        taps = np.array([functions[f"{prefix}_coef"](k) for k in range(count)], dtype=np.int64)
+        return taps, parameters[f"{prefix.upper()}_FRAC"]
 
     def derivative(prefix):
         count = functions[f"{prefix}_taps"](m, n)
         if not count:
             raise ValueError(f"no {prefix} filter for M={m} N={n} in {path}")
-        if count % 2 != 1:
-            raise ValueError(f"{prefix} filter for M={m} N={n} has an even tap count {count}")
+        odd_taps(f"{prefix} M={m} N={n}", count, path)
         taps = np.array([functions[f"{prefix}_coef"](m, n, k) for k in range(count)], dtype=np.int64)
         return taps, functions[f"{prefix}_frac"](m, n)
 
+    coarse, coarse_frac = coarse_set("hc")
     first, first_frac = derivative("h1")
     second, second_frac = derivative("h2")
-    return FilterSet(coarse, parameters["HC_FRAC"], first, first_frac, second, second_frac)
+    filters = FilterSet(coarse, coarse_frac, first, first_frac, second, second_frac)
+    if third_order is None:
+        third_order = third_order_default(n)
+    if not third_order:
+        return filters
+
+    # the build stops at elaboration where the package has no h3 for (M, N)
+    if "h3_taps" not in functions or not functions["h3_taps"](m, n):
+        raise ValueError(f"THIRD_ORDER = 1 needs h3 for M={m} N={n}, which {path} does not hold")
+    filters.coarse2, filters.coarse2_frac = coarse_set("hc2")
+    filters.cross_in, filters.cross_in_frac = coarse_set("gin")
+    filters.cross_out, filters.cross_out_frac = coarse_set("gout")
+    filters.third, filters.third_frac = derivative("h3")
+    return filters

@@ -59,6 +59,11 @@ ARRAYS = {
     0x380: ("SNAP_GAIN",  "RO", 16, True),
 }
 
+# listed only in a build with the third-order term
+THIRD_ORDER_ARRAYS = {
+    0x3C0: ("ACT_SKEW3",  "RO", 17, True),
+}
+
 FIELD_MASKS = {
     "CTRL":     0x0000001F,
     "WINDOW":   0x0000001F,
@@ -107,15 +112,20 @@ def reset_values(m, n):
     }
 
 
-def decode(address, m):
+def array_map(third_order):
+    return {**ARRAYS, **THIRD_ORDER_ARRAYS} if third_order else ARRAYS
+
+
+def decode(address, m, third_order=False):
     if address & 3:
         return None
     if address in SCALARS:
         name, access = SCALARS[address]
         return name, None, access
     base = address & ~0x3F
-    if base in ARRAYS:
-        name, access, _, _ = ARRAYS[base]
+    arrays = array_map(third_order)
+    if base in arrays:
+        name, access, _, _ = arrays[base]
         index = (address - base) >> 2
         if index >= m:
             return None
@@ -278,10 +288,10 @@ def schedule_operations(operations, active, epoch_of):
     return [op for op in operations if op.end is not None]
 
 
-def apply_writes(operations, epochs, m, n):
+def apply_writes(operations, epochs, m, n, third_order=False):
     files = [RegisterEpoch(m, n) for _ in epochs]
     for operation in operations:
-        target = decode(operation.address, m)
+        target = decode(operation.address, m, third_order)
         operation.target = target
         registers = files[operation.epoch]
         edge = operation.end

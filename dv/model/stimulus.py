@@ -13,6 +13,8 @@ from pathlib import Path
 
 import numpy as np
 
+from skw_model_filters import third_order_default
+
 FIRST_SKIP_FRAME   = 64
 FIRST_SAMPLE_FRAME = 48
 FIRST_OUTPUT_FRAME = 16
@@ -105,6 +107,11 @@ ARRAYS = {
     "SNAP_GAIN":  (0x380, "RO", 16, True),
 }
 
+# listed only in a build with the third-order term
+THIRD_ORDER_ARRAYS = {
+    "ACT_SKEW3":  (0x3C0, "RO", 17, True),
+}
+
 ARRAY_SPAN = 0x40
 
 MASKS = {
@@ -186,6 +193,7 @@ class RegisterFile:
 
     def __init__(self, m, n):
         self.m, self.n, self.lm = m, n, clog2(m)
+        self.arrays = {**ARRAYS, **THIRD_ORDER_ARRAYS} if third_order_default(n) else ARRAYS
         self.reset()
 
     def reset(self):
@@ -207,7 +215,7 @@ class RegisterFile:
         for name, (offset, access) in REGISTERS.items():
             if offset == address:
                 return name, None, access
-        for name, (base, access, _, _) in ARRAYS.items():
+        for name, (base, access, _, _) in self.arrays.items():
             if base <= address < base + ARRAY_SPAN:
                 index = (address - base) >> 2
                 return (name, index, access) if index < self.m else None
@@ -287,7 +295,7 @@ class RegisterFile:
 def address_of(name, index=None):
     if name in REGISTERS:
         return REGISTERS[name][0]
-    return ARRAYS[name][0] + 4 * (index or 0)
+    return {**ARRAYS, **THIRD_ORDER_ARRAYS}[name][0] + 4 * (index or 0)
 
 
 # ============================================================================

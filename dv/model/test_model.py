@@ -12,7 +12,7 @@ from skw_model import MainPath, Model, Readback, capture_frames, parse_scenario_
 from skw_model_arith import (bank_value, clipped, clog2, direction, dither_states, fill, gain_update, judge_load,
                              leading_one, mitchell, norm, offset_gain, offset_update, power_exponent, project_skews,
                              pseudo_inverse_entry, round_shift, saturate, solve_skew, store_norm, store_value,
-                             tau_first, tau_second, unresolved_bits)
+                             tau_first, tau_second, tau_third, unresolved_bits)
 from skw_model_filters import DEFAULT_PACKAGE, FilterSet, load_filters
 from skw_model_loop import REF_FRAC, Coefficients, Loop, Measurement, diag_words, measure
 from skw_model_regs import (FIELD_MASKS, EventSet, Operation, Settings, Timeline, apply_writes, reset_values,
@@ -118,6 +118,11 @@ def test_formats():
     check("tau2 max", int(tau_second(2**21 - 1)), 32768)
     check("tau2 min", int(tau_second(-(2**21))), 32768)
     check("tau2 0.01 Ts", int(tau_second(167772)), 210)
+    check("tau3 0.01 Ts", int(tau_third(167772)), 22)
+    check("tau3 -0.01 Ts", int(tau_third(-167772)), -22)
+    check("tau3 max", int(tau_third(2**21 - 1)), 43691)
+    check("tau3 min", int(tau_third(-(2**21))), -43691)
+    check("tau3 zero", int(tau_third(0)), 0)
 
 
 # ============================================================================
@@ -833,31 +838,45 @@ def test_visibility():
 # ============================================================================
 
 def reference_path(x, tag, frame_table, tables, filters, m, n):
+    # Sections 6.3 to 6.6 one sample at a time, with the third-order terms where the filter set has them
     total = len(x)
+    third = filters.third is not None
 
     def padded(values, index):
         return values[index] if 0 <= index < total else 0
 
-    y, yc, r, over, yd = [], [], [], [], []
-    for index in range(total):
-        table, sub_adc = tables[frame_table[index // m]], tag[index]
-        difference = (x[index] << 6) - table.offset[sub_adc]
-        y.append(round_shift(difference * (65536 + table.gain[sub_adc]), 18))
-    for index in range(total):
-        table, sub_adc = tables[frame_table[index // m]], tag[index]
-        tau1 = round_shift(table.skew[sub_adc], 6)
-        hc = filters.coarse_half
-        coarse = sum(int(filters.coarse[k]) * padded(y, index + hc - k) for k in range(len(filters.coarse)))
-        yc.append(y[index] - round_shift(coarse * tau1, filters.coarse_frac + 18))
-    h1, h2 = filters.first_half, filters.second_half
-    for index in range(total):
+    def fir(taps, values, index):
+        half = (len(taps) - 1) // 2
+        return sum(int(taps[k]) * padded(values, index + half - k) for k in range(len(taps)))
+
+    def formats(index):
         table, sub_adc = tables[frame_table[index // m]], tag[index]
         tau = table.skew[sub_adc]
         tau1, tau2 = round_shift(tau, 6), round_shift(tau * tau, 27)
-        first = sum(int(filters.first[k]) * padded(yc, index + h1 - k) for k in range(len(filters.first)))
-        second = sum(int(filters.second[k]) * padded(yc, index + h2 - k) for k in range(len(filters.second)))
+        return table, sub_adc, tau1, tau2, round_shift(tau1 * tau2 * 43691, 30)
+
+    y, p, yc, r, over, yd = [], [], [], [], [], []
+    for index in range(total):
+        table, sub_adc, _, _, _ = formats(index)
+        difference = (x[index] << 6) - table.offset[sub_adc]
+        y.append(round_shift(difference * (65536 + table.gain[sub_adc]), 18))
+    for index in range(total):
+        tau1 = formats(index)[2]
+        p.append(round_shift(fir(filters.cross_in, y, index) * tau1, filters.cross_in_frac + 18) if third else 0)
+    for index in range(total):
+        _, _, tau1, tau2, _ = formats(index)
+        value = y[index] - round_shift(fir(filters.coarse, y, index) * tau1, filters.coarse_frac + 18)
+        if third:
+            value -= round_shift(fir(filters.coarse2, y, index) * tau2, filters.coarse2_frac + 22)
+            value += round_shift(fir(filters.cross_out, p, index) * tau1, filters.cross_out_frac + 18)
+        yc.append(value)
+    for index in range(total):
+        _, _, tau1, tau2, tau3 = formats(index)
+        first = fir(filters.first, yc, index)
         corrected = (y[index] - round_shift(first * tau1, filters.first_frac + 18)
-                     - round_shift(second * tau2, filters.second_frac + 22))
+                     - round_shift(fir(filters.second, yc, index) * tau2, filters.second_frac + 22))
+        if third:
+            corrected -= round_shift(fir(filters.third, yc, index) * tau3, filters.third_frac + 27)
         rounded = round_shift(corrected, 4)
         limited = max(min(rounded, (1 << (n - 1)) - 1), -(1 << (n - 1)))
         r.append(limited)
@@ -866,10 +885,20 @@ def reference_path(x, tag, frame_table, tables, filters, m, n):
     return y, yc, r, over, yd
 
 
+def synthetic_third_order(filters):
+    # cross-term reach equal to that of the coarse filter, the longest the package may use
+    filters.coarse2, filters.coarse2_frac = np.array([-3, 40, -74, 40, -3], dtype=np.int64), 5
+    filters.cross_in, filters.cross_in_frac = np.array([5, -27, 0, 27, -5], dtype=np.int64), 5
+    filters.cross_out, filters.cross_out_frac = np.array([-1, 8, 0, -8, 1], dtype=np.int64), 3
+    filters.third, filters.third_frac = np.array([-5, 40, -65, 0, 65, -40, 5], dtype=np.int64), 4
+    return filters
+
+
 def test_main_path():
-    cases = [(16, 12, synthetic_filters())]
+    cases = [(16, 12, synthetic_filters()), (4, 14, synthetic_third_order(synthetic_filters()))]
     if DEFAULT_PACKAGE.exists():
-        cases += [(m, n, load_filters(m, n)) for m, n in ((16, 12), (2, 12), (16, 14), (4, 12))]
+        cases += [(m, n, load_filters(m, n)) for m, n in ((16, 12), (2, 12), (16, 14), (4, 12), (2, 14))]
+        cases.append((16, 14, load_filters(16, 14, third_order=False)))
     rng = np.random.default_rng(21)
     for m, n, filters in cases:
         frames = 96
@@ -892,13 +921,16 @@ def test_main_path():
         path.advance(frames)
         y, yc, r, over, yd = reference_path([int(v) for v in x], [int(v) for v in tag], frame_table, tables,
                                             filters, m, n)
-        label = f"main path M={m} N={n}"
+        label = f"main path M={m} N={n}" + (" third order" if filters.third_order else "")
         check(f"{label} y", path.y.tolist(), y)
         check(f"{label} yc", path.yc.tolist(), yc)
         check(f"{label} r", path.r[:frames * m].tolist(), r)
         check(f"{label} overrange", path.over.tolist(), over)
         check(f"{label} yd", path.yd.tolist(), yd)
         check(f"{label} overrange seen", any(over), True)
+        check(f"{label} tau3 in bank", path.tables[1]["tau3"].tolist(),
+              [round_shift(round_shift(s, 6) * round_shift(s * s, 27) * 43691, 30) if filters.third_order else 0
+               for s in tables[1].skew])
 
 
 # ============================================================================
@@ -1037,6 +1069,32 @@ def test_scenario():
     check("ACT_OFS", results[0x280][0].value, 0x140)
 
 
+def test_third_order_readback():
+    # ACT_SKEW3 holds tau3 of the active bank where the term is built, and is not listed elsewhere
+    m, lock = 4, 7
+    swap_clock = lock + 1328
+    writes = [(0, "w 004 8 f"), (0, "w 010 2 f"), (0, "w 00c a f"), (0, "w 100 28f5c f"), (0, "w 104 fffd70a4 f"),
+              (40, "w 008 1 f"), (swap_clock - 4, "r 3c0"), (swap_clock + 1, "r 3c0"), (swap_clock + 3, "r 3c4"),
+              (swap_clock + 5, "r 3cc"), (swap_clock + 7, "r 3d0"), (swap_clock + 9, "w 3c0 1 f"),
+              (swap_clock + 11, "r 244")]
+    for n, third_order in ((14, True), (12, False), (14, False)):
+        text, _, _ = scenario_text(m=m, n=n, lock=lock, writes=writes)
+        model = Model(parse_scenario_text(text), third_order=third_order)
+        readback = Readback(model)
+        seen = [(op.address, readback.expected(op)) for op in model.operations if op.address >= 0x200]
+        label = f"ACT_SKEW3 N={n} THIRD_ORDER={int(third_order)}"
+        if third_order:
+            check(f"{label} values", [(hex(a), e.value, e.slverr) for a, e in seen],
+                  [("0x3c0", 0, False), ("0x3c0", 22, False), ("0x3c4", 0xFFFFFFEA, False), ("0x3cc", 0, False),
+                   ("0x3d0", 0, True), ("0x3c0", 0, True), ("0x244", 210, False)])
+        else:
+            check(f"{label} refused", [(hex(a), e.slverr) for a, e in seen],
+                  [("0x3c0", True), ("0x3c0", True), ("0x3c4", True), ("0x3cc", True), ("0x3d0", True),
+                   ("0x3c0", True), ("0x244", False)])
+    check("THIRD_ORDER default", [load_filters(m, n).third_order for m, n in ((16, 12), (16, 10), (2, 14), (16, 14))],
+          [False, False, True, True])
+
+
 def test_settings_change():
     # STEP written while window 0 measures, PHASE while window 1 measures, nothing while window 2 measures
     lock = 7
@@ -1066,6 +1124,28 @@ def test_package():
         first = np.sum(filters.first * np.sin(w * (filters.first_half - np.arange(len(filters.first)))))
         check(f"h1 response M={m} N={n}", abs(first / 2**filters.first_frac / w - 1.0) < 0.05, True)
 
+    # third-order set: symmetry, and the sign of each response as the package's orientation gives it
+    for m in (2, 4, 8, 16):
+        filters = load_filters(m, 14)
+        sets = (("hc2", filters.coarse2, 2, 1), ("gin", filters.cross_in, 1, -1), ("gout", filters.cross_out, 1, -1),
+                ("h3", filters.third, 3, -1))
+        for name, taps, order, mirror in sets:
+            check(f"{name} {'symmetric' if mirror > 0 else 'antisymmetric'} M={m}", taps.tolist(),
+                  (mirror * taps[::-1]).tolist())
+            half = (len(taps) - 1) // 2
+            response = np.sum(taps * np.exp(1j * w * (half - np.arange(len(taps)))))
+            ideal = (1j * w) ** order
+            same_sign = np.sign(response.real) == np.sign(ideal.real) if order == 2 else \
+                np.sign(response.imag) == np.sign(ideal.imag)
+            check(f"{name} response sign M={m}", bool(same_sign), True)
+        check(f"third-order reach M={m}", filters.coarse_reach <= filters.coarse_half
+              and filters.third_half <= filters.first_half, True)
+    try:
+        load_filters(16, 12, third_order=True)
+        check("THIRD_ORDER refused without h3", False, True)
+    except ValueError:
+        check("THIRD_ORDER refused without h3", True, True)
+
 
 def main():
     tests = [test_notation, test_capture_fill, test_capture_clip, test_formats, test_products, test_solver,
@@ -1073,7 +1153,7 @@ def main():
              test_growth_consistency, test_rollback, test_saturation_run, test_hold_limit, test_ref_fraction,
              test_climb, test_register_legality,
              test_apb_timing, test_visibility,
-             test_main_path, test_scenario, test_settings_change, test_package]
+             test_main_path, test_scenario, test_third_order_readback, test_settings_change, test_package]
     for test in tests:
         try:
             test()
