@@ -5,7 +5,8 @@ module skw_cover
   import skw_pkg::*;
 #(
     parameter int M = 16,
-    parameter int N = 12
+    parameter int N = 12,
+    parameter bit THIRD_ORDER = (N == 14)
 ) (
     input logic                                           clk_i,
     input logic                                           rst_ni,
@@ -59,6 +60,7 @@ module skw_cover
     input logic                                           apb_skw_penable_i,
     input logic                                           apb_skw_pwrite_i,
     input logic        [               ADDR_W-1:0]        apb_skw_paddr_i,
+    input logic        [               DATA_W-1:0]        skw_apb_prdata_o,
     input logic                                           skw_apb_pready_o,
     input logic                                           skw_apb_pslverr_o
 );
@@ -403,6 +405,38 @@ module skw_cover
     (apb_skw_psel_i && apb_skw_penable_i && skw_apb_pready_o));
 
   // ==========================================================================
+  // Third-order term
+  // ==========================================================================
+  logic act_skew3_read_end;
+  logic swapped_q;
+
+  assign act_skew3_read_end = rst_ni && apb_skw_psel_i && apb_skw_penable_i && skw_apb_pready_o &&
+      !apb_skw_pwrite_i && (apb_skw_paddr_i >= REG_ACT_SKEW3) &&
+      (apb_skw_paddr_i <= REG_ACT_SKEW3 + ARRAY_LAST);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swapped_q <= 1'b0;
+    end else if (bank_toggled) begin
+      swapped_q <= 1'b1;
+    end
+  end
+
+  if (THIRD_ORDER) begin : g_third_order
+    // a beat corrected with the tau3 of a bank written since reset
+    third_order_build :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) swapped_q && skw_axis_tvalid_o);
+
+    // tau3 of a nonzero skew read back
+    tau3_readback :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+      act_skew3_read_end && !skw_apb_pslverr_o && (skw_apb_prdata_o != '0));
+  end else begin : g_second_order
+    tau3_unlisted :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) act_skew3_read_end && skw_apb_pslverr_o);
+  end
+
+  // ==========================================================================
   // Every register written and read
   // ==========================================================================
   logic apb_done;
@@ -466,6 +500,7 @@ module skw_cover
       bins act_skew2 = {[REG_ACT_SKEW2 : REG_ACT_SKEW2 + ARRAY_LAST]};
       bins act_ofs = {[REG_ACT_OFS : REG_ACT_OFS + ARRAY_LAST]};
       bins act_gain = {[REG_ACT_GAIN : REG_ACT_GAIN + ARRAY_LAST]};
+      bins act_skew3 = {[REG_ACT_SKEW3 : REG_ACT_SKEW3 + ARRAY_LAST]};
       bins snap_skew = {[REG_SNAP_SKEW : REG_SNAP_SKEW + ARRAY_LAST]};
       bins snap_ofs = {[REG_SNAP_OFS : REG_SNAP_OFS + ARRAY_LAST]};
       bins snap_gain = {[REG_SNAP_GAIN : REG_SNAP_GAIN + ARRAY_LAST]};
@@ -522,6 +557,7 @@ bind skw_top skw_cover #(
     .apb_skw_penable_i     (apb_skw_penable_i),
     .apb_skw_pwrite_i      (apb_skw_pwrite_i),
     .apb_skw_paddr_i       (apb_skw_paddr_i),
+    .skw_apb_prdata_o      (skw_apb_prdata_o),
     .skw_apb_pready_o      (skw_apb_pready_o),
     .skw_apb_pslverr_o     (skw_apb_pslverr_o)
 );

@@ -780,6 +780,29 @@ class Expectations:
             return False, f"no SNDR figure for {entry['measure']}"
         return figure >= entry["min_db"], f"SNDR {figure:.2f} dB, at least {entry['min_db']} dB required"
 
+    def judge_sndr_second_order(self, entry):
+        # the same scenario through the model of the build without the third-order term, at the same latency
+        checker = self.checker
+        model = checker.model
+        if not model.third_order:
+            return False, "the model of this build has no third-order term to leave out"
+        latency = checker.metrics.get("LAT")
+        if latency is None:
+            return False, "no stream latency to place the beats of the build without the term"
+        second = Model(model.scenario, package=model.package, estimator=model.estimator, third_order=False)
+        second.set_latency(latency)
+        epoch = second.epochs[entry.get("epoch", 0)]
+        first, count = entry["first_frame"], entry["frames"]
+        if epoch.lock is None or first + count > epoch.frames:
+            return False, f"frames {first}+{count} outside the stream of the build without the term"
+        samples = epoch.path.r[first * model.m:(first + count) * model.m]
+        figure = checker.tone(samples, entry["signal_freq"], entry)["sndr_db"]
+        with_term = checker.sndr.get(entry["measure"])
+        text = f"SNDR {figure:.2f} dB without the term, at most {entry['max_db']} dB required"
+        if with_term is not None:
+            text += f", {with_term:.2f} dB with it"
+        return figure <= entry["max_db"], text
+
     def judge_spur_max(self, entry):
         figure = self.checker.spur_levels.get(entry["measure"])
         if figure is None:

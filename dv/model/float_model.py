@@ -9,6 +9,7 @@ from pathlib import Path
 
 import numpy as np
 
+from skw_model_filters import third_order_default
 from stimulus import Signal, SubAdcArray, clog2
 
 PACKAGE = Path(__file__).resolve().parents[2] / "rtl" / "skw_filter_pkg.sv"
@@ -50,18 +51,25 @@ DITHER_TAPS        = 0xB400
 # ============================================================================
 
 @lru_cache(maxsize=None)
-def ideal_filters(half=64, band=0.92):
-    """Least-squares differentiators of first and second order over 0 to band*pi, taps h[k] for x[n+H-k]."""
+def ideal_filters(half=64, band=0.92, third_order=False):
+    """Least-squares differentiators of first, second and third order over 0 to band*pi, taps h[k] for x[n+H-k].
+
+    With third_order the set holds the second-order coarse stage and h3 too, its coarse filters being the ideal
+    derivatives themselves, so the coarse stage's second-order residual cancels."""
     grid = np.linspace(0, band * np.pi, 1200)
     lags = np.arange(1, half + 1)
-    first = np.linalg.lstsq(2 * np.sin(np.outer(grid, lags)), grid, rcond=None)[0]
+    sines = 2 * np.sin(np.outer(grid, lags))
+    first = np.linalg.lstsq(sines, grid, rcond=None)[0]
     basis = np.hstack([np.ones((len(grid), 1)), 2 * np.cos(np.outer(grid, lags))])
     second = np.linalg.lstsq(basis, -grid**2, rcond=None)[0]
-    centred_first = np.r_[-first[::-1], 0.0, first]
-    centred_second = np.r_[second[:0:-1], second]
-    h1 = centred_first[::-1].copy()
-    h2 = centred_second[::-1].copy()
-    return {"name": "ideal", "hc": h1, "h1": h1, "h2": h2}
+    third = np.linalg.lstsq(sines, -grid**3, rcond=None)[0]
+    h1 = np.r_[-first[::-1], 0.0, first][::-1].copy()
+    h2 = np.r_[second[:0:-1], second][::-1].copy()
+    h3 = np.r_[-third[::-1], 0.0, third][::-1].copy()
+    filters = {"name": "ideal", "hc": h1, "h1": h1, "h2": h2, "third_order": third_order}
+    if third_order:
+        filters.update(hc2=h2, gin=h1, gout=h1, h3=h3)
+    return filters
 
 
 def case_tree(text, name):
@@ -98,31 +106,57 @@ def localparam(text, name):
 
 
 @lru_cache(maxsize=None)
-def package_filters(m, n, path=None):
-    """Coefficients of the filter package as floats, with their integer taps and fraction widths."""
+def package_filters(m, n, path=None, third_order=False):
+    """Coefficients of the filter package as floats, with their integer taps and fraction widths. With third_order
+    the coarse second-order set (hc2, gin, gout) and h3 of (M, N) are read too."""
     text = Path(path or PACKAGE).read_text()
-    hc_frac = localparam(text, "HC_FRAC")
-    hc_taps = localparam(text, "HC_TAPS")
-    hc_table = case_tree(text, "hc_coef")
-    hc = np.array([hc_table[(k,)] for k in range(hc_taps)])
-    result = {"name": "package", "hc_int": hc, "hc_frac": hc_frac, "hc": hc / 2.0**hc_frac}
-    for order in (1, 2):
-        taps = case_tree(text, f"h{order}_taps")[(m, n)]
-        frac = case_tree(text, f"h{order}_frac")[(m, n)]
-        table = case_tree(text, f"h{order}_coef")
-        coefficients = np.array([table[(m, n, k)] for k in range(taps)])
-        result[f"h{order}_int"] = coefficients
-        result[f"h{order}_frac"] = frac
-        result[f"h{order}"] = coefficients / 2.0**frac
+    result = {"name": "package", "third_order": third_order}
+
+    def coarse_set(name, prefix):
+        frac = localparam(text, f"{prefix}_FRAC")
+        table = case_tree(text, f"{name}_coef")
+        taps = np.array([table[(k,)] for k in range(localparam(text, f"{prefix}_TAPS"))])
+        result.update({f"{name}_int": taps, f"{name}_frac": frac, name: taps / 2.0**frac})
+
+    def pair_set(name):
+        count = case_tree(text, f"{name}_taps").get((m, n), 0)
+        if not count:
+            raise ValueError(f"the filter package holds no {name} for M={m} N={n}")
+        frac = case_tree(text, f"{name}_frac")[(m, n)]
+        table = case_tree(text, f"{name}_coef")
+        taps = np.array([table[(m, n, k)] for k in range(count)])
+        result.update({f"{name}_int": taps, f"{name}_frac": frac, name: taps / 2.0**frac})
+
+    coarse_set("hc", "HC")
+    pair_set("h1")
+    pair_set("h2")
+    if third_order:
+        coarse_set("hc2", "HC2")
+        coarse_set("gin", "GIN")
+        coarse_set("gout", "GOUT")
+        pair_set("h3")
     return result
 
 
-def filters_for(m, n, kind="ideal", path=None):
+def filters_for(m, n, kind="ideal", path=None, third_order=None):
+    """Ideal or package filters of (M, N), with the third-order term as THIRD_ORDER sets it by default."""
+    if third_order is None:
+        third_order = third_order_default(n)
     if kind == "ideal":
-        return ideal_filters()
+        return ideal_filters(third_order=third_order)
     if kind == "package":
-        return package_filters(m, n, str(path) if path else None)
+        return package_filters(m, n, str(path) if path else None, third_order)
     raise ValueError(f"unknown filter kind {kind}")
+
+
+def filter_reach(filters):
+    # samples either side that the coarse and fine stages read together, in taps
+    fine = [len(filters["h1"]), len(filters["h2"])]
+    coarse = [len(filters["hc"])]
+    if filters.get("third_order"):
+        fine.append(len(filters["h3"]))
+        coarse += [len(filters["hc2"]), len(filters["gin"]) + len(filters["gout"])]
+    return max(fine) + max(coarse)
 
 
 def magnitude_error(h, order, w):
@@ -141,19 +175,29 @@ def centred(x, h):
 
 
 def correct(x, tags, skew, offset=None, gain=None, filters=None):
-    """Offset, gain and two-stage Taylor skew correction; returns (output, first derivative)."""
+    """Offset, gain and two-stage Taylor skew correction; returns (output, first derivative).
+
+    With a third-order filter set the coarse stage is y - tau (hc * y) - tau^2/2 (hc2 * y) + tau (gout * (tau
+    (gin * y))), each tau that of its own sample, and the fine stage gains -tau^3/6 (h3 * yc)."""
     filters = filters or ideal_filters()
     tags = np.asarray(tags)
     x = np.asarray(x, float)
     offset = np.zeros(np.max(tags) + 1) if offset is None else np.asarray(offset, float)
     gain = np.zeros(np.max(tags) + 1) if gain is None else np.asarray(gain, float)
     tau = np.asarray(skew, float)[tags]
+    third_order = filters.get("third_order", False)
 
     y = (x - offset[tags]) * (1 + gain[tags])
     coarse = y - tau * centred(y, filters["hc"])
+    if third_order:
+        coarse += -tau**2 / 2 * centred(y, filters["hc2"]) + tau * centred(tau * centred(y, filters["gin"]),
+                                                                            filters["gout"])
     first = centred(coarse, filters["h1"])
     second = centred(coarse, filters["h2"])
-    return y - tau * first - tau**2 / 2 * second, first
+    output = y - tau * first - tau**2 / 2 * second
+    if third_order:
+        output -= tau**3 / 6 * centred(coarse, filters["h3"])
+    return output, first
 
 
 def genie_coefficients(array):
@@ -616,7 +660,7 @@ class CalibrationLoop:
         self.products = products
         self.schedule = SkipSchedule(m, self.settings)
         self.rng = np.random.default_rng([seed, 101])
-        reach = max(len(self.filters["h1"]), len(self.filters["h2"])) + len(self.filters["hc"])
+        reach = filter_reach(self.filters)
         self.pad = -(-reach // m) + 2
         self.u_table = u_integer(m).astype(np.int64)
         extra = self.settings.store_extra_bits

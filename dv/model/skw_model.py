@@ -570,7 +570,7 @@ class Model:
         # third_order is THIRD_ORDER of the build, at its default when None; given filters carry their own
         self.scenario = scenario
         self.m, self.n = scenario.m, scenario.n
-        self.estimator = estimator
+        self.estimator, self.package = estimator, package
         self.filters = filters if filters is not None else load_filters(self.m, self.n, package, third_order)
         self.third_order = self.filters.third_order
         self.unresolved = unresolved_bits(self.m, self.n)

@@ -6,7 +6,8 @@ from stimulus import FIELDS, Scenario, Tone, loop_clocks
 
 READ_ONLY = ("ID", "STATE", "WINDOW_CNT", "MISSING_CNT", "ET_ERR_CNT", "ROT_ERR_CNT", "OVERFLOW_CNT", "REJECT_CNT",
              "SAT_CNT", "ROLLBACK_CNT", "REFUSED_CNT", "DIAG_DERIV", "DIAG_RESIDUE", "DIAG_CAUSE", "DIAG_POWER")
-ARRAYS_READ = ("ACT_SKEW", "ACT_SKEW2", "ACT_OFS", "ACT_GAIN", "SNAP_SKEW", "SNAP_OFS", "SNAP_GAIN")
+# ACT_SKEW3 is listed only in a build with the third-order term, and every read of it elsewhere gets PSLVERR
+ARRAYS_READ = ("ACT_SKEW", "ACT_SKEW2", "ACT_SKEW3", "ACT_OFS", "ACT_GAIN", "SNAP_SKEW", "SNAP_OFS", "SNAP_GAIN")
 STAGED = (("STAGE_SKEW", 0x1FFFFF, 0xFFE00000), ("STAGE_OFS", 0x7FFF, 0xFFFF8000), ("STAGE_GAIN", 0x0123, 0xFFFFFEDC))
 
 
