@@ -16,9 +16,12 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 import float_model as fm
 import loop_study as study
-from stimulus import AmCarriers, SubAdcArray, Tone, coherent_frequency
+from stimulus import AmCarriers, SubAdcArray, Tone, coherent_frequency, load_case
 
 CONFIGURATIONS = ((16, 12), (8, 12), (4, 12), (2, 12), (16, 10), (16, 14))
+# every 14-bit pair of the package, built or not, with the third-order term on as THIRD_ORDER has it
+PACKAGE_CONFIGURATIONS = ((16, 12), (8, 12), (4, 12), (2, 12), (16, 10), (16, 14), (8, 14), (4, 14), (2, 14))
+THIRD_ORDER_PAIRS = ((2, 14), (4, 14), (8, 14), (16, 14))
 RECORD = 1 << 15
 TARGET_SNDR = 64.5
 SINE_SETTLE = 40
@@ -58,11 +61,30 @@ def test_pseudo_inverse():
 
 
 def test_ideal_filters():
-    filters = fm.ideal_filters()
+    filters = fm.ideal_filters(third_order=True)
     grid = np.linspace(0, 0.88 * np.pi, 4000)
     first = fm.magnitude_error(filters["h1"], 1, grid).max()
     second = fm.magnitude_error(filters["h2"], 2, grid).max()
-    check("ideal_filters", first < 1e-6 and second < 1e-6, f"error to 0.88 pi: h1 {first:.1e}, h2 {second:.1e}")
+    third = fm.magnitude_error(filters["h3"], 3, grid).max()
+    check("ideal_filters", max(first, second, third) < 1e-6,
+          f"error to 0.88 pi: h1 {first:.1e}, h2 {second:.1e}, h3 {third:.1e}")
+
+
+def test_third_order_residual():
+    # With ideal filters the second-order coarse stage cancels the coarse residual, also with a different tau on
+    # every neighbour, so the error of a noise-free tone at 0.44 fs falls by orders of magnitude.
+    m, size, pad = 4, 4096, 256
+    tau = np.array([0.021, -0.017, 0.006, -0.010])
+    index = np.arange(-pad, size + pad)
+    tags = index % m
+    omega = 2 * np.pi * 0.44
+    x = np.cos(omega * (index + tau[tags]))
+    errors = {}
+    for third_order in (False, True):
+        output, _ = fm.correct(x, tags, tau, filters=fm.ideal_filters(third_order=third_order))
+        errors[third_order] = np.sqrt(np.mean((output - np.cos(omega * index))[pad:pad + size] ** 2))
+    check("third_order_ideal", errors[True] < errors[False] / 20,
+          f"rms error of a unit tone at 0.44 fs {errors[False]:.2e} without the term, {errors[True]:.2e} with it")
 
 
 def test_mitchell():
@@ -178,22 +200,55 @@ def test_package(package):
         check("package_filters", False, f"{path} not found")
         return
     try:
-        for m, n in CONFIGURATIONS:
-            filters = fm.package_filters(m, n, str(path))
+        for m, n in PACKAGE_CONFIGURATIONS:
+            filters = fm.filters_for(m, n, "package", str(path))
             grid = np.linspace(0, 0.88 * np.pi, 2000)
             error = fm.magnitude_error(filters["h1"], 1, grid).max()
             check(f"package_h1 M={m} N={n}", len(filters["h1"]) % 2 == 1,
                   f"{len(filters['h1'])} taps, {filters['h1_frac']} fraction bits, error to 0.88 pi {error:.4f}")
         losses = []
         for seed in PACKAGE_SEEDS:
-            ideal = test_genie("ideal", CONFIGURATIONS, seed=seed)
-            package_figures = test_genie("package", CONFIGURATIONS, str(path), seed=seed)
+            ideal = test_genie("ideal", PACKAGE_CONFIGURATIONS, seed=seed)
+            package_figures = test_genie("package", PACKAGE_CONFIGURATIONS, str(path), seed=seed)
             losses += [ideal[key] - package_figures[key] for key in ideal]
         check("package_against_ideal", max(losses) < 1.0,
               f"largest SNDR loss against ideal filters {max(losses):.2f} dB over seeds {PACKAGE_SEEDS[0]} to "
               f"{PACKAGE_SEEDS[-1]}")
     except (ValueError, KeyError) as error:
         check("package_filters", False, f"package not readable: {error}")
+
+
+def quantized_tone(m, n, array, freq, frames):
+    frame_index = np.arange(frames)
+    code, _, tags = array.convert(Tone(freq, amplitude=0.97, phase=0.7), frame_index, np.zeros(frames, np.int64),
+                                  np.zeros(frames, bool), np.random.default_rng(3))
+    return code.ravel().astype(float), tags.ravel()
+
+
+def test_third_order_parts(package):
+    # The parts of the third_order case, noise-free at 0.44 fs: with the term the output stays within the budget's
+    # SNDR loss against the mismatch-free part, and without it the same part misses that line
+    case = load_case("third_order")
+    pad = 64
+    for m, n in THIRD_ORDER_PAIRS:
+        frames = max(case.MEASURED_LEAST, case.SAMPLES_LEAST // m)
+        freq = coherent_frequency(case.TONE_TARGET, frames * m)
+        bin_index = float(freq) * frames * m
+        skew = np.asarray(case.SKEWS[m])
+        array = SubAdcArray(m, n, skew=skew, offset=np.zeros(m), gain=np.ones(m), enob=np.inf)
+        clean = SubAdcArray(m, n, skew=np.zeros(m), offset=np.zeros(m), gain=np.ones(m), enob=np.inf)
+        x, tags = quantized_tone(m, n, array, freq, frames + 2 * pad)
+        reference = fm.spectrum_metrics(quantized_tone(m, n, clean, freq, frames)[0], m, bin_index)["sndr_db"]
+        figures = {}
+        for third_order in (True, False):
+            filters = fm.filters_for(m, n, "package", package, third_order)
+            output, _ = fm.correct(x, tags, skew - skew.mean(), filters=filters)
+            trimmed = fm.output_round(output, n)[pad * m:(pad + frames) * m]
+            figures[third_order] = fm.spectrum_metrics(trimmed, m, bin_index)["sndr_db"]
+        line = reference - case.BUDGET_LOSS_DB
+        check(f"third_order_part M={m} N={n}", figures[True] >= line > figures[False],
+              f"SNDR {figures[True]:.2f} dB with the term, {figures[False]:.2f} dB without, budget line "
+              f"{line:.2f} dB ({reference:.2f} dB mismatch-free)")
 
 
 # ============================================================================
@@ -553,12 +608,13 @@ def main():
     parser.add_argument("--long", action="store_true", help="also the loop targets at full length (minutes)")
     parser.add_argument("--jobs", type=int, default=3, help="processes for the full-length runs")
     arguments = parser.parse_args()
-    model_tests = [test_pseudo_inverse, test_ideal_filters, test_mitchell, test_quantization_sndr, test_noise_sndr,
+    model_tests = [test_pseudo_inverse, test_ideal_filters, test_third_order_residual, test_mitchell,
+                   test_quantization_sndr, test_noise_sndr,
                    test_window, test_skew_degradation, test_genie, test_schedule, test_loop_arithmetic,
                    test_shared_gear, test_clip_count, test_agreement_hold, test_miss_count, test_ref_fraction,
                    test_climb_rule, test_saturation_run, test_starved_rate, test_loop_sine, test_loop_stationary,
                    test_loop_burst, test_loop_stationary_offset, test_spur_coincident]
-    package_tests = [lambda: test_package(arguments.package)]
+    package_tests = [lambda: test_package(arguments.package), lambda: test_third_order_parts(arguments.package)]
     tests = {"all": model_tests + package_tests, "model": model_tests, "package": package_tests}[arguments.group]
     for test in tests:
         run_test(test)
