@@ -14,7 +14,7 @@ SLANG      ?= slang
 YOSYS      ?= yosys
 SBY        ?= sby
 
-CONFIGS    := 16_12 8_12 4_12 2_12 16_10 16_14
+CONFIGS    := 16_12 8_12 4_12 2_12 16_10 16_14 2_14
 TOP_CASES   = $(shell $(PYTHON) dv/model/gen.py --list)
 UNIT_CAPTURE_CONFIGS := 4_12 16_12 2_12
 UNIT_REGS_CONFIGS    := 16_12 4_12 2_12

@@ -60,7 +60,10 @@ module skw_cover
     input logic                                           apb_skw_penable_i,
     input logic                                           apb_skw_pwrite_i,
     input logic        [               ADDR_W-1:0]        apb_skw_paddr_i,
+    // read data is covered only in a build with the third-order term
+    // verilator lint_off UNUSEDSIGNAL
     input logic        [               DATA_W-1:0]        skw_apb_prdata_o,
+    // verilator lint_on UNUSEDSIGNAL
     input logic                                           skw_apb_pready_o,
     input logic                                           skw_apb_pslverr_o
 );
@@ -408,21 +411,22 @@ module skw_cover
   // Third-order term
   // ==========================================================================
   logic act_skew3_read_end;
-  logic swapped_q;
 
   assign act_skew3_read_end = rst_ni && apb_skw_psel_i && apb_skw_penable_i && skw_apb_pready_o &&
       !apb_skw_pwrite_i && (apb_skw_paddr_i >= REG_ACT_SKEW3) &&
       (apb_skw_paddr_i <= REG_ACT_SKEW3 + ARRAY_LAST);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      swapped_q <= 1'b0;
-    end else if (bank_toggled) begin
-      swapped_q <= 1'b1;
-    end
-  end
-
   if (THIRD_ORDER) begin : g_third_order
+    logic swapped_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        swapped_q <= 1'b0;
+      end else if (bank_toggled) begin
+        swapped_q <= 1'b1;
+      end
+    end
+
     // a beat corrected with the tau3 of a bank written since reset
     third_order_build :
     cover property (@(posedge clk_i) disable iff (!rst_ni) swapped_q && skw_axis_tvalid_o);
