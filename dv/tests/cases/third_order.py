@@ -8,13 +8,15 @@ import numpy as np
 
 import float_model
 from skw_model_filters import third_order_default
-from stimulus import Scenario, SubAdcArray, Tone, coherent_frequency
+from stimulus import FIRST_SKIP_FRAME, SWAP_OFFSET, Scenario, SubAdcArray, Tone, coherent_frequency
 
 # Skews in Ts about their mean, one part per M. Each was drawn among 2000 parts of standard deviation 0.01 Ts
 # (seed [2026, M]) and taken where the floating-point model of the second-order design puts its error share at
 # 0.44 fs over the quantization noise of a 14-bit output: the 98th percentile at M = 2 and 4 (1.5 and 1.4). At
 # M = 8 and 16 the 98th-percentile part stays inside the budget at that tone, so the parts there are the 99.5th
 # (1.5) and the 99.8th (1.7). With the third-order term and the package's filters the shares are 0.3 to 0.4.
+# Builds without the term (10 and 12 bits) run the same part, which must then stay inside the budget line with the
+# second-order design alone.
 SKEWS = {
     2:  (-0.01621, 0.01621),
     4:  (0.02219, -0.02175, 0.00135, -0.0018),
@@ -25,7 +27,10 @@ SKEWS = {
 
 TONE_TARGET     = 0.44
 AMPLITUDE       = 0.97
+LOG2_L          = 10
+SWAP_FRAME      = FIRST_SKIP_FRAME + (1 << LOG2_L) + SWAP_OFFSET
 SWAP_MARGIN     = 32
+TAIL_CLOCKS     = 80
 MEASURED_LEAST  = 1024
 SAMPLES_LEAST   = 4096
 
@@ -48,10 +53,10 @@ def mismatch_free_sndr(m, n, tone, first_frame, frames, signal_bin):
 def build(m, n, seed):
     frames = max(MEASURED_LEAST, SAMPLES_LEAST // m)
     array = SubAdcArray(m, n, seed, skew=np.asarray(SKEWS[m]), offset=np.zeros(m), gain=np.ones(m), enob=np.inf)
-    scenario = Scenario(m, n, seed, clocks=1328 + SWAP_MARGIN + frames + 80, array=array)
+    scenario = Scenario(m, n, seed, clocks=SWAP_FRAME + SWAP_MARGIN + frames + TAIL_CLOCKS, array=array)
     tone = Tone(coherent_frequency(TONE_TARGET, frames * m), amplitude=AMPLITUDE, phase=0.7)
     scenario.play(tone)
-    scenario.configure(log2_l=10, intervention=False)
+    scenario.configure(log2_l=LOG2_L, intervention=False)
     window = scenario.window(0)
 
     scenario.host_load(clock=scenario.frame_clock(100))
