@@ -37,10 +37,16 @@ sources=(
   dv/unit/datapath/skw_datapath_tb.sv
 )
 
+# THIRD_ORDER=0 or 1 in the environment overrides the default of the build
+overrides=(-GM="$m" -GN="$n")
+if [ -n "${THIRD_ORDER:-}" ]; then
+  overrides+=(-GTHIRD_ORDER="$THIRD_ORDER")
+fi
+
 cd "$root" || exit 1
 if ! verilator --binary --timing --assert --timescale 1ns/1ps --x-initial unique --x-assign unique \
     -Wno-DECLFILENAME -CFLAGS -O0 -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0" -j "${JOBS:-$(nproc)}" \
-    --top-module skw_datapath_tb -GM="$m" -GN="$n" -Mdir "$build/obj" -o Vskw_datapath_tb \
+    --top-module skw_datapath_tb "${overrides[@]}" -Mdir "$build/obj" -o Vskw_datapath_tb \
     "${sources[@]}" > "$build/build.log" 2>&1; then
   tail -40 "$build/build.log"
   echo "datapath: 0 passed, 1 failed"
