@@ -28,12 +28,18 @@ sources=(
   dv/unit/regs/skw_regs_tb.sv
 )
 
+# THIRD_ORDER=0 or 1 in the environment overrides the default of the build
+overrides=(-GM="$m" -GN="$n")
+if [ -n "${THIRD_ORDER:-}" ]; then
+  overrides+=(-GTHIRD_ORDER="$THIRD_ORDER")
+fi
+
 cd "$root" || exit 1
 # built with the coverage options of the top-level testbench, because only
 # this test reaches the saturation of the event counters
 if ! verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps --x-initial unique --x-assign unique \
     -CFLAGS -O0 -j 2 --coverage-line --coverage-user dv/coverage/skw_coverage.vlt --top-module skw_regs_tb \
-    -GM="$m" -GN="$n" -Mdir "$build/obj" -o Vskw_regs_tb "${sources[@]}" > "$build/build.log" 2>&1; then
+    "${overrides[@]}" -Mdir "$build/obj" -o Vskw_regs_tb "${sources[@]}" > "$build/build.log" 2>&1; then
   tail -40 "$build/build.log"
   echo "regs: build failed"
   exit 1

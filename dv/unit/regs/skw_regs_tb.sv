@@ -4,8 +4,9 @@
 module skw_regs_tb
   import skw_pkg::*;
 #(
-    parameter int M = 16,
-    parameter int N = 12
+    parameter int M           = 16,
+    parameter int N           = 12,
+    parameter bit THIRD_ORDER = (N == 14)
 );
   import skw_tb_report_pkg::*;
 
@@ -110,8 +111,9 @@ module skw_regs_tb
   );
 
   skw_regfile #(
-      .M(M),
-      .N(N)
+      .M          (M),
+      .N          (N),
+      .THIRD_ORDER(THIRD_ORDER)
   ) u_regfile (
       .clk_i                 (clk),
       .rst_ni                (rst_sync_n),
@@ -160,7 +162,8 @@ module skw_regs_tb
   );
 
   skw_coef_store #(
-      .M(M)
+      .M          (M),
+      .THIRD_ORDER(THIRD_ORDER)
   ) u_store (
       .clk_i                 (clk),
       .rst_ni                (rst_sync_n),
@@ -500,6 +503,9 @@ module skw_regs_tb
     if ((offset >= 'h048) && (offset <= 'h07C)) return KIND_RO;
     if ((offset >= 'h100) && (offset < 'h1C0)) return (entry < M) ? KIND_RW : KIND_UNMAPPED;
     if ((offset >= 'h200) && (offset < 'h3C0)) return (entry < M) ? KIND_RO : KIND_UNMAPPED;
+    if (THIRD_ORDER && (offset >= 'h3C0) && (offset < 'h400)) begin
+      return (entry < M) ? KIND_RO : KIND_UNMAPPED;
+    end
     return KIND_UNMAPPED;
   endfunction
 
@@ -670,6 +676,15 @@ module skw_regs_tb
     return floor_divide(tau * tau + (longint'(1) << 26), longint'(1) << 27);
   endfunction
 
+  // zero where the build has no third-order term
+  function automatic longint expected_tau3(input longint tau);
+    /* verilator no_inline_task */
+    longint product;
+    if (!THIRD_ORDER) return 0;
+    product = expected_tau1(tau) * expected_tau2(tau) * TAU3_MUL;
+    return floor_divide(product + (longint'(1) << (TAU3_SHIFT - 1)), longint'(1) << TAU3_SHIFT);
+  endfunction
+
   // Projection of the staged skews into model_projected, returning 0 for a refused load. A load
   // is also refused when the sum of the staged offsets or of the staged gains lies outside
   // -M * 2^14 to M * 2^14 - 1.
@@ -722,6 +737,10 @@ module skw_regs_tb
                   ));
       expect_read(ADDR_W'('h2C0 + 4 * m), 32'(expected_gain[m]), $sformatf(
                   "%s ACT_GAIN[%0d]", what, m));
+      if (THIRD_ORDER) begin
+        expect_read(REG_ACT_SKEW3 + ADDR_W'(4 * m), 32'(expected_tau3(expected_tau[m])), $sformatf(
+                    "%s ACT_SKEW3[%0d]", what, m));
+      end
     end
   endtask
 
@@ -764,6 +783,18 @@ module skw_regs_tb
             m,
             longint'(bank_coef[bank][m].tau2),
             expected_tau2(
+                expected_tau[m]
+            )
+            ));
+      check(longint'($signed(bank_coef[bank][m].tau3)) == expected_tau3(expected_tau[m]), $sformatf(
+            "%s bank %0d entry %0d tau3 %0d expected %0d",
+            what,
+            bank,
+            m,
+            longint'($signed(
+                bank_coef[bank][m].tau3
+            )),
+            expected_tau3(
                 expected_tau[m]
             )
             ));
@@ -812,8 +843,8 @@ module skw_regs_tb
     expected_state = '0;
     expect_read(REG_STATE, expected_state, "STATE reset");
     for (int a = 'h04C; a <= 'h07C; a += 4) expect_read(ADDR_W'(a), '0, $sformatf("reset %03h", a));
-    for (int a = 'h200; a < 'h3C0; a += 4) begin
-      if (((a % 64) / 4) < M) expect_read(ADDR_W'(a), '0, $sformatf("reset %03h", a));
+    for (int a = 'h200; a < 'h400; a += 4) begin
+      if (kind_of(ADDR_W'(a)) == KIND_RO) expect_read(ADDR_W'(a), '0, $sformatf("reset %03h", a));
     end
     check(irq == 1'b0, "interrupt low after reset");
   endtask
@@ -1184,8 +1215,15 @@ module skw_regs_tb
     clear_status();
   endtask
 
-  // full host load through one decision and its swap frame
-  int unsigned load_count = 0;
+  // full host load through one decision and its swap frame, with entry 0 of
+  // swap_probe read on either side of the swap clock
+  int unsigned              load_count = 0;
+  logic        [ADDR_W-1:0] swap_probe = REG_ACT_SKEW;
+
+  function automatic logic [31:0] probe_word();
+    if (swap_probe == REG_ACT_SKEW3) return 32'(expected_tau3(expected_tau[0]));
+    return 32'(expected_tau[0]);
+  endfunction
 
   task automatic run_load(input string what, input bit refuse_expected);
     bit          accept;
@@ -1200,7 +1238,7 @@ module skw_regs_tb
     old_bank = sched_bank;
     write_ok(REG_CMD, 32'h0000_0001);
     expect_read(REG_STATE, (32'(old_bank) << 2) | 32'h2, $sformatf("%s: LOAD_PENDING", what));
-    read_value(REG_ACT_SKEW, old_act);
+    read_value(swap_probe, old_act);
     decide();
     next_clock();
     check(load_pending == 1'b0, $sformatf("%s: pending cleared at the decision", what));
@@ -1225,18 +1263,18 @@ module skw_regs_tb
     first_setup = ((load_count % 2) == 0) ? SWAP_DELAY - 1 : SWAP_DELAY - 2;
     load_count++;
     idle_until(first_setup - 1);
-    apb_read(REG_ACT_SKEW, rdata, error);
+    apb_read(swap_probe, rdata, error);
     check(!error, "first ACT readback accepted");
     check(int'(last_access_edge - decide_edge) == first_setup + 1, $sformatf(
           "%s: first readback set up in clock %0d", what, last_access_edge - decide_edge - 1));
-    check_word($sformatf("%s: ACT_SKEW[0] read set up before the swap clock", what), rdata,
+    check_word($sformatf("%s: %03h read set up before the swap clock", what, swap_probe), rdata,
                old_act);
-    apb_read(REG_ACT_SKEW, rdata, error);
+    apb_read(swap_probe, rdata, error);
     check(!error, "second ACT readback accepted");
     check(int'(last_access_edge - decide_edge) == first_setup + 3, $sformatf(
           "%s: second readback set up in clock %0d", what, last_access_edge - decide_edge - 1));
-    check_word($sformatf("%s: ACT_SKEW[0] read set up from the swap clock on", what), rdata,
-               32'(expected_tau[0]));
+    check_word($sformatf("%s: %03h read set up from the swap clock on", what, swap_probe), rdata,
+               probe_word());
     idle(2);
     check(sched_bank == (old_bank ^ accept), $sformatf("%s: bank bit after the swap frame", what));
     if (accept) begin
@@ -1253,6 +1291,10 @@ module skw_regs_tb
     expect_read(REG_STATE, 32'(sched_bank) << 2, $sformatf("%s: STATE after the load", what));
     clear_status();
   endtask
+
+  function automatic longint random_skew(input int magnitude_bits);
+    return longint'($signed(TAU_W'($urandom()))) >>> (TAU_W - magnitude_bits);
+  endfunction
 
   // Offsets and gains of field_bits bits. At 15 bits every entry lies in the inner half of its
   // field, so the sums always do.
@@ -1335,6 +1377,65 @@ module skw_regs_tb
     stage_entry(0, 32'(tenth / 2), 32'd3, 32'd4);
     for (int m = 1; m < M; m++) stage_entry(m, 32'(-tenth / 4 + longint'(m)), -32'sd5, 32'd6);
     run_load("legal load after refusal", 1'b0);
+  endtask
+
+  // ACT_SKEW3 access rules on both sides of THIRD_ORDER
+  task automatic test_skew3_map();
+    logic [31:0] rdata;
+    bit          error;
+    for (int m = 0; m < M_MAX; m++) begin
+      apb_read(REG_ACT_SKEW3 + ADDR_W'(4 * m), rdata, error);
+      check(error == (!THIRD_ORDER || m >= M), $sformatf("read ACT_SKEW3[%0d] PSLVERR %0d", m, error
+            ));
+      if (error) check_word($sformatf("failed read of ACT_SKEW3[%0d]", m), rdata, '0);
+      apb_write(REG_ACT_SKEW3 + ADDR_W'(4 * m), 32'h0001_2345, 4'hF, error);
+      check(error, $sformatf("write to ACT_SKEW3[%0d] answered with PSLVERR", m));
+    end
+    for (int offset = 1; offset < 4; offset++) begin
+      apb_read(REG_ACT_SKEW3 + ADDR_W'(offset), rdata, error);
+      check(error && (rdata == '0), $sformatf(
+            "misaligned read %03h", REG_ACT_SKEW3 + ADDR_W'(offset)));
+      apb_write(REG_ACT_SKEW3 + ADDR_W'(offset), 32'hFFFF_FFFF, 4'hF, error);
+      check(error, $sformatf("misaligned write %03h", REG_ACT_SKEW3 + ADDR_W'(offset)));
+    end
+    check_active_bank("after ACT_SKEW3 writes");
+    check_model_registers("after ACT_SKEW3 writes");
+  endtask
+
+  // Loads whose tau3 reaches its limits, its first nonzero values and both
+  // signs. Entry 0 changes at every load, so the reads around the swap clock
+  // tell the banks apart.
+  task automatic test_skew3_loads();
+    longint tau;
+    longint limit;
+    limit = (longint'(1) << (TAU_W - 1)) - 1;
+    if (THIRD_ORDER) swap_probe = REG_ACT_SKEW3;
+
+    // -0.125 + 2^-24 and 0.125 - 2^-24 Ts, the rest in pairs of opposite sign
+    stage_entry(0, 32'(-limit), 32'd0, 32'd0);
+    stage_entry(1, 32'(limit), 32'd0, 32'd0);
+    for (int m = 2; m + 1 < M; m += 2) begin
+      tau = random_skew(TAU_W - 1);
+      stage_entry(m, 32'(tau), 32'd0, 32'd0);
+      stage_entry(m + 1, 32'(-tau), 32'd0, 32'd0);
+    end
+    run_load("tau3 at its limits", 1'b0);
+
+    // skews about where tau3 first leaves zero
+    stage_entry(0, 32'd47250, 32'd0, 32'd0);
+    stage_entry(1, -32'sd47250, 32'd0, 32'd0);
+    for (int m = 2; m + 1 < M; m += 2) begin
+      tau = 40000 + longint'($urandom_range(20000));
+      stage_entry(m, 32'(tau), 32'd0, 32'd0);
+      stage_entry(m + 1, 32'(-tau), 32'd0, 32'd0);
+    end
+    run_load("tau3 near its first nonzero value", 1'b0);
+
+    // small random skews, entry 0 close to zero
+    stage_entry(0, 32'd0, 32'd0, 32'd0);
+    for (int m = 1; m < M; m++) stage_entry(m, 32'(random_skew(17)), 32'd0, 32'd0);
+    run_load("small random skews", 1'b0);
+    swap_probe = REG_ACT_SKEW;
   endtask
 
   task automatic test_load_requests_meeting();
@@ -1604,6 +1705,8 @@ module skw_regs_tb
     test_state_and_diagnostics();
     test_host_loads();
     test_edge_loads();
+    test_skew3_map();
+    test_skew3_loads();
     test_load_requests_meeting();
     test_reset_in_access();
     idle(4);
