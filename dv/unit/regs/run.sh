@@ -17,6 +17,10 @@ sources=(
   dv/unit/regs/skw_regs_lint.vlt
   rtl/skw_pkg.sv
   rtl/skw_reset_sync.sv
+  rtl/skw_csa_tree.sv
+  rtl/skw_csa_mult.sv
+  rtl/skw_carry_add.sv
+  rtl/skw_csa_fir.sv
   rtl/skw_regfile_counters.sv
   rtl/skw_regfile_decode.sv
   rtl/skw_regfile.sv
