@@ -213,8 +213,9 @@ decision:
 # ============================================================================
 # Filters
 # ============================================================================
+# The solver comes with SciPy, and another release of it may pick other taps among equally good ones
 filters:
-	$(PYTHON) -m pip install --quiet numpy scipy
+	$(PYTHON) -m pip install --quiet numpy scipy==1.17.1
 	$(PYTHON) scripts/design_filters.py --jobs $(JOBS)
 
 clean:

@@ -6,13 +6,19 @@ package skw_filter_pkg;
 
   // Tap k multiplies y[n + (L - 1) / 2 - k], so tap 0 takes the newest sample
 
-  // Fine filters meet the bounds of equations (31) and (33) of "A High-Precision Time Skew
-  // Estimation and Correction Technique for Time-Interleaved ADCs" at sigma_tau = 0.01 Ts,
-  // eta = 0.98 and beta = 0.88, for every supported pair of m sub-ADCs and n bits
+  // The package holds one coarse filter hc and the fine filters h1 and h2 of every supported pair of m
+  // sub-ADCs and n bits. For the third-order term it adds one second-order coarse set, hc2, g_in and g_out,
+  // and h3 of each pair with n = 14, the only pairs at which the term can be built. h3_taps is 0 elsewhere.
 
-  // One noise budget holds the coarse residual of its equation (50), both fine errors and the datapath
-  // rounding under the quantization noise of the 98th-percentile part. Of that noise h1 takes 0.30,
-  // h2 0.10 and the coarse filter at most 0.15, which gives |nu_c(w)| <= 0.0219
+  // h1 and h2 meet the bounds of equations (31) and (33) of "A High-Precision Time Skew Estimation and
+  // Correction Technique for Time-Interleaved ADCs" at sigma_tau = 0.01 Ts, eta = 0.98 and beta = 0.88. The
+  // other filters meet bounds derived in the same way, each from its own share of the quantization noise of
+  // the 98th-percentile part. One budget holds these shares, the datapath rounding and the correlation of
+  // the terms.
+
+  // Shares: h1 0.30, h2 0.10, hc at most 0.15 (|nu_c(w)| <= 0.0219), and with the term on
+  // hc2 0.05 (<= 1.7218), g_in 0.05 (<= 0.9620), g_out 0.05 (<= 0.3114) and h3 0.05
+  // (<= 15.0038 at (2, 14), 8.7762 at (4, 14), 7.8020 at (8, 14), 7.9796 at (16, 14))
 
   // The constants are read by the correction units, so lint of the package alone sees them unused
   // verilator lint_off UNUSEDPARAM
@@ -352,39 +358,39 @@ package skw_filter_pkg;
           14: begin
             case (k)
               0:       return 10;
-              1:       return -22;
+              1:       return -20;
               2:       return 37;
-              3:       return -62;
-              4:       return 97;
-              5:       return -145;
-              6:       return 208;
-              7:       return -292;
-              8:       return 399;
-              9:       return -540;
-              10:      return 721;
-              11:      return -959;
-              12:      return 1285;
-              13:      return -1755;
-              14:      return 2504;
-              15:      return -3943;
+              3:       return -61;
+              4:       return 96;
+              5:       return -143;
+              6:       return 207;
+              7:       return -290;
+              8:       return 398;
+              9:       return -537;
+              10:      return 719;
+              11:      return -958;
+              12:      return 1284;
+              13:      return -1753;
+              14:      return 2503;
+              15:      return -3942;
               16:      return 8114;
               17:      return 0;
               18:      return -8114;
-              19:      return 3943;
-              20:      return -2504;
-              21:      return 1755;
-              22:      return -1285;
-              23:      return 959;
-              24:      return -721;
-              25:      return 540;
-              26:      return -399;
-              27:      return 292;
-              28:      return -208;
-              29:      return 145;
-              30:      return -97;
-              31:      return 62;
+              19:      return 3942;
+              20:      return -2503;
+              21:      return 1753;
+              22:      return -1284;
+              23:      return 958;
+              24:      return -719;
+              25:      return 537;
+              26:      return -398;
+              27:      return 290;
+              28:      return -207;
+              29:      return 143;
+              30:      return -96;
+              31:      return 61;
               32:      return -37;
-              33:      return 22;
+              33:      return 20;
               34:      return -10;
               default: return 0;
             endcase
@@ -461,35 +467,35 @@ package skw_filter_pkg;
               0:       return 5;
               1:       return -10;
               2:       return 19;
-              3:       return -29;
+              3:       return -30;
               4:       return 48;
               5:       return -72;
-              6:       return 103;
+              6:       return 104;
               7:       return -145;
               8:       return 199;
-              9:       return -268;
-              10:      return 359;
+              9:       return -269;
+              10:      return 360;
               11:      return -479;
-              12:      return 641;
+              12:      return 642;
               13:      return -877;
               14:      return 1252;
-              15:      return -1970;
+              15:      return -1971;
               16:      return 4057;
               17:      return 0;
               18:      return -4057;
-              19:      return 1970;
+              19:      return 1971;
               20:      return -1252;
               21:      return 877;
-              22:      return -641;
+              22:      return -642;
               23:      return 479;
-              24:      return -359;
-              25:      return 268;
+              24:      return -360;
+              25:      return 269;
               26:      return -199;
               27:      return 145;
-              28:      return -103;
+              28:      return -104;
               29:      return 72;
               30:      return -48;
-              31:      return 29;
+              31:      return 30;
               32:      return -19;
               33:      return 10;
               34:      return -5;
@@ -564,39 +570,39 @@ package skw_filter_pkg;
           14: begin
             case (k)
               0:       return 4;
-              1:       return -10;
-              2:       return 18;
-              3:       return -30;
-              4:       return 47;
-              5:       return -71;
-              6:       return 102;
-              7:       return -144;
-              8:       return 197;
-              9:       return -268;
-              10:      return 358;
-              11:      return -478;
+              1:       return -9;
+              2:       return 17;
+              3:       return -29;
+              4:       return 46;
+              5:       return -70;
+              6:       return 101;
+              7:       return -142;
+              8:       return 196;
+              9:       return -266;
+              10:      return 356;
+              11:      return -476;
               12:      return 640;
-              13:      return -876;
-              14:      return 1251;
-              15:      return -1970;
-              16:      return 4057;
+              13:      return -875;
+              14:      return 1250;
+              15:      return -1969;
+              16:      return 4056;
               17:      return 0;
-              18:      return -4057;
-              19:      return 1970;
-              20:      return -1251;
-              21:      return 876;
+              18:      return -4056;
+              19:      return 1969;
+              20:      return -1250;
+              21:      return 875;
               22:      return -640;
-              23:      return 478;
-              24:      return -358;
-              25:      return 268;
-              26:      return -197;
-              27:      return 144;
-              28:      return -102;
-              29:      return 71;
-              30:      return -47;
-              31:      return 30;
-              32:      return -18;
-              33:      return 10;
+              23:      return 476;
+              24:      return -356;
+              25:      return 266;
+              26:      return -196;
+              27:      return 142;
+              28:      return -101;
+              29:      return 70;
+              30:      return -46;
+              31:      return 29;
+              32:      return -17;
+              33:      return 9;
               34:      return -4;
               default: return 0;
             endcase
@@ -890,47 +896,53 @@ package skw_filter_pkg;
   // Second-order coarse filters
   // ==========================================================================
 
-  localparam int HC2_TAPS = 5;
-  localparam int HC2_FRAC = 6;
-  localparam int HC2_WIDTH = 9;
+  localparam int HC2_TAPS = 3;
+  localparam int HC2_FRAC = 1;
+  localparam int HC2_WIDTH = 4;
 
   function automatic int hc2_coef(input int k);
     case (k)
-      0:       return -22;
-      1:       return 117;
-      2:       return -200;
-      3:       return 117;
-      4:       return -22;
+      0:       return 4;
+      1:       return -8;
+      2:       return 4;
       default: return 0;
     endcase
   endfunction
 
-  localparam int GIN_TAPS = 5;
-  localparam int GIN_FRAC = 6;
-  localparam int GIN_WIDTH = 8;
+  localparam int GIN_TAPS = 7;
+  localparam int GIN_FRAC = 1;
+  localparam int GIN_WIDTH = 3;
 
   function automatic int gin_coef(input int k);
     case (k)
-      0:       return -26;
-      1:       return 61;
-      2:       return 0;
-      3:       return -61;
-      4:       return 26;
+      0:       return 1;
+      1:       return -1;
+      2:       return 2;
+      3:       return 0;
+      4:       return -2;
+      5:       return 1;
+      6:       return -1;
       default: return 0;
     endcase
   endfunction
 
-  localparam int GOUT_TAPS = 5;
-  localparam int GOUT_FRAC = 6;
-  localparam int GOUT_WIDTH = 8;
+  localparam int GOUT_TAPS = 11;
+  localparam int GOUT_FRAC = 4;
+  localparam int GOUT_WIDTH = 6;
 
   function automatic int gout_coef(input int k);
     case (k)
-      0:       return -26;
-      1:       return 61;
-      2:       return 0;
-      3:       return -61;
-      4:       return 26;
+      0:       return 2;
+      1:       return -3;
+      2:       return 5;
+      3:       return -7;
+      4:       return 16;
+      5:       return 0;
+      6:       return -16;
+      7:       return 7;
+      8:       return -5;
+      9:       return 3;
+      10:      return -2;
       default: return 0;
     endcase
   endfunction
@@ -939,31 +951,31 @@ package skw_filter_pkg;
   // Third-derivative filters
   // ==========================================================================
 
-  localparam int H3_TAPS_MAX = 9;
+  localparam int H3_TAPS_MAX = 7;
 
   function automatic int h3_taps(input int m, input int n);
     case (m)
       2: begin
         case (n)
-          14:      return 9;
+          14:      return 5;
           default: return 0;
         endcase
       end
       4: begin
         case (n)
-          14:      return 9;
+          14:      return 7;
           default: return 0;
         endcase
       end
       8: begin
         case (n)
-          14:      return 9;
+          14:      return 7;
           default: return 0;
         endcase
       end
       16: begin
         case (n)
-          14:      return 9;
+          14:      return 7;
           default: return 0;
         endcase
       end
@@ -975,25 +987,25 @@ package skw_filter_pkg;
     case (m)
       2: begin
         case (n)
-          14:      return 7;
+          14:      return 1;
           default: return 0;
         endcase
       end
       4: begin
         case (n)
-          14:      return 7;
+          14:      return 0;
           default: return 0;
         endcase
       end
       8: begin
         case (n)
-          14:      return 7;
+          14:      return 0;
           default: return 0;
         endcase
       end
       16: begin
         case (n)
-          14:      return 7;
+          14:      return 0;
           default: return 0;
         endcase
       end
@@ -1005,25 +1017,25 @@ package skw_filter_pkg;
     case (m)
       2: begin
         case (n)
-          14:      return 10;
+          14:      return 4;
           default: return 0;
         endcase
       end
       4: begin
         case (n)
-          14:      return 10;
+          14:      return 4;
           default: return 0;
         endcase
       end
       8: begin
         case (n)
-          14:      return 10;
+          14:      return 4;
           default: return 0;
         endcase
       end
       16: begin
         case (n)
-          14:      return 10;
+          14:      return 4;
           default: return 0;
         endcase
       end
@@ -1036,18 +1048,14 @@ package skw_filter_pkg;
       2: begin
         case (n)
           14: begin
-              case (k)
-                0:       return 164;
-                1:       return -281;
-                2:       return 458;
-                3:       return -455;
-                4:       return 0;
-                5:       return 455;
-                6:       return -458;
-                7:       return 281;
-                8:       return -164;
-                default: return 0;
-              endcase
+            case (k)
+              0:       return 6;
+              1:       return -6;
+              2:       return 0;
+              3:       return 6;
+              4:       return -6;
+              default: return 0;
+            endcase
           end
           default: return 0;
         endcase
@@ -1055,18 +1063,16 @@ package skw_filter_pkg;
       4: begin
         case (n)
           14: begin
-              case (k)
-                0:       return 164;
-                1:       return -281;
-                2:       return 458;
-                3:       return -455;
-                4:       return 0;
-                5:       return 455;
-                6:       return -458;
-                7:       return 281;
-                8:       return -164;
-                default: return 0;
-              endcase
+            case (k)
+              0:       return -3;
+              1:       return 3;
+              2:       return -4;
+              3:       return 0;
+              4:       return 4;
+              5:       return -3;
+              6:       return 3;
+              default: return 0;
+            endcase
           end
           default: return 0;
         endcase
@@ -1074,18 +1080,16 @@ package skw_filter_pkg;
       8: begin
         case (n)
           14: begin
-              case (k)
-                0:       return 164;
-                1:       return -281;
-                2:       return 458;
-                3:       return -455;
-                4:       return 0;
-                5:       return 455;
-                6:       return -458;
-                7:       return 281;
-                8:       return -164;
-                default: return 0;
-              endcase
+            case (k)
+              0:       return -3;
+              1:       return 4;
+              2:       return -4;
+              3:       return 0;
+              4:       return 4;
+              5:       return -4;
+              6:       return 3;
+              default: return 0;
+            endcase
           end
           default: return 0;
         endcase
@@ -1093,18 +1097,16 @@ package skw_filter_pkg;
       16: begin
         case (n)
           14: begin
-              case (k)
-                0:       return 164;
-                1:       return -281;
-                2:       return 458;
-                3:       return -455;
-                4:       return 0;
-                5:       return 455;
-                6:       return -458;
-                7:       return 281;
-                8:       return -164;
-                default: return 0;
-              endcase
+            case (k)
+              0:       return -3;
+              1:       return 4;
+              2:       return -4;
+              3:       return 0;
+              4:       return 4;
+              5:       return -4;
+              6:       return 3;
+              default: return 0;
+            endcase
           end
           default: return 0;
         endcase

@@ -4,29 +4,44 @@
 # ============================================================================
 
 import argparse
+import os
 import subprocess
 import sys
 import time
 from multiprocessing import get_context
 from pathlib import Path
 
+# One BLAS thread, so that no sum depends on the core count of the machine
+for variable in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ[variable] = "1"
+
 import numpy as np
-from scipy.optimize import Bounds, LinearConstraint, milp
+import scipy
+from scipy.optimize import Bounds, LinearConstraint, OptimizeResult, milp
 
 sys.dont_write_bytecode = True
-from filter_bounds import (BETA, BUILT_CONFIGURATIONS, COARSE_SHARE, CONFIGURATIONS, FIRST_SHARE, SECOND_SHARE,
-                           check_grid, coarse_design_bound, combined_figure, first_bound, first_design_bound, kappa,
-                           second_design_bound)
+from filter_bounds import (BETA, BUILT_CONFIGURATIONS, COARSE_SHARE, CONFIGURATIONS, FIRST_SHARE, GIN_SHARE,
+                           GOUT_SHARE, HC2_SHARE, SECOND_SHARE, THIRD_CONFIGURATIONS, THIRD_SHARE, check_grid,
+                           coarse_design_bound, combined_figure, cross_design_bounds, first_bound, first_design_bound,
+                           kappa, second_design_bound, third_design_bound)
 
 # Design DFT size 800 puts the last point, ceil(beta F / 2), exactly on beta pi (the ceiling is guarded
 # against rounding). A power of two puts it just past the band, and h1 then spends a bit on it.
 DFT_SIZE = 800
 FIRST_TAP_LIMIT = 45
+FIRST_TAP_LIMITS = {14: 37}
 SECOND_TAP_LIMIT = 15
 SECOND_WIDTH_LIMIT = 16
 
 FIRST_WIDTH_LIMIT = 16
-TIME_LIMIT = 30.0
+THIRD_WIDTH_LIMIT = 16
+CROSS_WIDTH_LIMIT = 16
+
+# A solve that reaches this limit stops the design, because its result would depend on the machine
+TIME_LIMIT = 900.0
+
+# Integer bounds taken from the linear relaxation are widened by this much against the solver's tolerance
+BOUND_TOLERANCE = 1e-6
 
 # Bounds are tightened by this fraction so that the solver's feasibility tolerance cannot reach them
 MARGIN = 1e-6
@@ -72,7 +87,18 @@ def magnitude_error(coefficients, frac, order, w):
 # MILP of the skew paper, Appendix C
 # ============================================================================
 
-def solve(taps, order, frac, coefficient_bounds, design_bound, cuts=(), integral=True, optimize=True):
+class DesignError(Exception):
+    pass
+
+
+def finished(result, label):
+    # Only a proven optimum or proven infeasibility is a result
+    if result.status not in (0, 2):
+        raise DesignError(f"{label}: solver stopped without proof ({result.message})")
+    return result
+
+
+def solve(taps, order, frac, coefficient_bounds, design_bound, cuts=(), integral=True, optimize=True, label=""):
     points = len(DESIGN_GRID)
     rows, ideal = error_rows(taps, order, DESIGN_GRID, frac)
     identity = np.eye(points)
@@ -105,25 +131,54 @@ def solve(taps, order, frac, coefficient_bounds, design_bound, cuts=(), integral
     lower = np.r_[np.full(taps, coefficient_bounds[0]), np.zeros(points)]
     error_limit = np.asarray(design_bound) * (1.0 - MARGIN) * np.ones(points)
     upper = np.r_[np.full(taps, coefficient_bounds[1]), error_limit]
+    if integral:
+        tightened = tightened_bounds(taps, order, constraints, lower, upper, label)
+        if tightened is None:
+            return OptimizeResult(x=None, status=2, message="linear relaxation infeasible")
+        lower, upper = tightened
     cost = np.r_[np.zeros(taps), np.full(points, 1.0 if optimize else 0.0)]
     integrality = np.r_[np.full(taps, 1 if integral else 0), np.zeros(points)]
-    return milp(cost, constraints=constraints, bounds=Bounds(lower, upper), integrality=integrality,
-                options={"time_limit": TIME_LIMIT})
+    result = milp(cost, constraints=constraints, bounds=Bounds(lower, upper), integrality=integrality,
+                  options={"time_limit": TIME_LIMIT})
+    return finished(result, label)
 
 
-def design_with_cuts(taps, order, width, frac, design_bound, check_bound, notes, cuts=(), optimize=True):
+def tightened_bounds(taps, order, constraints, lower, upper, label):
+    # Each tap's range in the linear relaxation holds every integer solution, so the integer bounds can close in on
+    # it. Without this the N = 14 first-derivative solves take minutes to prove their optimum.
+    lower, upper = lower.copy(), upper.copy()
+    continuous = np.zeros(len(lower))
+    for i in range(taps // 2 + 1):
+        if order % 2 and i == taps // 2:
+            continue
+        extremes = []
+        for sign in (1.0, -1.0):
+            cost = np.zeros(len(lower))
+            cost[i] = sign
+            result = finished(milp(cost, constraints=constraints, bounds=Bounds(lower, upper),
+                                   integrality=continuous, options={"time_limit": TIME_LIMIT}), f"{label} bounds")
+            if result.x is None:
+                return None
+            extremes.append(sign * result.fun)
+        low, high = np.ceil(extremes[0] - BOUND_TOLERANCE), np.floor(extremes[1] + BOUND_TOLERANCE)
+        if low > high:
+            return None
+        mirror = taps - 1 - i
+        lower[i], upper[i] = low, high
+        lower[mirror], upper[mirror] = (-high, -low) if order % 2 else (low, high)
+    return lower, upper
+
+
+def design_with_cuts(taps, order, width, frac, design_bound, check_bound, notes, cuts=(), optimize=True,
+                     name=None):
     # Solve, then add every check-grid violation as a constraint and solve again
-    label = f"h{order} L={taps} W={width} b={frac}{'' if optimize else ' feasibility'}"
+    label = f"{name or f'h{order}'} L={taps} W={width} b={frac}{'' if optimize else ' feasibility'}"
     cuts = list(cuts)
     for _ in range(CUT_ROUNDS):
         result = solve(taps, order, frac, (-(2 ** (width - 1)), 2 ** (width - 1) - 1), design_bound, cuts,
-                       optimize=optimize)
+                       optimize=optimize, label=label)
         if result.x is None:
-            if result.status == 1:
-                notes.append(f"{label}: time limit without a solution")
             return None
-        if result.status == 1:
-            notes.append(f"{label}: time limit, best solution found is kept")
         coefficients = np.round(result.x[:taps]).astype(int)
         error = magnitude_error(coefficients, frac, order, CHECK_GRID)
         over = error > check_bound
@@ -143,11 +198,12 @@ def symmetric(coefficients, order):
     return np.r_[half, centre, -half[::-1] if order % 2 else half[::-1]].astype(int)
 
 
-def rounded_width(taps, order, design_bound, check_bound, width_limit):
+def rounded_width(taps, order, design_bound, check_bound, width_limit, label):
     # Width at which the rounded taps of a continuous design with some slack already meet the bound. The MILP
-    # searches only up to a few widths below it, because it cannot prove the narrower ones infeasible in time.
+    # searches only up to a few widths below it.
     for slack in SLACKS:
-        relaxed = solve(taps, order, 0, (-np.inf, np.inf), np.asarray(design_bound) * slack, integral=False)
+        relaxed = solve(taps, order, 0, (-np.inf, np.inf), np.asarray(design_bound) * slack, integral=False,
+                        label=f"{label} relaxed")
         if relaxed.x is None:
             continue
         for frac in range(width_limit):
@@ -160,15 +216,16 @@ def rounded_width(taps, order, design_bound, check_bound, width_limit):
     return None
 
 
-def search(order, tap_limit, width_limit, design_bound, check_bound, notes):
+def search(order, tap_limit, width_limit, design_bound, check_bound, notes, name=None):
     # Smallest length, then smallest width, then the fraction width with the least error sum.
     # Feasibility is settled with a zero objective first, because proving the error sum optimal is slow.
+    name = name or f"h{order}"
     for taps in range(3, tap_limit + 1, 2):
-        relaxed = solve(taps, order, 0, (-np.inf, np.inf), design_bound, integral=False)
+        relaxed = solve(taps, order, 0, (-np.inf, np.inf), design_bound, integral=False, label=f"{name} L={taps}")
         if relaxed.x is None:
             continue
         peak = np.max(np.abs(relaxed.x[:taps]))
-        rounded = rounded_width(taps, order, design_bound, check_bound, width_limit)
+        rounded = rounded_width(taps, order, design_bound, check_bound, width_limit, f"{name} L={taps}")
         if rounded is None:
             continue
 
@@ -177,13 +234,13 @@ def search(order, tap_limit, width_limit, design_bound, check_bound, notes):
             best = None
             for frac in (f for f in (fit, fit - 1) if f >= 0):
                 feasible = design_with_cuts(taps, order, width, frac, design_bound, check_bound, notes,
-                                            optimize=False)
+                                            optimize=False, name=name)
                 if feasible is None:
                     continue
                 found = design_with_cuts(taps, order, width, frac, design_bound, check_bound, notes,
-                                         cuts=feasible[2])
+                                         cuts=feasible[2], name=name)
                 if found is None:
-                    notes.append(f"h{order} L={taps} W={width} b={frac}: feasibility solution kept")
+                    notes.append(f"{name} L={taps} W={width} b={frac}: feasibility solution kept")
                     found = feasible
                 if best is None or found[1] < best[3]:
                     best = (taps, width, frac, found[1], found[0])
@@ -196,24 +253,57 @@ def search(order, tap_limit, width_limit, design_bound, check_bound, notes):
 # Per-configuration design
 # ============================================================================
 
-def design_configuration(m, n, kappa_m):
+def design_configuration(m, n, kappa_m, coarse, cross):
     notes = []
     start = time.time()
     bound = first_design_bound(m, n)
-    first = search(1, FIRST_TAP_LIMIT, FIRST_WIDTH_LIMIT, bound, bound, notes)
+    first = search(1, FIRST_TAP_LIMITS.get(n, FIRST_TAP_LIMIT), FIRST_WIDTH_LIMIT, bound, bound, notes)
+    design = {"m": m, "n": n, "first": first, "second": None, "third": None, "notes": notes,
+              "xi_1": first_bound(m, n), "first_limit": bound}
     if first is None:
-        return {"m": m, "n": n, "first": None, "second": None, "notes": notes}
+        return design
 
     taps, _, frac, _, coefficients = first
     design_bound = second_design_bound(m, n, magnitude_error(coefficients, frac, 1, DESIGN_GRID), kappa_m)
     check_bound = second_design_bound(m, n, magnitude_error(coefficients, frac, 1, CHECK_GRID), kappa_m)
     second = search(2, SECOND_TAP_LIMIT, SECOND_WIDTH_LIMIT, design_bound, check_bound, notes)
-    return {"m": m, "n": n, "first": first, "second": second, "notes": notes, "seconds": time.time() - start,
-            "xi_1": first_bound(m, n), "first_limit": bound}
+    design["second"] = second
+    if second is None:
+        return design
+    filters = ((coarse[4], coarse[2]), (first[4], first[2]), (second[4], second[2]))
+    design["figure"] = combined_figure(m, n, *filters)["figure"]
+
+    # h3 reaches no further than h1
+    if (m, n) in THIRD_CONFIGURATIONS:
+        design["third_bound"] = third_design_bound(m, n)
+        third = search(3, taps, THIRD_WIDTH_LIMIT, design["third_bound"], design["third_bound"], notes)
+        design["third"] = third
+        if third is not None:
+            cross_filters = tuple((item[4], item[2]) for item in cross) + ((third[4], third[2]),)
+            design["third_figure"] = combined_figure(m, n, *filters, cross_filters)["figure"]
+    design["seconds"] = time.time() - start
+    return design
 
 
 def design_job(arguments):
-    return design_configuration(*arguments)
+    try:
+        return design_configuration(*arguments)
+    except DesignError as error:
+        return {"m": arguments[0], "n": arguments[1], "error": str(error)}
+
+
+def design_cross(coarse):
+    # hc2 and the two cross-term filters, with g_in and g_out together no longer than hc
+    bounds = cross_design_bounds()
+    notes = []
+    second = search(2, coarse[0], CROSS_WIDTH_LIMIT, bounds["hc2"], bounds["hc2"], notes, "hc2")
+    gin = search(1, coarse[0], CROSS_WIDTH_LIMIT, bounds["gin"], bounds["gin"], notes, "gin")
+    if gin is None:
+        return None, bounds, notes
+    gout = search(1, coarse[0] - gin[0] + 1, CROSS_WIDTH_LIMIT, bounds["gout"], bounds["gout"], notes, "gout")
+    if second is None or gout is None:
+        return None, bounds, notes
+    return (second, gin, gout), bounds, notes
 
 
 # ============================================================================
@@ -232,18 +322,49 @@ def case_block(selector, items, indent):
     return lines
 
 
-def configuration_function(name, arguments, leaf, indent=4):
+def configuration_function(name, arguments, leaf, indent=4, configurations=CONFIGURATIONS):
     items = []
-    for m in sorted({m for m, _ in CONFIGURATIONS}):
-        inner = [(n, leaf(m, n, indent + 4)) for n in sorted({n for mm, n in CONFIGURATIONS if mm == m})]
+    for m in sorted({m for m, _ in configurations}):
+        inner = [(n, leaf(m, n, indent + 4)) for n in sorted({n for mm, n in configurations if mm == m})]
         items.append((m, case_block("n", inner, indent + 4)))
     return ([f"  function automatic int {name}({arguments});"] + case_block("m", items, indent)
             + ["  endfunction", ""])
 
 
-def package_text(coarse, coarse_bound, designs):
+def title(text):
+    return ["  // " + "=" * 74, f"  // {text}", "  // " + "=" * 74, ""]
+
+
+def single_filter(prefix, design):
+    upper = prefix.upper()
+    lines = [f"  localparam int {upper}_TAPS = {design[0]};", f"  localparam int {upper}_FRAC = {design[2]};",
+             f"  localparam int {upper}_WIDTH = {design[1]};", "",
+             f"  function automatic int {prefix}_coef(input int k);"]
+    return lines + case_block("k", list(enumerate(design[4].tolist())), 4) + ["  endfunction", ""]
+
+
+def per_configuration(prefix, key, designs, configurations):
     by_key = {(d["m"], d["n"]): d for d in designs}
-    stated_bound = np.floor(coarse_bound * 1e4) / 1e4
+    lines = [f"  localparam int {prefix.upper()}_TAPS_MAX = {max(by_key[c][key][0] for c in configurations)};", ""]
+    for field, position in (("taps", 0), ("frac", 2), ("width", 1)):
+        lines += configuration_function(f"{prefix}_{field}", "input int m, input int n",
+                                        lambda m, n, _, p=position: by_key[(m, n)][key][p],
+                                        configurations=configurations)
+    lines += configuration_function(
+        f"{prefix}_coef", "input int m, input int n, input int k",
+        lambda m, n, indent: case_block("k", list(enumerate(by_key[(m, n)][key][4].tolist())), indent + 4),
+        configurations=configurations)
+    return lines
+
+
+def stated(bound):
+    # Bounds are stated rounded down, so the taps meet the figure given
+    return f"{np.floor(bound * 1e4) / 1e4:.4f}"
+
+
+def package_text(coarse, coarse_bound, cross, cross_bounds, designs):
+    third_bounds = ", ".join(f"{stated(d['third_bound'])} at ({d['m']}, {d['n']})" for d in designs
+                             if (d["m"], d["n"]) in THIRD_CONFIGURATIONS)
     lines = [
         "// " + "=" * 76,
         "// skw_filter_pkg.sv : generated by scripts/design_filters.py, do not edit by hand",
@@ -253,46 +374,34 @@ def package_text(coarse, coarse_bound, designs):
         "",
         "  // Tap k multiplies y[n + (L - 1) / 2 - k], so tap 0 takes the newest sample",
         "",
-        "  // Fine filters meet the bounds of equations (31) and (33) of \"A High-Precision Time Skew",
-        "  // Estimation and Correction Technique for Time-Interleaved ADCs\" at sigma_tau = 0.01 Ts,",
-        "  // eta = 0.98 and beta = 0.88, for every supported pair of m sub-ADCs and n bits",
+        "  // The package holds one coarse filter hc and the fine filters h1 and h2 of every supported pair of m",
+        "  // sub-ADCs and n bits. For the third-order term it adds one second-order coarse set, hc2, g_in and g_out,",
+        "  // and h3 of each pair with n = 14, the only pairs at which the term can be built. h3_taps is 0 elsewhere.",
         "",
-        "  // One noise budget holds the coarse residual of its equation (50), both fine errors and the datapath",
-        "  // rounding under the quantization noise of the 98th-percentile part. Of that noise h1 takes "
-        f"{FIRST_SHARE:.2f},",
-        f"  // h2 {SECOND_SHARE:.2f} and the coarse filter at most {COARSE_SHARE:.2f}, which gives |nu_c(w)| <= "
-        f"{stated_bound:.4f}",
+        "  // h1 and h2 meet the bounds of equations (31) and (33) of \"A High-Precision Time Skew Estimation and",
+        "  // Correction Technique for Time-Interleaved ADCs\" at sigma_tau = 0.01 Ts, eta = 0.98 and beta = 0.88. The",
+        "  // other filters meet bounds derived in the same way, each from its own share of the quantization noise of",
+        "  // the 98th-percentile part. One budget holds these shares, the datapath rounding and the correlation of",
+        "  // the terms.",
+        "",
+        f"  // Shares: h1 {FIRST_SHARE:.2f}, h2 {SECOND_SHARE:.2f}, hc at most {COARSE_SHARE:.2f} (|nu_c(w)| <= "
+        f"{stated(coarse_bound)}), and with the term on",
+        f"  // hc2 {HC2_SHARE:.2f} (<= {stated(cross_bounds['hc2'])}), g_in {GIN_SHARE:.2f} "
+        f"(<= {stated(cross_bounds['gin'])}), g_out {GOUT_SHARE:.2f} (<= {stated(cross_bounds['gout'])}) "
+        f"and h3 {THIRD_SHARE:.2f}",
+        f"  // (<= {third_bounds})",
         "",
         "  // The constants are read by the correction units, so lint of the package alone sees them unused",
         "  // verilator lint_off UNUSEDPARAM",
         "",
-        "  // " + "=" * 74,
-        "  // Coarse first-derivative filter",
-        "  // " + "=" * 74,
-        "",
-        f"  localparam int HC_TAPS = {coarse[0]};",
-        f"  localparam int HC_FRAC = {coarse[2]};",
-        f"  localparam int HC_WIDTH = {coarse[1]};",
-        "",
-        "  function automatic int hc_coef(input int k);",
     ]
-    lines += case_block("k", list(enumerate(coarse[4].tolist())), 4)
-    lines += ["  endfunction", ""]
-
-    for order, key in ((1, "first"), (2, "second")):
-        title = "First" if order == 1 else "Second"
-        prefix = f"h{order}"
-        lines += ["  // " + "=" * 74, f"  // {title}-derivative filters", "  // " + "=" * 74, ""]
-        lines.append(f"  localparam int H{order}_TAPS_MAX = {max(d[key][0] for d in designs)};")
-        lines.append("")
-        for field, position in (("taps", 0), ("frac", 2), ("width", 1)):
-            lines += configuration_function(f"{prefix}_{field}", "input int m, input int n",
-                                            lambda m, n, _, p=position: by_key[(m, n)][key][p])
-        lines += configuration_function(
-            f"{prefix}_coef", "input int m, input int n, input int k",
-            lambda m, n, indent: case_block("k", list(enumerate(by_key[(m, n)][key][4].tolist())),
-                                            indent + 4))
-
+    lines += title("Coarse first-derivative filter") + single_filter("hc", coarse)
+    lines += title("First-derivative filters") + per_configuration("h1", "first", designs, CONFIGURATIONS)
+    lines += title("Second-derivative filters") + per_configuration("h2", "second", designs, CONFIGURATIONS)
+    lines += title("Second-order coarse filters")
+    for prefix, design in zip(("hc2", "gin", "gout"), cross):
+        lines += single_filter(prefix, design)
+    lines += title("Third-derivative filters") + per_configuration("h3", "third", designs, THIRD_CONFIGURATIONS)
     lines += ["  // verilator lint_on UNUSEDPARAM", "", "endpackage", ""]
     return "\n".join(lines)
 
@@ -311,26 +420,40 @@ def formatted(text):
 # Main
 # ============================================================================
 
+def report_filter(name, design, order, bound):
+    error = magnitude_error(design[4], design[2], order, CHECK_GRID).max()
+    print(f"{name:<4} L={design[0]} W={design[1]} b={design[2]} worst error {error:.5f} bound {bound:.5f} "
+          f"taps {design[4].tolist()}", flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser(description="Design the correction filters and write their package.")
     parser.add_argument("--output", type=Path, default=OUTPUT)
     parser.add_argument("--jobs", type=int, default=1, help="configurations designed at once, one process each")
     arguments = parser.parse_args()
     start = time.time()
+    print(f"NumPy {np.__version__}, SciPy {scipy.__version__}")
 
-    coarse_bound = coarse_design_bound()
-    coarse_notes = []
-    coarse = search(1, COARSE_TAP_LIMIT, COARSE_WIDTH_LIMIT, coarse_bound, coarse_bound, coarse_notes)
-    for note in coarse_notes:
-        print(f"WARNING hc {note}", file=sys.stderr)
-    if coarse is None:
-        sys.exit(f"FAILED: no coarse filter meets {coarse_bound:.5f}")
-    error = magnitude_error(coarse[4], coarse[2], 1, CHECK_GRID).max()
-    print(f"hc L={coarse[0]} W={coarse[1]} b={coarse[2]} worst error {error:.5f} bound {coarse_bound:.5f} "
-          f"taps {coarse[4].tolist()} after {time.time() - start:.1f} s", flush=True)
+    try:
+        coarse_bound = coarse_design_bound()
+        coarse_notes = []
+        coarse = search(1, COARSE_TAP_LIMIT, COARSE_WIDTH_LIMIT, coarse_bound, coarse_bound, coarse_notes, "hc")
+        if coarse is None:
+            sys.exit(f"FAILED: no coarse filter meets {coarse_bound:.5f}")
+        cross, cross_bounds, cross_notes = design_cross(coarse)
+    except DesignError as error:
+        sys.exit(f"FAILED: {error}")
+    for note in coarse_notes + cross_notes:
+        print(f"WARNING {note}", file=sys.stderr)
+    report_filter("hc", coarse, 1, coarse_bound)
+    if cross is None:
+        sys.exit("FAILED: no second-order coarse set meets its bounds")
+    for name, design, order in zip(("hc2", "gin", "gout"), cross, (2, 1, 1)):
+        report_filter(name, design, order, cross_bounds[name])
+    print(f"coarse filters after {time.time() - start:.1f} s", flush=True)
 
     kappas = {m: kappa(m) for m in sorted({m for m, _ in CONFIGURATIONS})}
-    jobs = [(m, n, kappas[m]) for m, n in CONFIGURATIONS]
+    jobs = [(m, n, kappas[m], coarse, cross) for m, n in CONFIGURATIONS]
     # Workers are spawned, because HiGHS threads of the parent do not survive a fork
     with get_context("spawn").Pool(max(1, arguments.jobs)) as pool:
         designs = []
@@ -339,30 +462,37 @@ def main():
             print(f"M={design['m']} N={design['n']} done after {time.time() - start:.1f} s", flush=True)
 
     failed = False
-    columns = " ".join(f"{c:>3}" for c in ("L1", "W1", "b1", "L2", "W2", "b2"))
-    print(f"{'M':>3} {'N':>3} {'kappa':>8} {'xi_1':>8} {'h1 limit':>8} {columns} {'total':>6} {'s':>6}")
+    columns = " ".join(f"{c:>3}" for c in ("L1", "W1", "b1", "L2", "W2", "b2", "L3", "W3", "b3"))
+    print(f"{'M':>3} {'N':>3} {'kappa':>8} {'xi_1':>8} {'h1 limit':>8} {columns} {'off':>6} {'on':>6} {'s':>6}")
     for design in designs:
         m, n = design["m"], design["n"]
+        if "error" in design:
+            print(f"FAILED: M={m} N={n} {design['error']}", file=sys.stderr)
+            failed = True
+            continue
         for note in design["notes"]:
             print(f"WARNING M={m} N={n} {note}", file=sys.stderr)
-        if design["first"] is None or design["second"] is None:
+        third_wanted = (m, n) in THIRD_CONFIGURATIONS
+        if design["first"] is None or design["second"] is None or (third_wanted and design["third"] is None):
             print(f"FAILED: no filter for M={m} N={n}", file=sys.stderr)
             failed = True
             continue
-        first, second = design["first"], design["second"]
-        total = combined_figure(m, n, (coarse[4], coarse[2]), (first[4], first[2]), (second[4], second[2]))["figure"]
-        if total > 1.0 and (m, n) in BUILT_CONFIGURATIONS:
-            print(f"FAILED: M={m} N={n} reaches {total:.3f} of the quantization noise", file=sys.stderr)
+        figure = design["figure"]
+        checked = design["third_figure"] if third_wanted else figure
+        if checked > 1.0 and (third_wanted or (m, n) in BUILT_CONFIGURATIONS):
+            print(f"FAILED: M={m} N={n} reaches {checked:.3f} of the quantization noise", file=sys.stderr)
             failed = True
-        elif total > 1.0:
-            print(f"WARNING M={m} N={n} reaches {total:.3f} of the quantization noise, not built", file=sys.stderr)
+        elif checked > 1.0:
+            print(f"WARNING M={m} N={n} reaches {checked:.3f} of the quantization noise, not built", file=sys.stderr)
+        third = design["third"] or ("-", "-", "-")
+        on = f"{design['third_figure']:>6.3f}" if third_wanted else f"{'-':>6}"
+        values = design["first"][:3] + design["second"][:3] + third[:3]
         print(f"{m:>3} {n:>3} {kappas[m]:>8.3f} {design['xi_1']:>8.5f} {design['first_limit']:>8.5f} "
-              f"{first[0]:>3} {first[1]:>3} {first[2]:>3} {second[0]:>3} {second[1]:>3} {second[2]:>3} "
-              f"{total:>6.3f} {design['seconds']:>6.1f}")
+              + " ".join(f"{value:>3}" for value in values) + f" {figure:>6.3f} {on} {design['seconds']:>6.1f}")
     if failed:
         sys.exit("FAILED: package not written")
 
-    arguments.output.write_text(formatted(package_text(coarse, coarse_bound, designs)))
+    arguments.output.write_text(formatted(package_text(coarse, coarse_bound, cross, cross_bounds, designs)))
     print(f"wrote {arguments.output} in {time.time() - start:.1f} s")
 
 

@@ -16,6 +16,9 @@ RESOLUTIONS = (10, 12, 14)
 CONFIGURATIONS = tuple((m, n) for m in SUB_ADC_COUNTS for n in RESOLUTIONS)
 BUILT_CONFIGURATIONS = ((16, 12), (8, 12), (4, 12), (2, 12), (16, 10), (16, 14))
 
+# Pairs whose package holds h3, where the build turns the third-order term on
+THIRD_CONFIGURATIONS = ((2, 14), (4, 14), (8, 14), (16, 14))
+
 KAPPA_SEED = 20260
 KAPPA_DRAWS = 2_000_000
 KAPPA_BLOCK = 250_000
@@ -32,10 +35,23 @@ COARSE_SHARE = 0.15
 FIRST_SHARE = 0.30
 SECOND_SHARE = 0.10
 
+# Shares of the filters of the third-order term in the same budget. One coarse set serves every pair with the term
+# on, so its shares hold at the pair that needs the best filter, as the coarse share does. h3 has its share at
+# every pair.
+HC2_SHARE = 0.05
+GIN_SHARE = 0.05
+GOUT_SHARE = 0.05
+THIRD_SHARE = 0.05
+
 # Datapath formats that round: y and both fine products to Y_FRAC fraction bits, tau1 to TAU1_FRAC
 Y_FRAC = 4
 TAU1_FRAC = 18
 ROUNDINGS = 3
+
+# The third-order term adds the d3 product and p and the two new coarse products, all at Y_FRAC, and tau3 at
+# TAU3_FRAC. The coarse roundings reach the output only through tau h1, but are counted in full.
+TAU3_FRAC = 27
+THIRD_ROUNDINGS = 4
 
 # Parts and tones of the coarse bound
 PART_SEED = 20262
@@ -63,15 +79,16 @@ def first_bound(m, n):
     return np.sqrt(m / (3.0 * (1.0 - 1.0 / m) * gammaincinv(m / 2.0, ETA))) / (2.0**n * SIGMA_TAU)
 
 
-def kappa(m):
-    # Monte Carlo quantile of sum(tau_dot^4) / sigma_tau_dot^4. Seed and block size are fixed so that
+@lru_cache(maxsize=None)
+def kappa(m, power=4):
+    # Monte Carlo quantile of sum(tau_dot^power) / sigma_tau_dot^power. Seed and block size are fixed so that
     # the generator and the test draw the same samples.
     generator = np.random.default_rng(KAPPA_SEED)
     sums = []
     for _ in range(KAPPA_DRAWS // KAPPA_BLOCK):
         tau = generator.standard_normal((KAPPA_BLOCK, m))
         tau_dot = tau - tau.mean(axis=1, keepdims=True)
-        sums.append((tau_dot**4).sum(axis=1) / (1.0 - 1.0 / m) ** 2)
+        sums.append((tau_dot**power).sum(axis=1) / (1.0 - 1.0 / m) ** (power // 2))
     return float(np.quantile(np.concatenate(sums), ETA))
 
 
@@ -126,6 +143,58 @@ def coarse_design_bound():
 
 
 # ============================================================================
+# Bounds of the third-order filters
+# ============================================================================
+
+def third_full_bound(m, n):
+    """h3 error that alone reaches the quantization noise of the 98th-percentile part.
+
+    Derived as equations (29) to (33) of the skew paper. A magnitude error nu_3 leaves a tone of amplitude
+    2^(N-1) nu_3 |tau_dot|^3 / 6 at each sub-ADC, of mean power (2^(N-1) nu_3)^2 sum(tau_dot^6) / (72 M). With
+    sum(tau_dot^6) <= kappa_6 sigma_tau_dot^6 for a share eta of the parts, this stays under 1/12 LSB^2 where
+    nu_3 <= sqrt(24 M / kappa_6) / (2^N sigma_tau_dot^3)."""
+    sigma = SIGMA_TAU * np.sqrt(1.0 - 1.0 / m)
+    return np.sqrt(24.0 * m / kappa(m, 6)) / (2.0**n * sigma**3)
+
+
+def third_design_bound(m, n):
+    return np.sqrt(THIRD_SHARE) * third_full_bound(m, n)
+
+
+@lru_cache(maxsize=None)
+def cross_unit_bounds(m):
+    """Errors of hc2, g_in and g_out that alone reach the quantization noise of the 98th-percentile part at N = 0.
+
+    Derived as the coarse bound is, from the same requirement as equation (29) of the skew paper. One filter has a
+    unit magnitude error and every other filter is ideal. An hc2 error at w leaves (tau^2 / 2) x in yc, a g_in error
+    at w leaves tau g_out * (tau x), and a g_out error at each spur w' of p = tau x' leaves tau sign(w') p. The fine
+    stage takes each through h1 and tau to the output. The 98th percentile over the parts of the error power at the
+    worst tone gives the bound. The spurs of p reach past 0.88 pi, where the error is taken at the same size."""
+    grid = check_grid(BUDGET_DFT_SIZE)
+    tau_dot = parts(m, BOUND_PARTS)
+    worst = {"hc2": 0.0, "gin": 0.0, "gout": 0.0}
+    for chunk in np.array_split(np.arange(len(grid)), CHUNKS):
+        spurs = grid[chunk, None] + 2.0 * np.pi * np.arange(m)[None, :] / m
+        derivative = 1j * wrapped(spurs)
+        gin = modulated(tau_dot, derivative * 1j)
+        gout = tau_dot[None] * modulated_envelope(1j * grid[chunk, None, None] * tau_dot[None],
+                                                  1j * np.sign(wrapped(spurs)))
+        leftovers = {"hc2": modulated(tau_dot**2 / 2.0, np.ones_like(spurs)), "gin": tau_dot[None] * gin,
+                     "gout": gout}
+        for name, leftover in leftovers.items():
+            output = tau_dot[None] * modulated_envelope(leftover, derivative)
+            worst[name] = max(worst[name], np.quantile(noise_ratio(0, output), ETA, axis=1).max())
+    return {name: 1.0 / np.sqrt(power) for name, power in worst.items()}
+
+
+def cross_design_bounds():
+    # One set serves every pair with the term on
+    shares = {"hc2": HC2_SHARE, "gin": GIN_SHARE, "gout": GOUT_SHARE}
+    return {name: np.sqrt(share) * min(cross_unit_bounds(m)[name] / 2.0**n for m, n in THIRD_CONFIGURATIONS)
+            for name, share in shares.items()}
+
+
+# ============================================================================
 # Combined figure
 # ============================================================================
 
@@ -138,8 +207,8 @@ def wrapped(w):
     return np.angle(np.exp(1j * w))
 
 
-def parts(m, count):
-    tau = np.random.default_rng([PART_SEED, m]).normal(0.0, SIGMA_TAU, (count, m))
+def parts(m, count, seed=PART_SEED):
+    tau = np.random.default_rng([seed, m]).normal(0.0, SIGMA_TAU, (count, m))
     return tau - tau.mean(axis=1, keepdims=True)
 
 
@@ -155,6 +224,11 @@ def modulated(tau_dot, eigenvalues):
     return np.fft.ifft(np.fft.fft(tau_dot, axis=1)[None] * eigenvalues[:, None, :], axis=2)
 
 
+def modulated_envelope(envelope, eigenvalues):
+    # As modulated, for an envelope of its own at each tone of a chunk
+    return np.fft.ifft(np.fft.fft(envelope, axis=2) * eigenvalues[:, None, :], axis=2)
+
+
 def noise_ratio(n, envelope):
     # Power of a full-scale tone's error with complex envelope e[n] over the sub-ADCs, against 1/12 LSB^2
     return full_scale_ratio(n, np.mean(np.abs(envelope) ** 2, axis=-1))
@@ -165,8 +239,12 @@ def full_scale_ratio(n, power):
     return 12.0 * 2.0 ** (2 * n - 3) * power
 
 
-def rounding_share(n, w):
-    return ROUNDINGS * 2.0 ** (-2 * Y_FRAC) + (2.0 ** (n - 1) * w) ** 2 / 2.0 * 2.0 ** (-2 * TAU1_FRAC)
+def rounding_share(n, w, third=False):
+    share = ROUNDINGS * 2.0 ** (-2 * Y_FRAC) + (2.0 ** (n - 1) * w) ** 2 / 2.0 * 2.0 ** (-2 * TAU1_FRAC)
+    if third:
+        share = (share + THIRD_ROUNDINGS * 2.0 ** (-2 * Y_FRAC)
+                 + (2.0 ** (n - 1) * w**3) ** 2 / 2.0 * 2.0 ** (-2 * TAU3_FRAC))
+    return share
 
 
 def circulant(taps, frac, grid, m):
@@ -188,13 +266,18 @@ def coincident_grid(m):
 
 
 class Correction:
-    """Coarse and fine correction of Sections 6.4 and 6.5 applied to a tone sampled at (n + tau[n]) Ts."""
+    """Coarse and fine correction of Sections 6.4 and 6.5 applied to a tone sampled at (n + tau[n]) Ts.
 
-    def __init__(self, m, coarse, first, second):
-        self.m, self.coarse, self.first, self.second = m, coarse, first, second
+    With third = (hc2, g_in, g_out, h3) the coarse stage is of second order and the fine stage has the third
+    term."""
+
+    def __init__(self, m, coarse, first, second, third=None):
+        self.m, self.coarse, self.first, self.second, self.third = m, coarse, first, second, third
 
     def envelope(self, tau, grid):
         # Output error of the unit tone e^(jwn), divided by e^(jwn), one row of M sub-ADCs per part and tone
+        if self.third is not None:
+            return self.third_order_envelope(tau, grid)
         m = self.m
         coarse = circulant(*self.coarse, grid, m)
         fine = np.concatenate([circulant(*self.first, grid, m), circulant(*self.second, grid, m)], axis=2)
@@ -206,10 +289,31 @@ class Correction:
             errors[index] = sample - 1.0 - tau * derivatives[:, :m] - tau**2 / 2.0 * derivatives[:, m:]
         return errors
 
+    def third_order_envelope(self, tau, grid):
+        m = self.m
+        second_coarse, gin, gout, third = self.third
+        coarse = np.concatenate([circulant(*self.coarse, grid, m), circulant(*second_coarse, grid, m),
+                                 circulant(*gin, grid, m)], axis=2)
+        cross = circulant(*gout, grid, m)
+        fine = np.concatenate([circulant(*self.first, grid, m), circulant(*self.second, grid, m),
+                               circulant(*third, grid, m)], axis=2)
+        half, sixth = tau**2 / 2.0, tau**3 / 6.0
+        errors = np.empty((len(grid),) + tau.shape, dtype=complex)
+        for index, w in enumerate(grid):
+            sample = np.exp(1j * w * tau)
+            filtered = sample @ coarse[index]
+            product = tau * filtered[:, 2 * m:]
+            corrected = (sample - tau * filtered[:, :m] - half * filtered[:, m:2 * m]
+                         + tau * (product @ cross[index]))
+            derivatives = corrected @ fine[index]
+            errors[index] = (sample - 1.0 - tau * derivatives[:, :m] - half * derivatives[:, m:2 * m]
+                             - sixth * derivatives[:, 2 * m:])
+        return errors
+
     def generic(self, n, tau, grid):
         # Full-scale tone away from pi k / M, whose spurs of +w and -w fall on different bins
         errors = self.envelope(tau, grid)
-        return noise_ratio(n, errors) + rounding_share(n, grid)[:, None]
+        return noise_ratio(n, errors) + rounding_share(n, grid, self.third is not None)[:, None]
 
     def coincident(self, n, tau, grid):
         # At w = pi k / M the spurs of +w and -w share bins, so the tone is taken at its worst phase. The part of the
@@ -221,16 +325,17 @@ class Correction:
         mirror = np.mean(wave * carrier[:, None, :], axis=2, keepdims=True)
         rest = wave - own * carrier[:, None, :] - mirror * np.conj(carrier)[:, None, :]
         power = np.mean(np.abs(rest) ** 2, axis=2) + np.abs(np.mean(rest**2, axis=2))
-        return full_scale_ratio(n, power) + rounding_share(n, grid)[:, None]
+        return full_scale_ratio(n, power) + rounding_share(n, grid, self.third is not None)[:, None]
 
 
-def combined_figure(m, n, coarse, first, second):
+def combined_figure(m, n, coarse, first, second, third=None, count=PARTS, seed=PART_SEED):
     """Share of the quantization noise taken by the exact correction error and the datapath rounding.
 
-    Each filter is (taps, fraction bits). Returns each part's worst share over the tones up to 0.88 pi and its tone,
-    the 98th percentile of those worst shares over the parts, and that percentile over the tones pi k / M alone."""
-    correction = Correction(m, coarse, first, second)
-    tau = parts(m, PARTS)
+    Each filter is (taps, fraction bits), and third holds hc2, g_in, g_out and h3 where the term is on. Returns each
+    part's worst share over the tones up to 0.88 pi and its tone, the 98th percentile of those worst shares over the
+    count parts drawn from seed, and that percentile over the tones pi k / M alone."""
+    correction = Correction(m, coarse, first, second, third)
+    tau = parts(m, count, seed)
     grid, coincident = exact_grid(), coincident_grid(m)
     tones = np.concatenate([grid, coincident])
 

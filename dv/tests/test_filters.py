@@ -3,9 +3,14 @@
 # test_filters.py : check of the generated filter package
 # ============================================================================
 
+import os
 import re
 import sys
 from pathlib import Path
+
+# One BLAS thread: the figures are many small products, which threads only slow down on a busy machine
+for variable in ("OPENBLAS_NUM_THREADS", "OMP_NUM_THREADS", "MKL_NUM_THREADS"):
+    os.environ.setdefault(variable, "1")
 
 import numpy as np
 
@@ -13,11 +18,19 @@ ROOT = Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "scripts"))
 sys.dont_write_bytecode = True
 
-from filter_bounds import (BUILT_CONFIGURATIONS, CONFIGURATIONS, check_grid, coarse_design_bound, combined_figure,
-                           first_bound, kappa, second_bound)
+from filter_bounds import (BUILT_CONFIGURATIONS, CONFIGURATIONS, PART_SEED, THIRD_CONFIGURATIONS, check_grid,
+                           coarse_design_bound, combined_figure, cross_design_bounds, first_bound, kappa,
+                           second_bound, third_design_bound)
 
 PACKAGE = ROOT / "rtl" / "skw_filter_pkg.sv"
-CHECK_COUNT = 2 + 3 * len(CONFIGURATIONS)
+
+# The third-order figure is taken at eight seeds of 2,500 parts each, so its 98th percentile stands on the 50
+# worst parts of every seed
+FIGURE_SEEDS = tuple(PART_SEED + index for index in range(8))
+FIGURE_PARTS = 2500
+CROSS_FILTERS = (("hc2", 2), ("gin", 1), ("gout", 1))
+CHECK_COUNT = (2 + 3 * len(CONFIGURATIONS) + 1 + len(CROSS_FILTERS)
+               + len(THIRD_CONFIGURATIONS) * (1 + len(FIGURE_SEEDS)))
 
 
 # ============================================================================
@@ -163,6 +176,82 @@ def check_package(parameters, call):
     return faults, "interface"
 
 
+def check_reach(parameters, call):
+    names = ("HC_TAPS", "HC2_TAPS", "GIN_TAPS", "GOUT_TAPS", "H3_TAPS_MAX")
+    fields = {name: parameters.get(name) for name in names}
+    if None in fields.values():
+        raise PackageError(f"parameters missing: {fields}")
+    faults = []
+    half = {name: (fields[name] - 1) // 2 for name in names}
+    if half["GIN_TAPS"] + half["GOUT_TAPS"] > half["HC_TAPS"]:
+        faults.append("g_in and g_out reach further than hc")
+    if fields["HC2_TAPS"] > fields["HC_TAPS"]:
+        faults.append("hc2 longer than hc")
+    lengths = {(m, n): call("h3_taps", m, n) for m, n in CONFIGURATIONS}
+    if fields["H3_TAPS_MAX"] != max(lengths.values()):
+        faults.append(f"H3_TAPS_MAX is {fields['H3_TAPS_MAX']}, longest filter {max(lengths.values())}")
+    for m, n in CONFIGURATIONS:
+        if (m, n) in THIRD_CONFIGURATIONS and lengths[(m, n)] > call("h1_taps", m, n):
+            faults.append(f"h3 longer than h1 at M={m} N={n}")
+        if (m, n) not in THIRD_CONFIGURATIONS and lengths[(m, n)] != 0:
+            faults.append(f"h3_taps not 0 at M={m} N={n}")
+    summary = (f"hc2 {fields['HC2_TAPS']}, g_in {fields['GIN_TAPS']} and g_out {fields['GOUT_TAPS']} taps against "
+               f"hc {fields['HC_TAPS']}, h3 at most {fields['H3_TAPS_MAX']}")
+    return faults, summary
+
+
+def check_cross(parameters, call, grid, name, order):
+    prefix = name.upper()
+    fields = {field: parameters.get(f"{prefix}_{field}") for field in ("TAPS", "FRAC", "WIDTH")}
+    if None in fields.values():
+        raise PackageError(f"{name} parameters missing: {fields}")
+    taps, frac, width = fields["TAPS"], fields["FRAC"], fields["WIDTH"]
+    if taps < 3 or taps % 2 == 0 or frac < 0 or not 2 <= width <= 32:
+        raise PackageError(f"L={taps} b={frac} W={width} not usable")
+    coefficients = [call(f"{name}_coef", k) for k in range(taps)]
+    faults = symmetry_faults(coefficients, order)
+    if not fits(coefficients, width):
+        faults.append(f"taps exceed {width} bits")
+    error = magnitude_error(coefficients, frac, order, grid)
+    bound = cross_design_bounds()[name]
+    ratio = worst_ratio(error, bound)
+    if not ratio <= 1.0:
+        faults.append("magnitude error above bound")
+    return (faults, f"L={taps} W={width} b={frac} worst error {error.max():.4f}, bound {bound:.4f}, ratio {ratio:.4f}",
+            (coefficients, frac))
+
+
+def symmetry_faults(coefficients, order):
+    taps = len(coefficients)
+    if order % 2:
+        mirrored = all(coefficients[k] == -coefficients[taps - 1 - k] for k in range(taps // 2))
+        return [] if mirrored and coefficients[taps // 2] == 0 else ["not antisymmetric with a zero centre"]
+    mirrored = all(coefficients[k] == coefficients[taps - 1 - k] for k in range(taps // 2))
+    return [] if mirrored and sum(coefficients) == 0 else ["not symmetric with a zero sum"]
+
+
+def check_third(call, m, n, grid):
+    taps, frac, width, coefficients = read_filter(call, 3, m, n)
+    faults = symmetry_faults(coefficients, 3)
+    if not fits(coefficients, width):
+        faults.append(f"taps exceed {width} bits")
+    error = magnitude_error(coefficients, frac, 3, grid)
+    bound = third_design_bound(m, n)
+    ratio = worst_ratio(error, bound)
+    if not ratio <= 1.0:
+        faults.append("magnitude error above bound")
+    return (faults, f"L={taps} W={width} b={frac} worst error {error.max():.3f}, bound {bound:.3f}, ratio {ratio:.4f}",
+            (coefficients, frac))
+
+
+def check_third_figure(parameters, call, m, n, first, second, third, seed):
+    coarse = ([call("hc_coef", k) for k in range(parameters["HC_TAPS"])], parameters["HC_FRAC"])
+    on = combined_figure(m, n, coarse, first, second, third, FIGURE_PARTS, seed)["figure"]
+    off = combined_figure(m, n, coarse, first, second, None, FIGURE_PARTS, seed)["figure"]
+    summary = f"98th-percentile part {on:.3f} of the quantization noise with the term on, {off:.3f} off"
+    return ([] if on <= 1.0 else ["above the quantization noise"]), summary, (on, off)
+
+
 def check_coarse(parameters, call, grid):
     fields = {name: parameters.get(name) for name in ("HC_TAPS", "HC_FRAC", "HC_WIDTH")}
     if None in fields.values():
@@ -220,9 +309,11 @@ def check_combined(parameters, call, m, n, first, second):
     percentile_part = int(np.argmin(np.abs(figure["worst"] - figure["figure"])))
     summary = (f"98th-percentile part {figure['figure']:.3f} of the quantization noise at "
                f"{figure['tone'][percentile_part] / np.pi:.3f} pi, tones pi k/M {figure['coincident']:.3f}")
+    if (m, n) in THIRD_CONFIGURATIONS:
+        summary += ", term off"
     if figure["figure"] <= 1.0:
         return [], summary
-    if (m, n) in BUILT_CONFIGURATIONS:
+    if (m, n) in BUILT_CONFIGURATIONS and (m, n) not in THIRD_CONFIGURATIONS:
         return ["above the quantization noise"], summary
     return None, summary
 
@@ -230,7 +321,8 @@ def check_combined(parameters, call, m, n, first, second):
 def report(label, outcome):
     faults, summary = outcome
     verdict = "reported" if faults is None else "FAIL" if faults else "pass"
-    notes = {"reported": "above the quantization noise, not built in CI", "FAIL": "; ".join(faults or []), "pass": ""}
+    notes = {"reported": "above the quantization noise, built with the term on or not at all",
+             "FAIL": "; ".join(faults or []), "pass": ""}
     print(f"{label:<16} {summary} {verdict}{': ' + notes[verdict] if notes[verdict] else ''}")
     return verdict
 
@@ -266,6 +358,7 @@ def main():
 
     run("package", check_package, parameters, call)
     run("hc", check_coarse, parameters, call, grid)
+    fine = {}
     for m, n in CONFIGURATIONS:
         label = f"M={m:<2} N={n}"
         first = run(f"{label} h1", check_first, call, m, n, grid)
@@ -281,6 +374,26 @@ def main():
             failed += 1
             continue
         run(f"{label} all", check_combined, parameters, call, m, n, first[3], second[2])
+        fine[(m, n)] = (first[3], second[2])
+
+    # third-order term
+    run("reach", check_reach, parameters, call)
+    cross = [run(name, check_cross, parameters, call, grid, name, order) for name, order in CROSS_FILTERS]
+    for m, n in THIRD_CONFIGURATIONS:
+        label = f"M={m:<2} N={n}"
+        third = run(f"{label} h3", check_third, call, m, n, grid)
+        seeds = [f"{label} s{seed}" for seed in FIGURE_SEEDS]
+        if third is None or None in cross or (m, n) not in fine:
+            for seed_label in seeds:
+                print(f"{seed_label:<16} cannot be checked without every filter FAIL")
+            failed += len(seeds)
+            continue
+        filters = tuple(outcome[2] for outcome in cross) + (third[2],)
+        figures = [run(seed_label, check_third_figure, parameters, call, m, n, *fine[(m, n)], filters, seed)
+                   for seed_label, seed in zip(seeds, FIGURE_SEEDS)]
+        if None not in figures:
+            print(f"{label + ' worst':<16} {max(f[2][0] for f in figures):.3f} with the term on, "
+                  f"{max(f[2][1] for f in figures):.3f} off, over {len(FIGURE_SEEDS)} seeds of {FIGURE_PARTS} parts")
 
     print(f"filters: {passed} passed, {failed} failed, {reported} reported")
     return 0 if failed == 0 and passed + reported == CHECK_COUNT else 1
