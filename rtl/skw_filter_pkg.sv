@@ -7,18 +7,20 @@ package skw_filter_pkg;
   // Tap k multiplies y[n + (L - 1) / 2 - k], so tap 0 takes the newest sample
 
   // The package holds one coarse filter hc and the fine filters h1 and h2 of every supported pair of m
-  // sub-ADCs and n bits. For the third-order term it adds one second-order coarse set, hc2, g_in and g_out,
-  // and h3 of each pair with n = 14, the only pairs at which the term can be built. h3_taps is 0 elsewhere.
+  // sub-ADCs and n bits. For the third-order term it adds one second-order coarse set, hc2, g_in and
+  // g_out, and h3 of each pair with n = 14, the only pairs at which the term can be built. h3_taps is 0
+  // elsewhere.
 
   // h1 and h2 meet the bounds of equations (31) and (33) of "A High-Precision Time Skew Estimation and
-  // Correction Technique for Time-Interleaved ADCs" at sigma_tau = 0.01 Ts, eta = 0.98 and beta = 0.88. The
-  // other filters meet bounds derived in the same way, each from its own share of the quantization noise of
-  // the 98th-percentile part. One budget holds these shares, the datapath rounding and the correlation of
-  // the terms.
+  // Correction Technique for Time-Interleaved ADCs" at sigma_tau = 0.01 Ts, eta = 0.98 and beta = 0.88.
+  // The other filters meet bounds derived in the same way, each from its own share of the quantization
+  // noise of the 98th-percentile part. One budget holds these shares, the datapath rounding and the
+  // correlation of the terms.
 
-  // Shares: h1 0.30, h2 0.10, hc at most 0.15 (|nu_c(w)| <= 0.0219), and with the term on
-  // hc2 0.05 (<= 1.7218), g_in 0.05 (<= 0.9620), g_out 0.05 (<= 0.3114) and h3 0.05
-  // (<= 15.0038 at (2, 14), 8.7762 at (4, 14), 7.8020 at (8, 14), 7.9796 at (16, 14))
+  // Shares: h1 0.30, h2 0.10, hc at most 0.15 (|nu_c(w)| <= 0.0219), and with the term on hc2 0.05, g_in
+  // 0.05, g_out 0.20 and h3 0.05. The bounds of hc2, g_in and g_out vary with w, down to 1.7747, 0.9639
+  // and 0.6419. The bound of h3 is 15.0038 at (2, 14), 8.7762 at (4, 14), 7.8020 at (8, 14) and 7.9796
+  // at (16, 14).
 
   // The constants are read by the correction units, so lint of the package alone sees them unused
   // verilator lint_off UNUSEDPARAM
@@ -909,40 +911,32 @@ package skw_filter_pkg;
     endcase
   endfunction
 
-  localparam int GIN_TAPS = 7;
+  localparam int GIN_TAPS = 5;
   localparam int GIN_FRAC = 1;
   localparam int GIN_WIDTH = 3;
 
   function automatic int gin_coef(input int k);
     case (k)
-      0:       return 1;
-      1:       return -1;
-      2:       return 2;
-      3:       return 0;
-      4:       return -2;
-      5:       return 1;
-      6:       return -1;
+      0:       return -1;
+      1:       return 2;
+      2:       return 0;
+      3:       return -2;
+      4:       return 1;
       default: return 0;
     endcase
   endfunction
 
-  localparam int GOUT_TAPS = 11;
-  localparam int GOUT_FRAC = 4;
-  localparam int GOUT_WIDTH = 6;
+  localparam int GOUT_TAPS = 5;
+  localparam int GOUT_FRAC = 1;
+  localparam int GOUT_WIDTH = 3;
 
   function automatic int gout_coef(input int k);
     case (k)
-      0:       return 2;
-      1:       return -3;
-      2:       return 5;
-      3:       return -7;
-      4:       return 16;
-      5:       return 0;
-      6:       return -16;
-      7:       return 7;
-      8:       return -5;
-      9:       return 3;
-      10:      return -2;
+      0:       return -1;
+      1:       return 2;
+      2:       return 0;
+      3:       return -2;
+      4:       return 1;
       default: return 0;
     endcase
   endfunction

@@ -40,7 +40,7 @@ SECOND_SHARE = 0.10
 # every pair.
 HC2_SHARE = 0.05
 GIN_SHARE = 0.05
-GOUT_SHARE = 0.05
+GOUT_SHARE = 0.20
 THIRD_SHARE = 0.05
 
 # Datapath formats that round: y and both fine products to Y_FRAC fraction bits, tau1 to TAU1_FRAC
@@ -53,9 +53,10 @@ ROUNDINGS = 3
 TAU3_FRAC = 27
 THIRD_ROUNDINGS = 4
 
-# Parts and tones of the coarse bound
+# Parts and tones of the coarse bounds
 PART_SEED = 20262
 BOUND_PARTS = 8000
+CROSS_PARTS = 2000
 BUDGET_DFT_SIZE = 1024
 CHUNKS = 32
 
@@ -163,35 +164,61 @@ def third_design_bound(m, n):
 
 @lru_cache(maxsize=None)
 def cross_unit_bounds(m):
-    """Errors of hc2, g_in and g_out that alone reach the quantization noise of the 98th-percentile part at N = 0.
+    """Errors of hc2, g_in and g_out at each frequency of the budget grid that alone reach the quantization noise of
+    the 98th-percentile part at N = 0.
 
-    Derived as the coarse bound is, from the same requirement as equation (29) of the skew paper. One filter has a
-    unit magnitude error and every other filter is ideal. An hc2 error at w leaves (tau^2 / 2) x in yc, a g_in error
-    at w leaves tau g_out * (tau x), and a g_out error at each spur w' of p = tau x' leaves tau sign(w') p. The fine
-    stage takes each through h1 and tau to the output. The 98th percentile over the parts of the error power at the
-    worst tone gives the bound. The spurs of p reach past 0.88 pi, where the error is taken at the same size."""
+    Derived from the requirement of equation (29) of the skew paper, taken at every frequency as its bound (33) is.
+    One filter has a unit magnitude error and every other filter is ideal, and the fine stage takes what the error
+    leaves in yc through h1 and tau to the output. An hc2 or g_in error at the tone w leaves (tau^2 / 2) x or
+    tau g_out * (tau x) in yc, and the 98th percentile over the parts of the output power at w gives the bound at w.
+    The g_out error acts on the spurs of p = tau x' instead, at w' = w + 2 pi k / M for k = 1 to M - 1. An error at
+    one spur leaves tau e(w') p_k in yc, the M - 1 spurs of a tone share the power equally, and the bound at w' is
+    set by the tone and spur that need the smallest error there."""
     grid = check_grid(BUDGET_DFT_SIZE)
-    tau_dot = parts(m, BOUND_PARTS)
-    worst = {"hc2": 0.0, "gin": 0.0, "gout": 0.0}
+    tau_dot = parts(m, CROSS_PARTS)
+    spectrum = np.fft.fft(tau_dot, axis=1)
+    shift = (np.arange(m)[None, :] - np.arange(m)[:, None]) % m
+    powers = {"hc2": [], "gin": []}
+    spur_power = np.zeros(BUDGET_DFT_SIZE // 2 + 1)
     for chunk in np.array_split(np.arange(len(grid)), CHUNKS):
         spurs = grid[chunk, None] + 2.0 * np.pi * np.arange(m)[None, :] / m
         derivative = 1j * wrapped(spurs)
-        gin = modulated(tau_dot, derivative * 1j)
-        gout = tau_dot[None] * modulated_envelope(1j * grid[chunk, None, None] * tau_dot[None],
-                                                  1j * np.sign(wrapped(spurs)))
-        leftovers = {"hc2": modulated(tau_dot**2 / 2.0, np.ones_like(spurs)), "gin": tau_dot[None] * gin,
-                     "gout": gout}
+        leftovers = {"hc2": np.broadcast_to(tau_dot**2 / 2.0, (len(chunk),) + tau_dot.shape),
+                     "gin": tau_dot[None] * modulated(1j * tau_dot, derivative)}
         for name, leftover in leftovers.items():
             output = tau_dot[None] * modulated_envelope(leftover, derivative)
-            worst[name] = max(worst[name], np.quantile(noise_ratio(0, output), ETA, axis=1).max())
-    return {name: 1.0 / np.sqrt(power) for name, power in worst.items()}
+            powers[name].append(np.quantile(noise_ratio(0, output), ETA, axis=1))
+
+        # one spur k of p at a time: tau h1 * (tau e_k), scaled by the spur's own amplitude w T_k / M
+        for w, tone_spurs, tone_derivative in zip(grid[chunk], spurs, derivative):
+            through = tau_dot[:, None, :] * np.fft.ifft(spectrum[:, shift] * tone_derivative, axis=2)
+            power = (w * np.abs(spectrum) / m) ** 2 * noise_ratio(0, through)
+            worst = (m - 1) * np.quantile(power[:, 1:], ETA, axis=0)
+            bins = np.abs(wrapped(tone_spurs[1:])) * BUDGET_DFT_SIZE / (2.0 * np.pi)
+            for position in (np.floor(bins), np.ceil(bins)):
+                np.maximum.at(spur_power, position.astype(int), worst)
+    bounds = {name: 1.0 / np.sqrt(np.concatenate(values)) for name, values in powers.items()}
+    with np.errstate(divide="ignore"):
+        bounds["gout"] = 1.0 / np.sqrt(spur_power[np.minimum(np.round(grid * BUDGET_DFT_SIZE / (2.0 * np.pi)),
+                                                             BUDGET_DFT_SIZE // 2).astype(int)])
+    return bounds
 
 
-def cross_design_bounds():
+def on_budget_grid(values, w):
+    # A bound between two points of the budget grid is the smaller of the two
+    grid = check_grid(BUDGET_DFT_SIZE)
+    right = np.clip(np.searchsorted(grid, w), 0, len(grid) - 1)
+    left = np.clip(right - 1, 0, len(grid) - 1)
+    exact = np.isclose(grid[right], w, rtol=0.0, atol=1e-12)
+    return np.where(exact, values[right], np.minimum(values[left], values[right]))
+
+
+def cross_design_bounds(w):
     # One set serves every pair with the term on
     shares = {"hc2": HC2_SHARE, "gin": GIN_SHARE, "gout": GOUT_SHARE}
-    return {name: np.sqrt(share) * min(cross_unit_bounds(m)[name] / 2.0**n for m, n in THIRD_CONFIGURATIONS)
-            for name, share in shares.items()}
+    return {name: np.sqrt(share) * on_budget_grid(
+        np.min([cross_unit_bounds(m)[name] / 2.0**n for m, n in THIRD_CONFIGURATIONS], axis=0), w)
+        for name, share in shares.items()}
 
 
 # ============================================================================

@@ -213,12 +213,10 @@ def check_cross(parameters, call, grid, name, order):
     if not fits(coefficients, width):
         faults.append(f"taps exceed {width} bits")
     error = magnitude_error(coefficients, frac, order, grid)
-    bound = cross_design_bounds()[name]
-    ratio = worst_ratio(error, bound)
+    ratio = worst_ratio(error, cross_design_bounds(grid)[name])
     if not ratio <= 1.0:
         faults.append("magnitude error above bound")
-    return (faults, f"L={taps} W={width} b={frac} worst error {error.max():.4f}, bound {bound:.4f}, ratio {ratio:.4f}",
-            (coefficients, frac))
+    return faults, f"L={taps} W={width} b={frac} worst error/bound {ratio:.4f}", (coefficients, frac)
 
 
 def symmetry_faults(coefficients, order):
