@@ -44,15 +44,15 @@ lines[int(os.environ["LINE_NUMBER"]) - 1] = os.environ["NEW_TEXT"]
 open(path, "w").write("\n".join(lines))
 PY
 
+  # a test runs at M = 4, N = 12 unless the row names its configuration, and
+  # the copy must build there, so that an elaboration error is never a kill
+  local status unit_test=${test_name%@*} config=4_12
+  [[ "$test_name" == *@* ]] && config=${test_name#*@}
   if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -f rtl/skw.f \
-        --top-module skw_top -GM=4 -GN=12 > "$copy/mutant_build.txt" 2>&1); then
+        --top-module skw_top -GM="${config%_*}" -GN="${config#*_}" > "$copy/mutant_build.txt" 2>&1); then
     echo "$id BUILD-ERROR $file:$line"
     return
   fi
-
-  # a test runs at M = 4, N = 12 unless the row names its configuration
-  local status unit_test=${test_name%@*} config=4_12
-  [[ "$test_name" == *@* ]] && config=${test_name#*@}
   case "$unit_test" in
     capture | regs | datapath | corr | og | solver | supervisor)
       (cd "$copy" && timeout 900 "dv/unit/$unit_test/run.sh" "$copy/build/unit" "${config%_*}" "${config#*_}" \
