@@ -48,7 +48,7 @@ PY
   # the copy must build there, so that an elaboration error is never a kill
   local status unit_test=${test_name%@*} config=4_12
   [[ "$test_name" == *@* ]] && config=${test_name#*@}
-  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -Irtl -f rtl/skw.f \
+  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -Werror-USERFATAL -Wno-lint -Wno-style -Irtl -f rtl/skw.f \
         --top-module skw_top -GM="${config%_*}" -GN="${config#*_}" > "$copy/mutant_build.txt" 2>&1); then
     echo "$id BUILD-ERROR $file:$line"
     return
