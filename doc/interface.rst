@@ -621,7 +621,8 @@ coefficient moves.
 ------------------
 
 The supervisor keeps a reference residue REF with a valid flag, a good run, a growth run, a rise run, a gear run, a
-gear and the residue vector of the last applied window. After reset they are zero and REF is invalid. The skew update
+gear, the residue vector of the last applied window, the snapshot residue SNAP_RES and the snapshot guard with its
+count. After reset they are zero, REF is invalid and the guard is off. The skew update
 of a window is applied when the window is accepted, no host load is pending, FREEZE is clear, SKEW_EN is set, the skew
 loop agrees (Section 9.7) and the skew update does not saturate (Section 9.4). Only applied windows change these
 values. Each of them goes through the steps below in order, and every comparison uses REF as it stood before the
@@ -636,10 +637,11 @@ residue at that scale. Step 7 rounds toward R, so a steady residue is reached ex
 3. A jump that is not a growth window sets REF to R, clears the good run, the growth run and the rise run, and
    skips the remaining steps. The gear and the gear run are left alone.
 4. The window is a climb window when ``R > REF + (REF >> 3)`` and D is positive, and a rise window when it is a climb
-   window with ``R > REF + (REF >> 1)``. A window with ``R <= REF << 1`` that is not a climb window adds one to the good run, and
-   any other clears it. When the good run reaches SNAP_RUN, the
-   store values in effect during the window are copied into the snapshot, SNAPSHOT is set and the good run restarts
-   from zero.
+   window with ``R > REF + (REF >> 1)``. A good window has ``R <= REF << 1`` and is not a climb window. While the
+   snapshot guard is on, a good window must also have ``REF <= SNAP_RES << (REF_FRAC + 1)``. A good window adds one
+   to the good run, and any other clears it. When the good run reaches SNAP_RUN, the store values in effect during
+   the window are copied into the snapshot, RES is recorded as SNAP_RES, the guard turns off, SNAPSHOT is set and the
+   good run restarts from zero.
 5. A growth window adds one to the growth run, and any other window clears it. A rise window adds one to the rise run,
    and any other window clears it. When the growth run reaches ROLL_RUN or the rise run reaches ``ROLL_RUN << 1``, a
    rollback is ordered and both runs restart from zero. A growth window leaves the gear and the gear run alone.
@@ -651,6 +653,14 @@ residue at that scale. Step 7 rounds toward R, so a steady residue is reached ex
    ``REF = REF + ((R - REF) >>> REF_SHIFT)`` otherwise, at full width.
 
 Every applied window keeps its residue vector as the last applied one, including a window that stops at step 1 or 3.
+
+A rollback turns the snapshot guard on and clears its count, a rollback during the guard included. While the guard is
+on, every applied window adds one to the count, a window that stops at step 1 or 3 included. The guard turns off after
+the steps of the window in which the count reaches ``8 << REF_SHIFT`` (32 at the reset value), reached as for the runs
+below, and also when a snapshot is taken, at a carried-out host load and at reset. The count is 19 bits wide. SNAP_RES is an unsigned 32-bit value that
+only a snapshot of step 4, a carried-out host load and reset write, the last two with zero. A window that is not
+applied leaves the guard and its count alone, and so do FREEZE, the loop enables and a change of any setting. No
+register shows the guard or SNAP_RES.
 
 The supervisor also keeps a saturation run. A decision in which the skew loop would apply its update but is held by
 saturation (Section 9.4) adds one to it, a decision that applies the skew update clears it, and other decisions leave
@@ -681,10 +691,21 @@ the noise can complete a good run. Note that climb windows count toward the gear
 gear rises during a slow growth and the loop follows it ever more slowly. The residue then grows faster than the
 input, and the rise run or, at the edge of the skew range, the saturation run orders a rollback to that snapshot.
 
-The snapshot does not stay there after a rollback during growth that goes on. The rollback makes REF invalid, the
-next applied window sets REF to its own residue, and the residue then falls for several windows while the loop catches
-up with the grown skews. Those windows complete a good run, so a snapshot is taken from within the growth and every
-later rollback returns to it.
+The guard keeps the snapshot there after a rollback during growth that goes on. The rollback makes REF invalid, the
+next applied window sets REF to its own residue, far above the residue held with the snapshot, and the residue then
+falls for several windows while the loop catches up with the grown skews. Without the guard those windows would
+complete a good run and take a snapshot from within the growth. With the guard, they are good only once REF has come
+down to twice SNAP_RES. Because REF is smoothed, a single low window does not bring it there, and while the growth
+goes on the loop trails it by more than that. The factor of two also covers the power-of-two normalization of RES
+(Section 9.3), which can halve or double RES between windows of equal skew error at slightly different input power.
+After ``8 << REF_SHIFT`` applied windows, REF holds nothing of its value at the rollback, and the climb windows of
+the growth complete no good run, as before the first rollback.
+
+A real change of the skews that ends, or a drift that the loop follows, brings REF back to the level of SNAP_RES, and
+the next good run takes a snapshot. When the residue settles higher than before, for instance after a shorter LOG2_L
+or on a noisier input, the guard turns off after ``8 << REF_SHIFT`` applied windows. After a rollback the next
+snapshot is therefore taken at the latest by the first good run that completes once the guard is off, unless another
+rollback comes first.
 
 11 Decision order
 =================
@@ -693,10 +714,13 @@ At the decision frame of every window the action is chosen in the order below. T
 
 1. A host load is pending. The load of Section 9.6 is carried out or refused, the window's own update is discarded,
    and the pending request is cleared. LOAD_DONE or LOAD_REFUSED is set. A carried-out load also makes REF invalid,
-   returns the gear to zero and clears the agreement history.
-2. FREEZE is set, or SKEW_EN, OFS_EN and GAIN_EN are all clear. Nothing changes.
+   returns the gear to zero, clears the agreement history and SNAP_RES and turns the snapshot guard off.
+2. FREEZE is set, or SKEW_EN, OFS_EN and GAIN_EN are all clear. Nothing changes, and the snapshot guard and its
+   count stay as they are.
 3. A rollback was ordered by this window, by the residue watch or the saturation run (Section 10.2). The snapshot is
-   written to the store and the shadow bank. ROLLBACK is set. REF becomes invalid, the gear returns to zero and the agreement history is cleared.
+   written to the store and the shadow bank. ROLLBACK is set. REF becomes invalid, the gear returns to zero, the
+   agreement history is cleared and the snapshot guard turns on with its count at zero (Section 10.2). SNAP_RES
+   keeps the residue of the restored snapshot.
 4. The window was accepted. Each loop whose enable bit is set and that agrees (Section 9.7) applies its update,
    subject to Section 9.4. A snapshot ordered by this window copies the store before the update.
 5. Otherwise nothing changes.
@@ -880,6 +904,8 @@ Case                                                           Outcome
 =============================================================  ============================================================
 Host load, rollback and commit at one decision                 The host load wins, as in Section 11
 Host load while FREEZE is set                                  Carried out or refused as in Section 9.6
+Host load during the snapshot guard                            A carried-out load turns the guard off, Section 11
+Rollback during the snapshot guard                             The guard restarts with its count at zero
 LOAD written in the clock of the decision frame                Taken at the next decision
 Staging written in the clock of the decision frame or later    Kept for the next load
 Window setting written in its sampling clock                   Seen at the next sampling
