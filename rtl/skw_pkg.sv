@@ -87,6 +87,7 @@ package skw_pkg;
   localparam int E_W          = 24;
   localparam int DIR_W        = 16;
   localparam int GEAR_W       = 4;
+  localparam int GUARD_W      = 19;
   localparam int CAUSE_W      = 9;
   localparam int TAU_UPD_W    = TAU_W + 2;
   localparam int OFS_UPD_W    = OFS_STORE_W + 2;

@@ -68,6 +68,7 @@ module skw_supervisor
   localparam int RISE_RUN_W    = RUN_LEN_W + 1;
   localparam int POWER_EXP_MAX = 2 * N + 2;
   localparam int POWER_EXP_MIN = -(LOG2_L_MAX + $clog2(M));
+  localparam int GUARD_SCALE   = 8;
   // verilog_format: on
 
   // power exponent range within DIAG_POWER
@@ -366,6 +367,41 @@ module skw_supervisor
   end
 
   // ==========================================================================
+  // Snapshot guard bound and limit
+  // ==========================================================================
+  // SNAP_RES << (REF_FRAC + 1) has REF_FRAC + 1 zero bits, so the bits of REF
+  // below them compare as one sticky bit. REF, SNAP_RES and the guard count
+  // change only at a decision or a carried-out load, so both comparisons are
+  // registered from them well before the next decision.
+  logic [  RES_W-1:0] snap_res_q;
+  logic               guard_q;
+  logic [GUARD_W-1:0] guard_count_q;
+  logic [GUARD_W-1:0] guard_count_up_q;
+  logic [GUARD_W-1:0] guard_limit_q;
+  logic               guard_reach_q;
+  logic               ref_guard_ok_q;
+
+  // REF <= SNAP_RES << (REF_FRAC + 1)
+  always_ff @(posedge clk_i) begin
+    ref_guard_ok_q <= ({1'b0, ref_q[REF_W-1:REF_FRAC+1], |ref_q[REF_FRAC:0]} <= {snap_res_q, 1'b0});
+  end
+
+  // count after one more window and 8 << REF_SHIFT
+  always_ff @(posedge clk_i) begin
+    guard_count_up_q <= guard_count_q + 1'b1;
+    guard_limit_q    <= GUARD_W'(GUARD_SCALE) << cfg.ref_shift;
+  end
+
+  // count at its limit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guard_reach_q <= 1'b0;
+    end else begin
+      guard_reach_q <= guard_count_up_q >= guard_limit_q;
+    end
+  end
+
+  // ==========================================================================
   // Verdict
   // ==========================================================================
   logic [REJECT_CAUSES-1:0] reject_cause;
@@ -433,7 +469,7 @@ module skw_supervisor
   assign growth         = res_jump_q && solver_sup_dir_pos_q && res_steady_q;
   assign climb          = res_climb_q && solver_sup_dir_pos_q;
   assign rise           = climb && res_rise_q;
-  assign good           = res_good_q && !climb;
+  assign good           = res_good_q && !climb && (!guard_q || ref_guard_ok_q);
   assign good_count     = good ? ({1'b0, good_run_q} + 1'b1) : '0;
   assign growth_count   = growth ? ({1'b0, growth_run_q} + 1'b1) : '0;
   assign rise_count     = rise ? ({1'b0, rise_run_q} + 1'b1) : '0;
@@ -550,6 +586,56 @@ module skw_supervisor
       saturate_run_q <= saturate_run_next;
     end else if (store_reg_load_done) begin
       saturate_run_q <= '0;
+    end
+  end
+
+  // ==========================================================================
+  // Snapshot guard
+  // ==========================================================================
+  // The guard clears its count whenever it turns off, so the count is zero
+  // while the guard is off. A rollback restarts the guard even in the window
+  // whose count reaches the limit.
+  logic [  RES_W-1:0] snap_res_next;
+  logic               guard_next;
+  logic [GUARD_W-1:0] guard_count_next;
+
+  always_comb begin
+    snap_res_next    = snap_res_q;
+    guard_next       = guard_q;
+    guard_count_next = guard_count_q;
+
+    if (snapshot) begin
+      snap_res_next = residue;
+    end
+
+    if (skew_applied && guard_q) begin
+      if (snapshot || guard_reach_q) begin
+        guard_next       = 1'b0;
+        guard_count_next = '0;
+      end else begin
+        guard_count_next = guard_count_up_q;
+      end
+    end
+
+    if (rollback) begin
+      guard_next       = 1'b1;
+      guard_count_next = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      snap_res_q    <= '0;
+      guard_q       <= 1'b0;
+      guard_count_q <= '0;
+    end else if (sched_store_decide) begin
+      snap_res_q    <= snap_res_next;
+      guard_q       <= guard_next;
+      guard_count_q <= guard_count_next;
+    end else if (store_reg_load_done) begin
+      snap_res_q    <= '0;
+      guard_q       <= 1'b0;
+      guard_count_q <= '0;
     end
   end
 
