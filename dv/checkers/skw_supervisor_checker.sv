@@ -46,6 +46,12 @@ module skw_supervisor_checker
     input logic          [ RUN_LEN_W-1:0]                               good_run_q,
     input logic          [RISE_RUN_W-1:0]                               rise_run_q,
     input logic          [ RUN_LEN_W-1:0]                               saturate_run_q,
+    // snapshot guard, its count and bound, and the snapshot residue
+    input logic                                                         guard_q,
+    input logic          [   GUARD_W-1:0]                               guard_count_q,
+    input logic                                                         guard_reach_q,
+    input logic                                                         ref_guard_ok_q,
+    input logic          [     RES_W-1:0]                               snap_res_q,
     // miss counts, left-out rates, agreement history and its outcome
     input logic          [  RATE_NUM-1:0][MISS_COUNT_W-1:0]             miss_count_q,
     input logic          [  RATE_NUM-1:0]                               left_out_q,
@@ -63,6 +69,8 @@ module skw_supervisor_checker
   localparam int GEAR_TOP     = 14;
   localparam int ROLL_RUN_MAX = 15;
   localparam int MISS_MAX     = 15;
+  localparam int GUARD_SCALE  = 8;
+  localparam int SHIFT_MAX    = 15;
   // verilog_format: on
 
   // verilator lint_off UNUSEDSIGNAL
@@ -431,6 +439,111 @@ module skw_supervisor_checker
   else report_failure("supervisor: climb window counted in the good run or took a snapshot");
 
   // ==========================================================================
+  // Snapshot guard
+  // ==========================================================================
+  longint guard_bound_now;
+  longint guard_limit_now;
+  logic   guard_forbids_now;
+  logic   guard_reach_now;
+
+  assign guard_bound_now   = longint'(snap_res_q) << (REF_FRAC + 1);
+  assign guard_forbids_now = guard_q && (longint'(ref_q) > guard_bound_now);
+  assign guard_limit_now   = longint'(GUARD_SCALE) << cfg.ref_shift;
+  assign guard_reach_now   = (longint'(guard_count_q) + 1) >= guard_limit_now;
+
+  a_guard_bound_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide |-> ref_guard_ok_q == (longint'(ref_q) <= guard_bound_now))
+  else report_failure("supervisor: registered guard bound stale at the decision");
+
+  a_guard_reach_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sched_store_decide |-> guard_reach_q == guard_reach_now)
+  else report_failure("supervisor: registered guard limit comparison stale at the decision");
+
+  a_guard_blocks_snapshot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_window_done && $past(
+      guard_forbids_now
+  ) |-> !sup_store_decision_q.snapshot && !sup_reg_snapshot)
+  else report_failure("supervisor: snapshot taken while REF is above twice the guarded residue");
+
+  a_guard_on_at_rollback :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_store_decision_q.rollback |-> guard_q && (guard_count_q == '0))
+  else report_failure("supervisor: rollback did not restart the snapshot guard");
+
+  a_guard_on_only_at_rollback :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+      guard_q
+  ) |-> sup_store_decision_q.rollback)
+  else report_failure("supervisor: snapshot guard turned on without a rollback");
+
+  a_guard_off_at_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+      guard_q
+  ) |-> sup_reg_snapshot || $past(
+      store_reg_load_done
+  ) || (sup_solver_applied && $past(
+      guard_reach_now
+  )))
+  else report_failure("supervisor: snapshot guard turned off without a snapshot, load or limit");
+
+  a_guard_off_at_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_solver_applied && $past(
+      guard_q && guard_reach_now
+  ) |-> !guard_q || sup_store_decision_q.rollback)
+  else report_failure("supervisor: snapshot guard outlived 8 << REF_SHIFT applied windows");
+
+  a_guard_off_at_snapshot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_snapshot |-> !guard_q && (snap_res_q == $past(
+      solver_sup_residue_q
+  )))
+  else report_failure("supervisor: snapshot left the guard on or did not record its residue");
+
+  a_guard_off_at_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      store_reg_load_done
+  ) |-> !guard_q && (guard_count_q == '0) && (snap_res_q == '0))
+  else report_failure("supervisor: carried-out load left the guard on or kept SNAP_RES");
+
+  // frozen, rejected, held and loading windows leave the count alone
+  a_guard_count_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_window_done && $past(
+      guard_q
+  ) && guard_q && !sup_store_decision_q.rollback |-> longint'(guard_count_q) == longint'($past(
+      guard_count_q
+  )) + (sup_solver_applied ? 1 : 0))
+  else report_failure("supervisor: guard count did not count exactly the applied windows");
+
+  a_guard_off_count_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !guard_q |-> guard_count_q == '0)
+  else report_failure("supervisor: guard count not zero while the guard is off");
+
+  a_guard_count_below_top :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    longint'(guard_count_q) < (longint'(GUARD_SCALE) << SHIFT_MAX))
+  else report_failure("supervisor: guard count at or above 8 << 15");
+
+  a_guard_moves_at_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      guard_q
+  ) || !$stable(
+      guard_count_q
+  ) |-> sup_reg_window_done || $past(
+      store_reg_load_done
+  ))
+  else report_failure("supervisor: guard changed outside a decision or carried-out load");
+
+  a_snap_res_moves_at_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      snap_res_q
+  ) |-> sup_reg_snapshot || $past(
+      store_reg_load_done
+  ))
+  else report_failure("supervisor: SNAP_RES changed without a snapshot or carried-out load");
+
+  // ==========================================================================
   // Saturation run
   // ==========================================================================
   logic [RUN_LEN_W-1:0] saturate_before_q;
@@ -626,6 +739,11 @@ bind skw_supervisor skw_supervisor_checker #(
     .good_run_q            (good_run_q),
     .rise_run_q            (rise_run_q),
     .saturate_run_q        (saturate_run_q),
+    .guard_q               (guard_q),
+    .guard_count_q         (guard_count_q),
+    .guard_reach_q         (guard_reach_q),
+    .ref_guard_ok_q        (ref_guard_ok_q),
+    .snap_res_q            (snap_res_q),
     .miss_count_q          (miss_count_q),
     .left_out_q            (left_out_q),
     .history_norm_q        (history_norm_q),
