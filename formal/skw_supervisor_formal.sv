@@ -1,0 +1,253 @@
+// ============================================================================
+// skw_supervisor_formal.sv : supervisor snapshot guard harness
+// ============================================================================
+module skw_supervisor_formal
+  import skw_pkg::*;
+#(
+    parameter int M = 2,
+    parameter int N = 10
+) (
+    input logic                           clk_i,
+    input logic                           rst_ni,
+    input logic                           sched_store_decide,
+    input skw_window_t                    sched_loop_window_q,
+    input logic                           reg_store_load_pending,
+    input logic                           store_reg_load_done,
+    input logic                           cap_sup_stats_valid,
+    input logic        [CLIP_COUNT_W-1:0] cap_sup_clip_count,
+    input logic        [           M-1:0] cap_sup_stuck,
+    input logic                           cap_sup_bad,
+    input logic                           cap_reg_rot_fault,
+    input logic                           solver_sup_done_q,
+    input logic                           og_sup_done_q,
+    input logic                           solver_sup_deriv_pos_q,
+    input logic                           solver_sup_dir_pos_q,
+    input logic        [       EXP_W-1:0] solver_sup_deriv_exp_q,
+    input logic        [       RES_W-1:0] solver_sup_residue_q,
+    input logic signed [ POWER_EXP_W-1:0] og_sup_power_exp_q,
+    input logic        [      NORM_W-1:0] og_sup_norm_ofs_q,
+    input logic        [      NORM_W-1:0] og_sup_norm_gain_q,
+    input logic        [    LOOP_NUM-1:0] store_sup_saturate
+);
+
+  // verilog_format: off
+  localparam int SINCE_W     = 3;
+  localparam int EVENT_GAP   = 2;
+  localparam int GUARD_SCALE = 8;
+  localparam int SHIFT_MAX   = (1 << SHIFT_W) - 1;
+  localparam int BOUND_W     = REF_W + 1;
+  localparam int LIMIT_W     = GUARD_W + 1;
+  // verilog_format: on
+
+  // ==========================================================================
+  // Design
+  // ==========================================================================
+  // only the rollback and snapshot fields of the verdict are checked
+  // verilator lint_off UNUSEDSIGNAL
+  skw_decision_t sup_store_decision_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          sup_solver_applied;
+  logic          sup_reg_snapshot;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  skw_supervisor #(
+      .M(M),
+      .N(N)
+  ) u_sup (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .sched_store_decide    (sched_store_decide),
+      .sched_loop_window_q   (sched_loop_window_q),
+      .reg_store_load_pending(reg_store_load_pending),
+      .store_reg_load_done   (store_reg_load_done),
+      .cap_sup_stats_valid   (cap_sup_stats_valid),
+      .cap_sup_clip_count    (cap_sup_clip_count),
+      .cap_sup_stuck         (cap_sup_stuck),
+      .cap_sup_bad           (cap_sup_bad),
+      .cap_reg_rot_fault     (cap_reg_rot_fault),
+      .solver_sup_done_q     (solver_sup_done_q),
+      .og_sup_done_q         (og_sup_done_q),
+      .solver_sup_deriv_pos_q(solver_sup_deriv_pos_q),
+      .solver_sup_dir_pos_q  (solver_sup_dir_pos_q),
+      .solver_sup_deriv_exp_q(solver_sup_deriv_exp_q),
+      .solver_sup_residue_q  (solver_sup_residue_q),
+      .og_sup_power_exp_q    (og_sup_power_exp_q),
+      .og_sup_norm_ofs_q     (og_sup_norm_ofs_q),
+      .og_sup_norm_gain_q    (og_sup_norm_gain_q),
+      .store_sup_saturate    (store_sup_saturate),
+      .sup_store_decision_q  (sup_store_decision_q),
+      .sup_solver_gear       (),
+      .sup_solver_applied    (sup_solver_applied),
+      .sup_reg_window_done   (),
+      .sup_reg_reject        (),
+      .sup_reg_hold          (),
+      .sup_reg_cause         (),
+      .sup_reg_deriv_exp     (),
+      .sup_reg_deriv_pos     (),
+      .sup_reg_residue       (),
+      .sup_reg_power_exp     (),
+      .sup_reg_gear          (),
+      .sup_reg_snapshot      (sup_reg_snapshot)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ==========================================================================
+  // Reset and assumptions
+  // ==========================================================================
+  // A decision or a carried-out load comes at least EVENT_GAP clocks after the
+  // last of either, and the window settings hold for EVENT_GAP clocks before a
+  // decision. The settings keep the nonzero runs and GROWTH_SHIFT that the
+  // register file enforces. Every other input is free in every clock.
+  logic                      started_q;
+  logic        [SINCE_W-1:0] since_event_q;
+  skw_window_t               window_q;
+  skw_window_t               window_before_q;
+
+  initial started_q = 1'b0;
+
+  // a plain always block, because its register starts from an initial value
+  always @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_event_q <= '1;
+    end else if (sched_store_decide || store_reg_load_done) begin
+      since_event_q <= '0;
+    end else if (since_event_q != '1) begin
+      since_event_q <= since_event_q + SINCE_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    window_q        <= sched_loop_window_q;
+    window_before_q <= window_q;
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_ni);
+    end
+    if (sched_store_decide || store_reg_load_done) begin
+      assume (since_event_q >= SINCE_W'(EVENT_GAP));
+    end
+    assume (!(sched_store_decide && store_reg_load_done));
+    assume (sched_loop_window_q.loop.snap_run != '0);
+    assume (sched_loop_window_q.loop.roll_run != '0);
+    assume (sched_loop_window_q.loop.growth_shift != '0);
+    assume (sched_loop_window_q.loop.gear_run != '0);
+    if (sched_store_decide) begin
+      assume (sched_loop_window_q == window_q);
+      assume (window_q == window_before_q);
+    end
+  end
+
+  // ==========================================================================
+  // Guard bound and limit at full width
+  // ==========================================================================
+  logic [LIMIT_W-1:0] guard_limit;
+  logic               guard_reach;
+  logic               guard_forbids;
+  logic               decide_still;
+
+  assign guard_limit = LIMIT_W'(GUARD_SCALE) << sched_loop_window_q.loop.ref_shift;
+  assign guard_reach = ({1'b0, u_sup.guard_count_q} + LIMIT_W'(1)) >= guard_limit;
+  assign guard_forbids = u_sup.guard_q &&
+      ({1'b0, u_sup.ref_q} > {u_sup.snap_res_q, (BOUND_W - RES_W)'(0)});
+  assign decide_still = sched_loop_window_q.loop.freeze || reg_store_load_pending ||
+      !(sched_loop_window_q.loop.skew_en || sched_loop_window_q.loop.ofs_en ||
+        sched_loop_window_q.loop.gain_en);
+
+  // ==========================================================================
+  // Values of the previous clock
+  // ==========================================================================
+  logic               past_rst_q;
+  logic               past_decide_q;
+  logic               past_still_q;
+  logic               past_load_done_q;
+  logic               past_forbid_q;
+  logic               past_reach_q;
+  logic               past_guard_q;
+  logic [GUARD_W-1:0] past_count_q;
+  logic [  RES_W-1:0] past_snap_res_q;
+  logic [  RES_W-1:0] past_residue_q;
+
+  always_ff @(posedge clk_i) begin
+    past_rst_q       <= rst_ni;
+    past_decide_q    <= sched_store_decide;
+    past_still_q     <= sched_store_decide && decide_still;
+    past_load_done_q <= store_reg_load_done;
+    past_forbid_q    <= sched_store_decide && guard_forbids;
+    past_reach_q     <= guard_reach;
+    past_guard_q     <= u_sup.guard_q;
+    past_count_q     <= u_sup.guard_count_q;
+    past_snap_res_q  <= u_sup.snap_res_q;
+    past_residue_q   <= solver_sup_residue_q;
+  end
+
+  // ==========================================================================
+  // Snapshot guard
+  // ==========================================================================
+  logic checked;
+  logic guard_kept;
+  logic guard_on;
+  logic guard_off;
+
+  assign checked = started_q && rst_ni && past_rst_q;
+  assign guard_kept = (u_sup.guard_q == past_guard_q) && (u_sup.guard_count_q == past_count_q) &&
+      (u_sup.snap_res_q == past_snap_res_q);
+  assign guard_on = !past_guard_q && u_sup.guard_q;
+  assign guard_off = past_guard_q && !u_sup.guard_q;
+
+  always_comb begin
+    if (checked) begin
+      // no snapshot while the guard is on and REF is above twice SNAP_RES
+      assert (!(past_forbid_q && (sup_store_decision_q.snapshot || sup_reg_snapshot)));
+
+      // turned on by a rollback only, with its count at zero
+      assert (!sup_store_decision_q.rollback || (u_sup.guard_q && (u_sup.guard_count_q == '0)));
+      assert (!guard_on || sup_store_decision_q.rollback);
+
+      // turned off by a snapshot, a carried-out load or the count at its limit
+      assert (!guard_off || sup_reg_snapshot || past_load_done_q ||
+              (sup_solver_applied && past_reach_q));
+      assert (!(past_guard_q && sup_solver_applied && past_reach_q) || !u_sup.guard_q ||
+              sup_store_decision_q.rollback);
+      assert (!past_load_done_q ||
+              (!u_sup.guard_q && (u_sup.guard_count_q == '0) && (u_sup.snap_res_q == '0)));
+
+      // counts applied windows only
+      assert (!(past_guard_q && u_sup.guard_q && sup_solver_applied &&
+                !sup_store_decision_q.rollback) ||
+              (u_sup.guard_count_q == past_count_q + GUARD_W'(1)));
+      assert (u_sup.guard_q || (u_sup.guard_count_q == '0));
+      assert (u_sup.guard_count_q < (GUARD_W'(GUARD_SCALE) << SHIFT_MAX));
+
+      // left alone by FREEZE, disabled loops, a pending load and unapplied windows
+      assert (!past_still_q || guard_kept);
+      assert (!(past_decide_q && !sup_solver_applied && !sup_store_decision_q.rollback) ||
+              guard_kept);
+      assert (past_decide_q || past_load_done_q || guard_kept);
+
+      // SNAP_RES written by a snapshot and a carried-out load only
+      assert (!sup_reg_snapshot || ((u_sup.snap_res_q == past_residue_q) && !u_sup.guard_q));
+      assert ((u_sup.snap_res_q == past_snap_res_q) || sup_reg_snapshot || past_load_done_q);
+    end
+  end
+
+  // ==========================================================================
+  // Reachability
+  // ==========================================================================
+  always_comb begin
+    if (checked) begin
+      cover (past_guard_q && sup_reg_snapshot);
+      cover (guard_off && sup_solver_applied && !sup_reg_snapshot);
+      cover (past_guard_q && sup_store_decision_q.rollback);
+      cover (guard_off && past_load_done_q);
+      cover (sched_store_decide && u_sup.skew_applied && u_sup.res_good_q && !u_sup.climb &&
+             guard_forbids && (u_sup.snap_res_q != '0));
+    end
+  end
+
+endmodule

@@ -1,0 +1,25 @@
+# ============================================================================
+# supervisor.sby : snapshot guard proof at M = 2
+# ============================================================================
+# The guard proof is unbounded (k-induction of depth 4) at M = 2, N = 10.
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 4
+cover: mode cover
+cover: depth 40
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang skw_pkg.sv skw_supervisor.sv skw_supervisor_formal.sv -G M=2 -G N=10 --top skw_supervisor_formal
+prep -top skw_supervisor_formal
+
+[files]
+../rtl/skw_pkg.sv
+../rtl/skw_supervisor.sv
+skw_supervisor_formal.sv
