@@ -695,11 +695,12 @@ The guard keeps the snapshot there after a rollback during growth that goes on. 
 next applied window sets REF to its own residue, far above the residue held with the snapshot, and the residue then
 falls for several windows while the loop catches up with the grown skews. Without the guard those windows would
 complete a good run and take a snapshot from within the growth. With the guard, they are good only once REF has come
-down to twice SNAP_RES. Because REF is smoothed, a single low window does not bring it there, and while the growth
-goes on the loop trails it by more than that. The factor of two also covers the power-of-two normalization of RES
-(Section 9.3), which can halve or double RES between windows of equal skew error at slightly different input power.
-After ``8 << REF_SHIFT`` applied windows, REF holds nothing of its value at the rollback, and the climb windows of
-the growth complete no good run, as before the first rollback.
+down to twice SNAP_RES. A single low window moves REF by at most ``2^-REF_SHIFT`` of its distance, and while the
+growth goes on the loop trails it by more than twice the residue it had before the growth. The factor of two also
+covers the power-of-two normalization of RES (Section 9.3), which can halve or double RES between windows of equal
+skew error at slightly different input power. After ``8 << REF_SHIFT`` applied windows, less than a thousandth of
+REF's distance from the residue at the rollback is left, and the climb windows of the growth complete no good run,
+as before the first rollback.
 
 A real change of the skews that ends, or a drift that the loop follows, brings REF back to the level of SNAP_RES, and
 the next good run takes a snapshot. When the residue settles higher than before, for instance after a shorter LOG2_L
