@@ -318,6 +318,8 @@ class LoopSettings:
     residue (ref_round_up), steady_rise 3 is the climb rule, where a window with R > REF + (REF >> climb_margin) and
     a positive direction product completes no good run while the rise run and its rollback stay as they were, and
     saturation_rollback orders a rollback after ROLL_RUN decisions whose skew update is held by saturation.
+    snapshot_guard keeps a good window after a rollback until REF is within twice the residue recorded with the
+    snapshot, for at most 8 << REF_SHIFT applied windows.
 
     Earlier rules, for comparison: hold_limit 0 holds a loop while any other entry is invalid; starved_entry_kept
     keeps a starved rate's valid entry in the check, and starved_needs_entry keeps a starved rate in the check while
@@ -413,6 +415,7 @@ class LoopSettings:
     steady_rise:         int  = 3
     climb_margin:        int  = 3
     saturation_rollback: bool = True
+    snapshot_guard:      bool = True
     starved_entry_kept:  bool = False
     starved_needs_entry: bool = False
     own_gears:           bool = False
@@ -634,10 +637,13 @@ class CalibrationLoop:
         self.previous_residue = np.zeros(m, np.int64)
         self.restart_supervisor()
 
-    def restart_supervisor(self):
+    def restart_supervisor(self, rollback=False):
         self.reference, self.reference_valid = 0, False
         self.good_run = self.growth_run = self.rise_run = self.gear_run = self.gear = 0
         self.saturation_run = 0
+        self.guard, self.guard_count = rollback and self.settings.snapshot_guard, 0
+        if not rollback:
+            self.snapshot_residue = 0
         self.agree_run = 0
         self.side_gears = {name: {"gear": 0, "run": 0, "agree": 0, "signs": None} for name in ("offset", "gain")}
 
@@ -843,6 +849,15 @@ class CalibrationLoop:
 
     def watch(self, residue, rho, consistent):
         """Supervisor steps for a window whose skew update is applied; returns (snapshot, rollback, growth)."""
+        guarded = self.guard
+        result = self.residue_steps(residue, rho, consistent)
+        if guarded and self.guard:
+            self.guard_count += 1
+            if self.guard_count >= 8 << self.settings.ref_shift:
+                self.guard, self.guard_count = False, 0
+        return result
+
+    def residue_steps(self, residue, rho, consistent):
         s = self.settings
         fraction = s.ref_fraction_bits
         previous, self.previous_residue = self.previous_residue, rho
@@ -870,9 +885,13 @@ class CalibrationLoop:
             rise = s.rise_rollback and scaled > reference + (reference >> 1) and direction
         snapshot = rollback = False
         blocked = climb if s.steady_rise == 3 else rise
-        self.good_run = self.good_run + 1 if scaled <= 2 * reference and not blocked else 0
+        good = scaled <= 2 * reference and not blocked
+        if self.guard:
+            good = good and reference <= self.snapshot_residue << (fraction + 1)
+        self.good_run = self.good_run + 1 if good else 0
         if self.good_run >= s.snap_run:
             snapshot, self.good_run = True, 0
+            self.snapshot_residue, self.guard, self.guard_count = residue, False, 0
         self.growth_run = self.growth_run + 1 if growth else 0
         self.rise_run = self.rise_run + 1 if rise else 0
         rise_limit = self.rise_run >= s.roll_run << 1 and (self.gear == 0 or s.steady_rise != 2)
@@ -1015,7 +1034,7 @@ class CalibrationLoop:
                     figures["snapshot"] = True
             if rollback:
                 self.store = {name: values.copy() for name, values in self.snapshot.items()}
-                self.restart_supervisor()
+                self.restart_supervisor(rollback=True)
                 self.history = [None] * self.rates
                 self.split_hold = 0
                 self.split_holds = dict.fromkeys(LOOPS, 0)

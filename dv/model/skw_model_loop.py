@@ -19,12 +19,13 @@ CAUSE_DERIVATIVE = 1 << 5
 FIELD_MASK       = 0x3F
 WORD_MASK        = 0xFFFFFFFF
 
-RATES     = 3
-MISS_MAX  = 15
-REF_FRAC  = 15
-LOOPS     = ("skew", "offset", "gain")
-WIDTHS    = {"skew": SKEW_WIDTH, "offset": STORE_WIDTH, "gain": STORE_WIDTH}
-HOLD_BITS = {"skew": 1 << 6, "offset": 1 << 7, "gain": 1 << 8}
+RATES       = 3
+MISS_MAX    = 15
+REF_FRAC    = 15
+GUARD_SCALE = 8
+LOOPS       = ("skew", "offset", "gain")
+WIDTHS      = {"skew": SKEW_WIDTH, "offset": STORE_WIDTH, "gain": STORE_WIDTH}
+HOLD_BITS   = {"skew": 1 << 6, "offset": 1 << 7, "gain": 1 << 8}
 
 
 # ============================================================================
@@ -105,15 +106,18 @@ class Coefficients:
 
 @dataclass
 class Supervisor:
-    reference:      int = 0
-    valid:          bool = False
-    good_run:       int = 0
-    growth_run:     int = 0
-    rise_run:       int = 0
-    gear_run:       int = 0
-    gear:           int = 0
-    vector:         list = None
-    saturation_run: int = 0
+    reference:        int = 0
+    valid:            bool = False
+    good_run:         int = 0
+    growth_run:       int = 0
+    rise_run:         int = 0
+    gear_run:         int = 0
+    gear:             int = 0
+    vector:           list = None
+    saturation_run:   int = 0
+    snapshot_residue: int = 0
+    guard:            bool = False
+    guard_count:      int = 0
 
 
 @dataclass
@@ -203,6 +207,18 @@ class Loop:
 
     def watch(self, settings, residue, vector, others):
         state = self.supervisor
+        guarded = state.guard
+        snapshot, rollback = self.residue_steps(settings, residue, vector, others)
+
+        # every applied window counts toward the end of a guard that was on before it
+        if guarded and state.guard:
+            state.guard_count += 1
+            if state.guard_count >= GUARD_SCALE << settings.ref_shift:
+                state.guard, state.guard_count = False, 0
+        return snapshot, rollback
+
+    def residue_steps(self, settings, residue, vector, others):
+        state = self.supervisor
         previous, state.vector = state.vector, list(vector)
         scaled = residue << REF_FRAC
         if not state.valid:
@@ -225,9 +241,16 @@ class Loop:
         climb = scaled > reference + (reference >> 3) and positive
         rise = climb and scaled > reference + (reference >> 1)
         snapshot = rollback = False
-        state.good_run = state.good_run + 1 if scaled <= reference << 1 and not climb else 0
+        good = scaled <= reference << 1 and not climb
+
+        # after a rollback REF must come down to twice the residue held with the snapshot
+        if state.guard:
+            good = good and reference <= state.snapshot_residue << (REF_FRAC + 1)
+        state.good_run = state.good_run + 1 if good else 0
         if state.good_run >= settings.snap_run:
             snapshot, state.good_run = True, 0
+            state.snapshot_residue = residue
+            state.guard, state.guard_count = False, 0
 
         state.growth_run = state.growth_run + 1 if growth else 0
         state.rise_run = state.rise_run + 1 if rise else 0
@@ -247,11 +270,14 @@ class Loop:
         state.reference = reference + ((scaled - reference + rounding) >> settings.ref_shift)
         return snapshot, rollback
 
-    def restart_supervisor(self):
+    def restart_supervisor(self, rollback):
         state = self.supervisor
         state.valid = False
         state.good_run = state.growth_run = state.rise_run = state.gear_run = state.gear = 0
         state.saturation_run = 0
+        state.guard, state.guard_count = rollback, 0
+        if not rollback:
+            state.snapshot_residue = 0
         self.clear_history()
 
     # ------------------------------------------------------------------------
@@ -322,7 +348,7 @@ class Loop:
                                           [store_value(s) for s in staged[2]])
                 self.snapshot = self.store.copy()
                 decision.snapshot = True
-                self.restart_supervisor()
+                self.restart_supervisor(rollback=False)
                 decision.action = "load"
                 decision.events.append("LOAD_DONE")
             else:
@@ -332,7 +358,7 @@ class Loop:
             decision.action = "frozen"
         elif rollback:
             self.store = self.snapshot.copy()
-            self.restart_supervisor()
+            self.restart_supervisor(rollback=True)
             decision.action = "rollback"
             decision.events.append("ROLLBACK")
         elif accepted:

@@ -732,6 +732,56 @@ def test_climb():
     check("climb window after a turn", (decision.solution["res"], state.good_run, state.rise_run), (300, 0, 0))
 
 
+def test_snapshot_guard():
+    active = settings(offset_enable=0, gain_enable=0, intervention=0, snap_run=2, gear_run=15)
+    loop = Loop(4)
+    state = loop.supervisor
+
+    def window(number, scale, active=active):
+        # alternate signs keep the direction product negative, so no window climbs
+        sign = 1 if number % 2 else -1
+        return loop.decide(number, 0, active, measurement([sign * scale * c for c in (100, 300, 200, 400)]), False,
+                           NO_LOAD)
+
+    for number in range(3):
+        decision = window(number, 5)
+    check("snapshot records its residue", (decision.snapshot, state.snapshot_residue, state.guard), (True, 1000, False))
+
+    # after a rollback REF must come within twice the held residue
+    loop.restart_supervisor(rollback=True)
+    check("rollback turns the guard on", (state.guard, state.guard_count, state.snapshot_residue), (True, 0, 1000))
+    snapshots = [window(number, 200).snapshot for number in range(3, 7)]
+    check("REF far above the held residue takes no snapshot", (snapshots, state.good_run, state.guard_count),
+          ([False] * 4, 0, 4))
+    taken = []
+    for number in range(7, 30):
+        before = state.reference
+        decision = window(number, 5)
+        if decision.snapshot:
+            taken.append((number, before <= 2000 << REF_FRAC))
+    check("snapshot once REF is within twice the held residue", (taken[:1], state.guard), ([(21, True)], False))
+
+    # a residue that settles at four times the held one waits for 8 << REF_SHIFT applied windows
+    loop.restart_supervisor(rollback=True)
+    held = [window(number, 20).snapshot for number in range(30, 62)]
+    check("guard runs out after 32 applied windows", (any(held), state.guard, state.guard_count), (False, False, 0))
+    check("first good run after the guard", (window(62, 20).snapshot, window(63, 20).snapshot), (False, True))
+
+    # frozen and rejected windows leave the count alone
+    loop.restart_supervisor(rollback=True)
+    window(64, 20)
+    count = state.guard_count
+    window(65, 20, settings(offset_enable=0, gain_enable=0, intervention=0, freeze=1))
+    loop.decide(66, 0, active, measurement([100, 300, 200, 400], bad=True), False, NO_LOAD)
+    check("frozen and rejected windows do not count", state.guard_count, count)
+
+    # a carried-out load ends the guard and clears the held residue
+    projected = ([0] * 4, [0] * 4, [0] * 4)
+    loop.decide(67, 0, active, measurement([100, 300, 200, 400]), True, projected)
+    check("load clears the guard and the held residue", (state.guard, state.guard_count, state.snapshot_residue),
+          (False, 0, 0))
+
+
 # ============================================================================
 # Register legality and event visibility
 # ============================================================================
@@ -1071,7 +1121,7 @@ def main():
     tests = [test_notation, test_capture_fill, test_capture_clip, test_formats, test_products, test_solver,
              test_offset_gain_loops, test_projection, test_measure, test_supervisor, test_gear_steps, test_agreement,
              test_growth_consistency, test_rollback, test_saturation_run, test_hold_limit, test_ref_fraction,
-             test_climb, test_register_legality,
+             test_climb, test_snapshot_guard, test_register_legality,
              test_apb_timing, test_visibility,
              test_main_path, test_scenario, test_settings_change, test_package]
     for test in tests:
