@@ -27,6 +27,7 @@ ROLL_RUN_MAX = 15
 HOLD_LIMIT_MAX = 15
 MISS_MAX = 15
 REF_FRAC = 15
+GUARD_SCALE = 8
 
 
 # ============================================================================
@@ -121,16 +122,24 @@ class Supervisor:
         self.gear_run = 0
         self.gear = 0
         self.saturation_run = 0
+        self.snapshot_residue = 0
+        self.guard = False
+        self.guard_count = 0
         self.history = [None] * RATES
         self.misses = [0] * RATES
 
     # the miss counts are left alone, since the input, not the loop, starves a rate
-    def restart_watch(self):
+    def restart_watch(self, rollback):
         self.reference_valid = False
         self.good_run, self.growth_run, self.rise_run = 0, 0, 0
         self.gear, self.gear_run = 0, 0
         self.saturation_run = 0
         self.history = [None] * RATES
+        if self.guard:
+            self.cover("guard_restarted" if rollback else "guard_load_clears")
+        self.guard, self.guard_count = rollback, 0
+        if not rollback:
+            self.snapshot_residue = 0
 
     def cover(self, name):
         self.coverage[name] = self.coverage.get(name, 0) + 1
@@ -248,7 +257,19 @@ class Supervisor:
             if rise:
                 self.cover("ref_small_rise")
 
+    # a guard that was on before the window counts it, whichever step it stops at
     def watch(self, window):
+        guarded = self.guard
+        snapshot, rollback = self.residue_steps(window)
+        if guarded and self.guard:
+            self.guard_count += 1
+            limit = GUARD_SCALE << window.settings.ref_shift
+            if self.guard_count >= limit:
+                self.cover("guard_limit_lowered" if self.guard_count > limit else "guard_expired")
+                self.guard, self.guard_count = False, 0
+        return snapshot, rollback
+
+    def residue_steps(self, window):
         s = window.settings
         scaled = window.residue << REF_FRAC
         if not self.reference_valid:
@@ -275,10 +296,23 @@ class Supervisor:
         self.cover_rise(window, rise, climb, (rise_bound, climb_bound))
         good = scaled <= reference << 1 and not climb
 
+        # after a rollback REF must also be within twice the residue recorded with the snapshot
+        if self.guard:
+            bound = self.snapshot_residue << (REF_FRAC + 1)
+            if good and reference > bound:
+                self.cover("guard_blocks_good")
+            if good and reference == bound:
+                self.cover("guard_bound_met")
+            good = good and reference <= bound
+
         snapshot = rollback = False
         self.good_run = self.good_run + 1 if good else 0
         if good and self.good_run >= s.snap_run:
             snapshot, self.good_run = True, 0
+            if self.guard:
+                self.cover("guard_snapshot")
+            self.snapshot_residue = window.residue
+            self.guard, self.guard_count = False, 0
 
         growth_reached = rise_reached = False
         if growth:
@@ -409,11 +443,14 @@ class Supervisor:
         if held:
             self.cover("saturation_held")
 
+        if self.guard and not skew_applied:
+            self.cover("guard_kept_frozen" if s.freeze else "guard_kept_rejected" if not accepted else
+                       "guard_kept_unapplied")
         if accepted:
             self.history[window.rate] = (window.residue, window.norm_ofs, window.norm_gain)
         self.count_miss(window, accepted)
         if rollback:
-            self.restart_watch()
+            self.restart_watch(rollback=True)
 
         expected.update({
             "exp_valid": int(not window.load_pending),
@@ -442,7 +479,7 @@ class Supervisor:
                 self.cover("load_clears_rise_run")
             if self.saturation_run:
                 self.cover("load_clears_saturation_run")
-            self.restart_watch()
+            self.restart_watch(rollback=False)
         window.expected = expected
 
 
@@ -1216,6 +1253,110 @@ class Sequence:
         self.reset()
 
     # ------------------------------------------------------------------------
+    # Snapshot guard after a rollback
+    # ------------------------------------------------------------------------
+    def steady_run(self, count, residue, **changes):
+        for _ in range(count):
+            self.emit(self.window(residue=residue, dir_pos=0, **changes))
+
+    # a snapshot of the given residue, then a rise run that rolls back to it
+    def guarded_rollback(self, residue):
+        self.settings.snap_run = 1
+        self.steady_run(1, residue)
+        self.expect_field("exp_snapshot", 1, "the guard sequence took no snapshot")
+        self.settings.snap_run = RESET.snap_run
+        self.steady_run(2, residue)
+        self.rise_run_to(2 * self.settings.roll_run)
+        self.expect_rollback(True, "the guard sequence did not roll back")
+
+    def snapshot_window(self, first):
+        return next((number for number, window in enumerate(self.records[first:])
+                     if window.expected.get("exp_snapshot")), None)
+
+    def guards(self):
+        self.reset()
+        before = self.mark()
+        self.settings.intv_en = 0
+
+        # REF far above the held residue keeps every good window from the good run, then falls to twice it
+        self.steady_run(4, 1000)
+        self.guarded_rollback(1000)
+        first = len(self.records)
+        self.steady_run(6, 40000)
+        self.steady_run(12, 1000)
+        self.expect_none("exp_snapshot", first, "a snapshot while REF was above twice the held residue")
+        self.steady_run(8, 1000)
+        if self.snapshot_window(first) is None:
+            raise SystemExit("FAIL supervisor vectors: REF back at the held residue took no snapshot")
+
+        # a residue that stays at four times the held one waits for the guard to run out
+        self.guarded_rollback(1000)
+        first = len(self.records)
+        self.steady_run(GUARD_SCALE << self.settings.ref_shift, 4000)
+        self.expect_none("exp_snapshot", first, "a snapshot before the guard ran out")
+        self.steady_run(self.settings.snap_run, 4000)
+        self.expect_field("exp_snapshot", 1, "no snapshot by the first good run after the guard")
+
+        # frozen, rejected and held windows do not count, and a rollback in the guard starts it again
+        self.guarded_rollback(1000)
+        first = len(self.records)
+        self.steady_run(20, 4000)
+        self.settings.freeze = 1
+        self.steady_run(3, 4000)
+        self.settings.freeze = 0
+        self.steady_run(2, 4000, bad=1)
+        self.steady_run(2, 4000, saturate=1)
+        self.steady_run(12, 4000)
+        self.expect_none("exp_snapshot", first, "frozen, rejected or held windows counted toward the guard")
+        self.steady_run(self.settings.snap_run, 4000)
+        self.expect_field("exp_snapshot", 1, "the guard outlived its applied windows")
+        self.guarded_rollback(1000)
+        first = len(self.records)
+        self.steady_run(20, 4000)
+        self.rise_run_to(2 * self.settings.roll_run)
+        self.expect_rollback(True, "no rollback within the guard")
+        self.steady_run((GUARD_SCALE << self.settings.ref_shift) + self.settings.snap_run - 1, 8000)
+        self.expect_none("exp_snapshot", first, "a rollback did not restart the guard")
+
+        # REF exactly at twice the held residue, at REF_SHIFT 0 where REF is the last residue
+        self.guarded_rollback(1000)
+        self.settings.ref_shift = 0
+        first = len(self.records)
+        self.steady_run(3, 2001)
+        self.steady_run(4, 2000)
+        self.expect_none("exp_snapshot", first, "REF one above twice the held residue took a snapshot")
+        self.steady_run(1, 2000)
+        self.expect_field("exp_snapshot", 1, "REF at twice the held residue was refused")
+        self.settings.ref_shift = RESET.ref_shift
+
+        # a lowered REF_SHIFT ends a longer guard at the next applied window
+        self.guarded_rollback(1000)
+        self.settings.ref_shift = 3
+        self.steady_run(40, 4000)
+        self.settings.ref_shift = RESET.ref_shift
+        self.steady_run(1 + self.settings.snap_run, 4000)
+
+        # a carried-out load ends the guard and clears the held residue, so a rollback to it waits the whole guard
+        self.guarded_rollback(1000)
+        self.steady_run(4, 4000)
+        self.emit(self.window(residue=4000, dir_pos=0, load_pending=1, load_carried=1))
+        self.steady_run(2, 50)
+        self.rise_run_to(2 * self.settings.roll_run)
+        self.expect_rollback(True, "no rollback after the load")
+        first = len(self.records)
+        self.steady_run(GUARD_SCALE << self.settings.ref_shift, 1)
+        self.expect_none("exp_snapshot", first, "a snapshot within the guard of a loaded snapshot")
+        self.steady_run(self.settings.snap_run, 1)
+        self.expect_field("exp_snapshot", 1, "no snapshot after the guard of a loaded snapshot")
+
+        self.settings.intv_en = 1
+        for name in ("guard_blocks_good", "guard_bound_met", "guard_snapshot", "guard_expired", "guard_limit_lowered",
+                     "guard_restarted", "guard_load_clears", "guard_kept_frozen", "guard_kept_rejected",
+                     "guard_kept_unapplied"):
+            self.expect(name, before)
+        self.reset()
+
+    # ------------------------------------------------------------------------
     # Random windows
     # ------------------------------------------------------------------------
     def random_settings(self):
@@ -1349,7 +1490,9 @@ COVERAGE = ["cause_alone_%d" % bit for bit in range(6)] + [
     "hold_limit_zero_starved", "hold_limit_short_by_one", "starved_rate_returns", "miss_count_saturated", "climb",
     "climb_blocks_good", "climb_bound_met", "ref_small_shift_2", "ref_small_shift_15", "ref_small_rise",
     "ref_reaches_residue", "saturation_rollback", "saturation_run_cleared", "saturation_run_kept",
-    "saturation_run_limit_lowered", "saturation_rollback_over_updates", "load_clears_saturation_run"]
+    "saturation_run_limit_lowered", "saturation_rollback_over_updates", "load_clears_saturation_run",
+    "guard_blocks_good", "guard_bound_met", "guard_snapshot", "guard_expired", "guard_limit_lowered",
+    "guard_restarted", "guard_load_clears", "guard_kept_frozen", "guard_kept_rejected", "guard_kept_unapplied"]
 
 
 def build(m, n, seed, windows):
@@ -1369,6 +1512,7 @@ def build(m, n, seed, windows):
     sequence.small_residues()
     sequence.climbs()
     sequence.saturation_runs()
+    sequence.guards()
     sequence.reset()
     sequence.random_run(windows)
     return sequence
