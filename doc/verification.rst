@@ -97,6 +97,11 @@ Case                      Purpose
 ``loop_growth_snapshot``  Input skews that run away by 1.13 per window with the supervisor fields at reset, no
                           snapshot from the window in which they have grown fourfold, and every rollback from
                           there on, also of the saturation run, back to the snapshot held at that window
+``loop_rollback_drift``   Input skews that run away by 1.2 per window until a rollback, then stop and drift slowly,
+                          no snapshot while they grow, a snapshot again within the snapshot guard and one good run,
+                          and the skews following the drift
+``loop_rollback_load``    The same growth and rollback, FREEZE during the snapshot guard and a host load under FREEZE
+                          that ends it, so the first good run after the load takes a snapshot
 ``loop_starved_rate``     Silence in every window, then in every window of one rate, so that rate is left out after
                           HOLD_LIMIT misses and the loops converge on the other two, every loop held at HOLD_LIMIT 0,
                           then another rate starved with a valid entry and a skew step that the loops follow
@@ -153,7 +158,9 @@ the reason for each, so ``make test`` reports them as known issues and does not 
 ``loop_noise_spread``, ``loop_tone_period``, ``loop_tone_half``, ``loop_tone_creep``, ``loop_tone_bins`` and
 ``loop_tone_midbins`` fail at every configuration, and ``loop_tone_start`` fails at (16, 12), (16, 10) and (16, 14).
 ``loop_growth_snapshot`` fails at every configuration except (2, 12), where the saturation run orders the second
-rollback before a good run completes. No other top-level case is listed.
+rollback before a good run completes. ``loop_rollback_drift`` and ``loop_rollback_load`` fail at every configuration
+and ``loop_growth_gradual`` at (16, 12), (8, 12), (16, 10) and (16, 14), because the supervisor RTL does not yet have
+the snapshot guard of the specification, Section 10.2, that the model follows. No other top-level case is listed.
 
 4 Unit tests and proofs
 =======================

@@ -752,6 +752,42 @@ class Expectations:
             text += ", snapshot not restored in " + ", ".join(wrong)
         return rollbacks >= entry["min_rollbacks"] and not wrong, text
 
+    def judge_resnapshot(self, entry):
+        # windows as spans between swap clocks; the window whose ROLLBACK_CNT read rose last before the snapshot, or
+        # the window start, starts the count, and the first later window whose SNAP_SKEW set differs from that
+        # window's took the snapshot. A window whose DIAG_CAUSE shows no reject cause and no skew hold applied its
+        # skew update.
+        swaps = list(entry["swaps"]) + [2**62]
+        windows = []
+        for first, last in zip(swaps[:-1], swaps[1:]):
+            counts = [value for _, _, value in self.reads("ROLLBACK_CNT", first, last - 1)]
+            causes = [value for _, _, value in self.reads("DIAG_CAUSE", first, last - 1)]
+            snapshots = self.sets("SNAP_SKEW", first, last - 1)
+            windows.append((counts[-1] if counts else None, causes[-1] if causes else None,
+                            snapshots[-1][1] if snapshots else None))
+        if any(None in window for window in windows):
+            return False, "a window without its ROLLBACK_CNT, DIAG_CAUSE or SNAP_SKEW reads"
+        start = held = None
+        applied = 0
+        first = entry.get("start", 1)
+        if "start" in entry:
+            start, held = first, windows[first][2]
+        for number in range(first + 1 if "start" in entry else 1, len(windows)):
+            count, cause, snapshot = windows[number]
+            if count != windows[number - 1][0]:
+                start, held, applied = number, snapshot, 0
+                continue
+            if start is None:
+                continue
+            applied += cause & 0x7F == 0
+            if snapshot != held:
+                text = (f"count from window {start}, snapshot in window {number} after {applied} applied windows, "
+                        f"at most {entry['applied']} allowed")
+                return applied <= entry["applied"], text
+        if start is None:
+            return False, "no rollback"
+        return False, f"count from window {start}, no snapshot in the {applied} applied windows after it"
+
     def judge_sndr(self, entry):
         figure = self.checker.sndr.get(entry["measure"])
         if figure is None:

@@ -468,27 +468,42 @@ class SkewDrift(Signal):
     """Extra sampling-time offset per sub-ADC from a clock on, held for each step of the given length.
 
     Step j after the start adds pattern * size * growth^j (Ts), so growth 1 is a step change of the skews and a
-    larger growth a run-away that the loop cannot follow.
+    larger growth a run-away that the loop cannot follow. With stop, the growth ends at step stop, and every later
+    step adds slope times the offset reached there, a linear drift.
     """
 
-    def __init__(self, signal, m, start_clock, pattern, size, growth=1.0, step_clocks=None):
+    def __init__(self, signal, m, start_clock, pattern, size, growth=1.0, step_clocks=None, stop=None, slope=0.0):
         self.signal, self.m, self.start = signal, m, start_clock
         self.pattern = np.asarray(pattern, float)
         self.size, self.growth = size, growth
         self.step = step_clocks or (1 << 40)
+        self.stop, self.slope = stop, slope
+
+    def amount(self, steps):
+        """Offset (Ts) of the pattern's unit entries at the given step."""
+        steps = np.asarray(steps)
+        if self.stop is None:
+            return self.size * self.growth ** steps
+        reached = self.size * self.growth ** np.minimum(steps, self.stop)
+        return reached * (1 + self.slope * np.maximum(steps - self.stop, 0))
 
     def extra(self, index, tag):
         clock = np.asarray(index) // self.m
         steps = np.maximum(clock - self.start, 0) // self.step
-        return np.where(clock >= self.start, self.pattern[tag] * self.size * self.growth ** steps, 0.0)
+        if self.stop is None:
+            return np.where(clock >= self.start, self.pattern[tag] * self.size * self.growth ** steps, 0.0)
+        return np.where(clock >= self.start, self.pattern[tag] * self.amount(steps), 0.0)
 
     def evaluate(self, index, offset, tag):
         return self.signal.evaluate(index, offset + self.extra(index, tag), tag)
 
     def describe(self):
-        return {"kind": "skew_drift", "signal": self.signal.describe(), "from_clock": self.start,
-                "pattern": self.pattern.tolist(), "size_ts": self.size, "growth": self.growth,
-                "step_clocks": self.step}
+        described = {"kind": "skew_drift", "signal": self.signal.describe(), "from_clock": self.start,
+                     "pattern": self.pattern.tolist(), "size_ts": self.size, "growth": self.growth,
+                     "step_clocks": self.step}
+        if self.stop is not None:
+            described.update(stop_step=self.stop, slope=self.slope)
+        return described
 
 
 class StuckSubAdc(Signal):

@@ -302,12 +302,17 @@ reported without failing the run.
   or still inside the residue noise, completes good runs, so the snapshot can follow its start. At the reset GEAR_RUN
   the gear rises during such growth, so the rise run or the saturation run usually ends it with a rollback, and
   `loop_growth_slow` sets GEAR_RUN and SNAP_RUN to 15 to check the followed growth and the snapshot alone.
-- A rollback during growth that goes on does not keep the loop at the coefficients from before the growth. The
-  rollback makes REF invalid, the residue falls while the loop catches up with the grown skews, and seven windows
-  later a good run takes a snapshot from within the growth, to which every later rollback, also of the saturation run,
-  returns (specification, Section 10.2). With the skews growing by 1.13 per window that snapshot lies 0.007 to
-  0.042 Ts from the one held before, and later restores up to 0.075 Ts from it (`make test`, `loop_growth_snapshot`,
-  which fails at every configuration except (2, 12), where the saturation run orders the second rollback first).
+- The supervisor RTL does not yet have the snapshot guard of the specification, Section 10.2, which the transaction
+  model and the supervisor unit reference follow. After a rollback during growth that goes on, the residue falls while
+  the loop catches up with the grown skews, and seven windows later the RTL takes a snapshot from within the growth,
+  to which every later rollback, also of the saturation run, returns. With the skews growing by 1.13 per window that
+  snapshot lies 0.007 to 0.042 Ts from the one held before, and later restores up to 0.075 Ts from it (`make test`,
+  `loop_growth_snapshot`, which fails at every configuration except (2, 12), where the saturation run orders the
+  second rollback first). For the same reason `loop_rollback_drift` and `loop_rollback_load` fail at every
+  configuration, `loop_growth_gradual` at (16, 12), (8, 12), (16, 10) and (16, 14), and the supervisor unit test at
+  both of its configurations. Of these, the top-level cases at (16, 12) and the unit test at (16, 12) were run on
+  the RTL, and the others are the runs in which the model's decisions differ from those of the model that the RTL
+  matched.
 - When both other rates are starved, a loop adapts on one rate with nothing compared, so the stationary-tone
   protection lapses until another rate measures again (specification, Section 9.7). At M = 2, where an
   early-terminated word keeps only 6 bits, such a word within 64 codes of a rail counts as clipped, and a sine with a
