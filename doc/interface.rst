@@ -640,8 +640,9 @@ residue at that scale. Step 7 rounds toward R, so a steady residue is reached ex
    window with ``R > REF + (REF >> 1)``. A good window has ``R <= REF << 1`` and is not a climb window. While the
    snapshot guard is on, a good window must also have ``REF <= SNAP_RES << (REF_FRAC + 1)``. A good window adds one
    to the good run, and any other clears it. When the good run reaches SNAP_RUN, the store values in effect during
-   the window are copied into the snapshot, RES is recorded as SNAP_RES, the guard turns off, SNAPSHOT is set and the
-   good run restarts from zero.
+   the window are copied into the snapshot, SNAP_RES is set to REF rounded up to an integer,
+   ``min((REF + 2^REF_FRAC - 1) >> REF_FRAC, 2^32 - 1)``, the guard turns off, SNAPSHOT is set and the good run
+   restarts from zero.
 5. A growth window adds one to the growth run, and any other window clears it. A rise window adds one to the rise run,
    and any other window clears it. When the growth run reaches ROLL_RUN or the rise run reaches ``ROLL_RUN << 1``, a
    rollback is ordered and both runs restart from zero. A growth window leaves the gear and the gear run alone.
@@ -655,12 +656,15 @@ residue at that scale. Step 7 rounds toward R, so a steady residue is reached ex
 Every applied window keeps its residue vector as the last applied one, including a window that stops at step 1 or 3.
 
 A rollback turns the snapshot guard on and clears its count, a rollback during the guard included. While the guard is
-on, every applied window adds one to the count, a window that stops at step 1 or 3 included. The guard turns off after
-the steps of the window in which the count reaches ``8 << REF_SHIFT`` (32 at the reset value), reached as for the runs
-below, and also when a snapshot is taken, at a carried-out host load and at reset. The count is 19 bits wide. SNAP_RES is an unsigned 32-bit value that
-only a snapshot of step 4, a carried-out host load and reset write, the last two with zero. A window that is not
-applied leaves the guard and its count alone, and so do FREEZE, the loop enables and a change of any setting. No
-register shows the guard or SNAP_RES.
+on, every applied window that is not a climb window adds one to the count, a window that stops at step 1 or 3
+included. The guard turns off after the steps of an applied window in which the count, after that window's own
+addition, is at least ``8 << REF_SHIFT`` (32 at the reset value), so lowering REF_SHIFT ends a longer guard at the
+next applied window. A rollback ordered by that window turns it on again with its count at zero. The guard also turns
+off when a snapshot is taken, at a carried-out host load and at reset. The count is 19 bits wide. The comparison of
+step 4 is made at full width, REF with its fraction bits against SNAP_RES shifted left by REF_FRAC + 1, 48 bits.
+SNAP_RES is an unsigned 32-bit value that only a snapshot of step 4, a carried-out host load and reset write, the
+last two with zero. A window that is not applied leaves the guard and its count alone, and so do FREEZE, the loop
+enables and a change of any setting. No register shows the guard or SNAP_RES.
 
 The supervisor also keeps a saturation run. A decision in which the skew loop would apply its update but is held by
 saturation (Section 9.4) adds one to it, a decision that applies the skew update clears it, and other decisions leave
@@ -692,21 +696,26 @@ gear rises during a slow growth and the loop follows it ever more slowly. The re
 input, and the rise run or, at the edge of the skew range, the saturation run orders a rollback to that snapshot.
 
 The guard keeps the snapshot there after a rollback during growth that goes on. The rollback makes REF invalid, the
-next applied window sets REF to its own residue, far above the residue held with the snapshot, and the residue then
+next applied window sets REF to its own residue, far above the level held with the snapshot, and the residue then
 falls for several windows while the loop catches up with the grown skews. Without the guard those windows would
 complete a good run and take a snapshot from within the growth. With the guard, they are good only once REF has come
-down to twice SNAP_RES. A single low window moves REF by at most ``2^-REF_SHIFT`` of its distance, and while the
-growth goes on the loop trails it by more than twice the residue it had before the growth. The factor of two also
-covers the power-of-two normalization of RES (Section 9.3), which can halve or double RES between windows of equal
-skew error at slightly different input power. After ``8 << REF_SHIFT`` applied windows, less than a thousandth of
-REF's distance from the residue at the rollback is left, and the climb windows of the growth complete no good run,
-as before the first rollback.
+down to twice SNAP_RES. SNAP_RES is REF at the snapshot, not the RES of one window, because the RES of one window
+can lie far from that of its neighbours, and at M = 2 by more than a factor of four. A single low window moves REF
+by at most ``2^-REF_SHIFT`` of its distance, and while the growth goes on the loop trails it by more than twice the
+level it had before the growth. The factor of two also covers the power-of-two normalization of RES (Section 9.3),
+which can halve or double RES between windows of equal skew error at slightly different input power. Climb windows
+do not count toward the guard. Once the loop has caught up, the windows of a growth between the climb and the rise
+thresholds, which orders no rollback by itself, are climb windows, so the guard stays on while that growth goes on.
 
-A real change of the skews that ends, or a drift that the loop follows, brings REF back to the level of SNAP_RES, and
-the next good run takes a snapshot. When the residue settles higher than before, for instance after a shorter LOG2_L
-or on a noisier input, the guard turns off after ``8 << REF_SHIFT`` applied windows. After a rollback the next
-snapshot is therefore taken at the latest by the first good run that completes once the guard is off, unless another
-rollback comes first.
+A real change of the skews that ends, or a drift that the loop follows, brings REF back toward the level held with
+the snapshot, and the next good run takes a snapshot. When the residue settles higher than before, for instance after
+a shorter LOG2_L or on a noisier input, the guard turns off after ``8 << REF_SHIFT`` counted windows. By then less
+than a thousandth of REF's distance from the residue at the rollback is left, and a fault that no longer orders
+rollbacks is taken as the new state of the part. After reset or a carried-out host load SNAP_RES is zero, so a
+rollback before the first snapshot holds the loaded or reset values for the whole guard. When every applied window
+after the first one that follows the rollback is good, the next snapshot is taken within ``(8 << REF_SHIFT) +
+SNAP_RUN`` applied windows of the rollback. Rejected windows and windows whose skew update is held or not applied do
+not count.
 
 11 Decision order
 =================
@@ -907,6 +916,7 @@ Host load, rollback and commit at one decision                 The host load win
 Host load while FREEZE is set                                  Carried out or refused as in Section 9.6
 Host load during the snapshot guard                            A carried-out load turns the guard off, Section 11
 Rollback during the snapshot guard                             The guard restarts with its count at zero
+Guard count at its limit in a window that orders a rollback    The rollback wins, the guard stays on with its count at zero
 LOAD written in the clock of the decision frame                Taken at the next decision
 Staging written in the clock of the decision frame or later    Kept for the next load
 Window setting written in its sampling clock                   Seen at the next sampling
