@@ -850,12 +850,12 @@ class CalibrationLoop:
     def watch(self, residue, rho, consistent):
         """Supervisor steps for a window whose skew update is applied; returns (snapshot, rollback, growth)."""
         guarded = self.guard
-        result = self.residue_steps(residue, rho, consistent)
+        snapshot, rollback, growth, climb = self.residue_steps(residue, rho, consistent)
         if guarded and self.guard:
-            self.guard_count += 1
+            self.guard_count += not climb
             if self.guard_count >= 8 << self.settings.ref_shift:
                 self.guard, self.guard_count = False, 0
-        return result
+        return snapshot, rollback, growth
 
     def residue_steps(self, residue, rho, consistent):
         s = self.settings
@@ -864,7 +864,7 @@ class CalibrationLoop:
         scaled = residue << fraction
         if not self.reference_valid:
             self.reference, self.reference_valid = scaled, True
-            return False, False, False
+            return False, False, False, False
         reference = self.reference
         jump = scaled > reference << s.growth_shift
         direction = int(np.sum(saturate16(rho) * saturate16(previous))) > 0
@@ -875,7 +875,7 @@ class CalibrationLoop:
                 self.gear = min(self.gear + s.jump_gear, s.skew_shift_max - s.skew_shift)
                 self.gear_run = 0
                 self.jump_hold = True
-            return False, False, False
+            return False, False, False, False
 
         margin = reference >> s.climb_margin if s.climb_margin else 0
         climb = scaled > reference + margin and direction
@@ -891,7 +891,8 @@ class CalibrationLoop:
         self.good_run = self.good_run + 1 if good else 0
         if self.good_run >= s.snap_run:
             snapshot, self.good_run = True, 0
-            self.snapshot_residue, self.guard, self.guard_count = residue, False, 0
+            self.snapshot_residue = min((reference + (1 << fraction) - 1) >> fraction, 2**32 - 1)
+            self.guard, self.guard_count = False, 0
         self.growth_run = self.growth_run + 1 if growth else 0
         self.rise_run = self.rise_run + 1 if rise else 0
         rise_limit = self.rise_run >= s.roll_run << 1 and (self.gear == 0 or s.steady_rise != 2)
@@ -912,7 +913,7 @@ class CalibrationLoop:
                     self.gear += 1
         rounding = (1 << s.ref_shift) - 1 if s.ref_round_up and scaled > reference else 0
         self.reference = reference + ((scaled - reference + rounding) >> s.ref_shift)
-        return snapshot, rollback, growth
+        return snapshot, rollback, growth, climb
 
     def side_gear_step(self, name, update):
         """Gear of the offset or gain loop from the signs of its applied update against the last one."""

@@ -208,11 +208,11 @@ class Loop:
     def watch(self, settings, residue, vector, others):
         state = self.supervisor
         guarded = state.guard
-        snapshot, rollback = self.residue_steps(settings, residue, vector, others)
+        snapshot, rollback, climb = self.residue_steps(settings, residue, vector, others)
 
-        # every applied window counts toward the end of a guard that was on before it
+        # a window that does not climb counts toward the end of a guard that was on before it
         if guarded and state.guard:
-            state.guard_count += 1
+            state.guard_count += not climb
             if state.guard_count >= GUARD_SCALE << settings.ref_shift:
                 state.guard, state.guard_count = False, 0
         return snapshot, rollback
@@ -223,7 +223,7 @@ class Loop:
         scaled = residue << REF_FRAC
         if not state.valid:
             state.reference, state.valid = scaled, True
-            return False, False
+            return False, False, False
         reference = state.reference
 
         # growth also needs every compared entry of the other rates within the agreement factor of RES
@@ -235,7 +235,7 @@ class Loop:
         if jump and not growth:
             state.reference = scaled
             state.good_run = state.growth_run = state.rise_run = 0
-            return False, False
+            return False, False, False
 
         # a climb window completes no good run, and a steep one counts toward a rollback
         climb = scaled > reference + (reference >> 3) and positive
@@ -249,7 +249,7 @@ class Loop:
         state.good_run = state.good_run + 1 if good else 0
         if state.good_run >= settings.snap_run:
             snapshot, state.good_run = True, 0
-            state.snapshot_residue = residue
+            state.snapshot_residue = min((reference + (1 << REF_FRAC) - 1) >> REF_FRAC, WORD_MASK)
             state.guard, state.guard_count = False, 0
 
         state.growth_run = state.growth_run + 1 if growth else 0
@@ -268,7 +268,7 @@ class Loop:
         # rounded toward the residue, so a steady residue is reached exactly
         rounding = (1 << settings.ref_shift) - 1 if scaled > reference else 0
         state.reference = reference + ((scaled - reference + rounding) >> settings.ref_shift)
-        return snapshot, rollback
+        return snapshot, rollback, climb
 
     def restart_supervisor(self, rollback):
         state = self.supervisor

@@ -758,14 +758,30 @@ def test_snapshot_guard():
         before = state.reference
         decision = window(number, 5)
         if decision.snapshot:
-            taken.append((number, before <= 2000 << REF_FRAC))
-    check("snapshot once REF is within twice the held residue", (taken[:1], state.guard), ([(21, True)], False))
+            taken.append((number, before <= 2000 << REF_FRAC, state.snapshot_residue))
+    check("snapshot once REF is within twice the held residue", ([entry[:2] for entry in taken[:1]], state.guard),
+          ([(21, True)], False))
+
+    # REF before the snapshot window, rounded up, from step 7 over the falling windows 7 to 20
+    reference = 40000 << REF_FRAC
+    for _ in range(7, 21):
+        reference += ((1000 << REF_FRAC) - reference) >> 2
+    check("snapshot records REF rounded up", taken[0][2], (reference + (1 << REF_FRAC) - 1) >> REF_FRAC)
 
     # a residue that settles at four times the held one waits for 8 << REF_SHIFT applied windows
     loop.restart_supervisor(rollback=True)
     held = [window(number, 20).snapshot for number in range(30, 62)]
     check("guard runs out after 32 applied windows", (any(held), state.guard, state.guard_count), (False, False, 0))
     check("first good run after the guard", (window(62, 20).snapshot, window(63, 20).snapshot), (False, True))
+
+    # climb windows leave the count alone
+    loop.restart_supervisor(rollback=True)
+    for number in (100, 101):
+        loop.decide(number, 0, active, measurement([0, 4000, 0, 4000]), False, NO_LOAD)
+    for number in range(102, 110):
+        residue = ((13 * state.reference >> REF_FRAC) // 10 + 4) & ~3
+        loop.decide(number, 0, active, measurement([0, residue, 0, residue]), False, NO_LOAD)
+    check("climb windows do not count", (state.guard, state.guard_count, state.rise_run), (True, 2, 0))
 
     # frozen and rejected windows leave the count alone
     loop.restart_supervisor(rollback=True)

@@ -260,12 +260,16 @@ class Supervisor:
     # a guard that was on before the window counts it, whichever step it stops at
     def watch(self, window):
         guarded = self.guard
-        snapshot, rollback = self.residue_steps(window)
+        snapshot, rollback, climb = self.residue_steps(window)
         if guarded and self.guard:
-            self.guard_count += 1
+            if climb:
+                self.cover("guard_climb_not_counted")
+            self.guard_count += not climb
             limit = GUARD_SCALE << window.settings.ref_shift
             if self.guard_count >= limit:
                 self.cover("guard_limit_lowered" if self.guard_count > limit else "guard_expired")
+                if rollback:
+                    self.cover("guard_limit_meets_rollback")
                 self.guard, self.guard_count = False, 0
         return snapshot, rollback
 
@@ -275,7 +279,7 @@ class Supervisor:
         if not self.reference_valid:
             self.reference, self.reference_valid = scaled, True
             self.cover("reference_set")
-            return False, False
+            return False, False, False
 
         reference = self.reference
         jump = scaled > (reference << s.growth_shift)
@@ -286,7 +290,7 @@ class Supervisor:
                 self.cover("rise_run_cleared_by_jump")
             self.reference, self.good_run, self.growth_run, self.rise_run = scaled, 0, 0, 0
             self.cover("jump_without_direction" if self.gear == 0 else "jump_without_direction_gear_kept")
-            return False, False
+            return False, False, False
 
         # a climb window is above REF + (REF >> 3) with a positive direction, a rise window above REF + (REF >> 1)
         climb_bound = reference + (reference >> 3)
@@ -311,7 +315,7 @@ class Supervisor:
             snapshot, self.good_run = True, 0
             if self.guard:
                 self.cover("guard_snapshot")
-            self.snapshot_residue = window.residue
+            self.snapshot_residue = min((reference + (1 << REF_FRAC) - 1) >> REF_FRAC, WORD_MAX)
             self.guard, self.guard_count = False, 0
 
         growth_reached = rise_reached = False
@@ -367,7 +371,7 @@ class Supervisor:
                 self.cover("ref_reaches_residue")
         else:
             self.reference = reference + ((scaled - reference) >> s.ref_shift)
-        return snapshot, rollback
+        return snapshot, rollback, climb
 
     def decide(self, window):
         s = window.settings
@@ -1259,43 +1263,68 @@ class Sequence:
         for _ in range(count):
             self.emit(self.window(residue=residue, dir_pos=0, **changes))
 
-    # a snapshot of the given residue, then a rise run that rolls back to it
-    def guarded_rollback(self, residue):
+    # a snapshot with REF exactly at the given residue, then a rise run, or a saturation run, that rolls back to it
+    def guarded_rollback(self, residue, saturation=False):
+        self.settings.ref_shift = 0
         self.settings.snap_run = 1
-        self.steady_run(1, residue)
-        self.expect_field("exp_snapshot", 1, "the guard sequence took no snapshot")
-        self.settings.snap_run = RESET.snap_run
         self.steady_run(2, residue)
-        self.rise_run_to(2 * self.settings.roll_run)
+        self.expect_field("exp_snapshot", 1, "the guard sequence took no snapshot")
+        self.settings.ref_shift = RESET.ref_shift
+        self.settings.snap_run = RESET.snap_run
+        if saturation:
+            self.saturated(self.settings.roll_run)
+        else:
+            self.steady_run(2, residue)
+            self.rise_run_to(2 * self.settings.roll_run)
         self.expect_rollback(True, "the guard sequence did not roll back")
 
     def snapshot_window(self, first):
         return next((number for number, window in enumerate(self.records[first:])
                      if window.expected.get("exp_snapshot")), None)
 
+    # above REF + (REF >> 3) and at most REF + (REF >> 1), with a positive direction
+    def climb_window(self):
+        reference = self.supervisor.reference
+        low = self.above(reference + (reference >> 3))
+        high = max(low, self.at_most(reference + (reference >> 1)))
+        return self.window(residue=self.rng.randint(low, high), dir_pos=1)
+
     def guards(self):
         self.reset()
         before = self.mark()
         self.settings.intv_en = 0
 
-        # REF far above the held residue keeps every good window from the good run, then falls to twice it
-        self.steady_run(4, 1000)
+        # REF far above the held level keeps every good window from the good run, then falls to twice it
         self.guarded_rollback(1000)
         first = len(self.records)
         self.steady_run(6, 40000)
         self.steady_run(12, 1000)
-        self.expect_none("exp_snapshot", first, "a snapshot while REF was above twice the held residue")
+        self.expect_none("exp_snapshot", first, "a snapshot while REF was above twice the held level")
         self.steady_run(8, 1000)
         if self.snapshot_window(first) is None:
-            raise SystemExit("FAIL supervisor vectors: REF back at the held residue took no snapshot")
+            raise SystemExit("FAIL supervisor vectors: REF back at the held level took no snapshot")
 
-        # a residue that stays at four times the held one waits for the guard to run out
+        # a residue that stays at four times the held level waits for the guard to run out
         self.guarded_rollback(1000)
         first = len(self.records)
         self.steady_run(GUARD_SCALE << self.settings.ref_shift, 4000)
         self.expect_none("exp_snapshot", first, "a snapshot before the guard ran out")
         self.steady_run(self.settings.snap_run, 4000)
         self.expect_field("exp_snapshot", 1, "no snapshot by the first good run after the guard")
+
+        # climb windows do not count
+        self.guarded_rollback(1000)
+        first = len(self.records)
+        self.steady_run(20, 4000)
+        for _ in range(20):
+            self.emit(self.climb_window())
+        self.expect_none("exp_rollback", first, "the climb windows rolled back")
+        level = self.reference_units()
+        self.steady_run(11, level)
+        self.expect_none("exp_snapshot", first, "climb windows counted toward the guard")
+        self.steady_run(1 + self.settings.snap_run, level)
+        if self.snapshot_window(first) is None:
+            raise SystemExit("FAIL supervisor vectors: no snapshot after the guard with climb windows")
 
         # frozen, rejected and held windows do not count, and a rollback in the guard starts it again
         self.guarded_rollback(1000)
@@ -1309,7 +1338,7 @@ class Sequence:
         self.steady_run(12, 4000)
         self.expect_none("exp_snapshot", first, "frozen, rejected or held windows counted toward the guard")
         self.steady_run(self.settings.snap_run, 4000)
-        self.expect_field("exp_snapshot", 1, "the guard outlived its applied windows")
+        self.expect_field("exp_snapshot", 1, "the guard outlived its counted windows")
         self.guarded_rollback(1000)
         first = len(self.records)
         self.steady_run(20, 4000)
@@ -1317,17 +1346,30 @@ class Sequence:
         self.expect_rollback(True, "no rollback within the guard")
         self.steady_run((GUARD_SCALE << self.settings.ref_shift) + self.settings.snap_run - 1, 8000)
         self.expect_none("exp_snapshot", first, "a rollback did not restart the guard")
+        self.steady_run(1, 8000)
 
-        # REF exactly at twice the held residue, at REF_SHIFT 0 where REF is the last residue
-        self.guarded_rollback(1000)
+        # REF exactly at twice the held level and one above it, near the top of RES
+        top = (1 << 31) - 1
+        self.guarded_rollback(top, saturation=True)
         self.settings.ref_shift = 0
         first = len(self.records)
-        self.steady_run(3, 2001)
-        self.steady_run(4, 2000)
-        self.expect_none("exp_snapshot", first, "REF one above twice the held residue took a snapshot")
-        self.steady_run(1, 2000)
-        self.expect_field("exp_snapshot", 1, "REF at twice the held residue was refused")
+        self.steady_run(1 + self.settings.snap_run, 2 * top)
+        self.expect_field("exp_snapshot", 1, "REF at twice the held level was refused")
+        self.guarded_rollback(top, saturation=True)
+        self.settings.ref_shift = 0
+        first = len(self.records)
+        self.steady_run(2, 2 * top)
+        self.settings.ref_shift = 15
+        self.steady_run(6, 2 * top + 1)
+        self.expect_none("exp_snapshot", first, "REF one above twice the held level took a snapshot")
         self.settings.ref_shift = RESET.ref_shift
+        self.steady_run(GUARD_SCALE << self.settings.ref_shift, 2 * top + 1)
+
+        # held levels whose bound needs all 48 bits, after a saturation run
+        for level in (1 << 31, WORD_MAX):
+            self.guarded_rollback(level, saturation=True)
+            self.steady_run(1 + self.settings.snap_run, WORD_MAX)
+            self.expect_field("exp_snapshot", 1, f"REF below the 48-bit bound of {level} was refused")
 
         # a lowered REF_SHIFT ends a longer guard at the next applied window
         self.guarded_rollback(1000)
@@ -1335,8 +1377,22 @@ class Sequence:
         self.steady_run(40, 4000)
         self.settings.ref_shift = RESET.ref_shift
         self.steady_run(1 + self.settings.snap_run, 4000)
+        self.expect_field("exp_snapshot", 1, "a lowered REF_SHIFT did not end the guard")
 
-        # a carried-out load ends the guard and clears the held residue, so a rollback to it waits the whole guard
+        # the limit reached in the window that orders a rollback: the rollback turns the guard on again
+        self.guarded_rollback(1000)
+        self.settings.ref_shift = 3
+        self.steady_run(40, 4000)
+        self.rise_run_to(2 * self.settings.roll_run - 1)
+        self.settings.ref_shift = RESET.ref_shift
+        self.rise_run_to(1)
+        self.expect_rollback(True, "no rollback at the guard's limit")
+        first = len(self.records)
+        self.steady_run(8, 4000)
+        self.expect_none("exp_snapshot", first, "the guard's limit outranked the rollback")
+        self.steady_run(GUARD_SCALE << self.settings.ref_shift, 4000)
+
+        # a carried-out load ends the guard and clears the held level, so a rollback to it waits the whole guard
         self.guarded_rollback(1000)
         self.steady_run(4, 4000)
         self.emit(self.window(residue=4000, dir_pos=0, load_pending=1, load_carried=1))
@@ -1352,7 +1408,7 @@ class Sequence:
         self.settings.intv_en = 1
         for name in ("guard_blocks_good", "guard_bound_met", "guard_snapshot", "guard_expired", "guard_limit_lowered",
                      "guard_restarted", "guard_load_clears", "guard_kept_frozen", "guard_kept_rejected",
-                     "guard_kept_unapplied"):
+                     "guard_kept_unapplied", "guard_climb_not_counted", "guard_limit_meets_rollback"):
             self.expect(name, before)
         self.reset()
 
@@ -1492,7 +1548,8 @@ COVERAGE = ["cause_alone_%d" % bit for bit in range(6)] + [
     "ref_reaches_residue", "saturation_rollback", "saturation_run_cleared", "saturation_run_kept",
     "saturation_run_limit_lowered", "saturation_rollback_over_updates", "load_clears_saturation_run",
     "guard_blocks_good", "guard_bound_met", "guard_snapshot", "guard_expired", "guard_limit_lowered",
-    "guard_restarted", "guard_load_clears", "guard_kept_frozen", "guard_kept_rejected", "guard_kept_unapplied"]
+    "guard_restarted", "guard_load_clears", "guard_kept_frozen", "guard_kept_rejected", "guard_kept_unapplied",
+    "guard_climb_not_counted", "guard_limit_meets_rollback"]
 
 
 def build(m, n, seed, windows):
