@@ -97,6 +97,8 @@ Case                      Purpose
 ``loop_growth_snapshot``  Input skews that run away by 1.13 per window with the supervisor fields at reset, no
                           snapshot from the window in which they have grown fourfold, and every rollback from
                           there on, also of the saturation run, back to the snapshot held at that window
+``loop_growth_climb``     Input skews that run away by 1.06 per window for 140 windows with the supervisor fields at
+                          reset, the checks of ``loop_growth_snapshot``, a growth whose windows climb but do not rise
 ``loop_rollback_drift``   Input skews that run away by 1.2 per window until a rollback, then stop and drift slowly,
                           no snapshot while they grow, a snapshot again within the snapshot guard and one good run,
                           and the skews following the drift
@@ -158,9 +160,12 @@ the reason for each, so ``make test`` reports them as known issues and does not 
 ``loop_noise_spread``, ``loop_tone_period``, ``loop_tone_half``, ``loop_tone_creep``, ``loop_tone_bins`` and
 ``loop_tone_midbins`` fail at every configuration, and ``loop_tone_start`` fails at (16, 12), (16, 10) and (16, 14).
 ``loop_growth_snapshot`` fails at every configuration except (2, 12), where the saturation run orders the second
-rollback before a good run completes. ``loop_rollback_drift`` and ``loop_rollback_load`` fail at every configuration
-and ``loop_growth_gradual`` at (16, 12), (8, 12), (16, 10) and (16, 14), because the supervisor RTL does not yet have
-the snapshot guard of the specification, Section 10.2, that the model follows. No other top-level case is listed.
+rollback before a good run completes. ``loop_rollback_drift`` and ``loop_rollback_load`` fail at every configuration,
+``loop_growth_gradual`` at (16, 12), (8, 12), (16, 10) and (16, 14) and ``loop_growth_climb`` at (2, 12), because the
+supervisor RTL does not yet have the snapshot guard of the specification, Section 10.2, that the model follows.
+``loop_growth_climb`` fails at every other configuration in the model itself, because the growth orders no rollback
+there and, once the skews are far past the store's range, good runs take snapshots from within it. No other top-level
+case is listed.
 
 4 Unit tests and proofs
 =======================

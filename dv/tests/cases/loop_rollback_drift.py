@@ -27,9 +27,9 @@ SNAPSHOT  = 1 << STATUS_BITS["SNAPSHOT"]
 #
 # From window emerge, where the step has grown eightfold, to the end of the growth no window may take a snapshot,
 # the windows after the rollback included. After the rollback the snapshot guard allows a snapshot once REF is back
-# within twice the held residue, and at the latest with the first good run after GUARD << REF_SHIFT applied windows.
-# Every window after the guard is good here, so the next snapshot comes within (GUARD << REF_SHIFT) + SNAP_RUN
-# applied windows of the rollback.
+# within twice the level held with the snapshot, and at the latest with the first good run after GUARD << REF_SHIFT
+# counted windows. The last windows of the growth climb and do not count, but every applied window after the growth
+# is good here, so the next snapshot comes within (GUARD << REF_SHIFT) + SNAP_RUN applied windows of its end.
 
 
 def build(m, n, seed):
@@ -73,7 +73,7 @@ def build(m, n, seed):
 
     # a snapshot again within the guard's bound, while the loop follows the drift
     scenario.expect_property("resnapshot", "snapshot again within the guard and one good run",
-                             swaps=list(swap.values()), applied=(GUARD << REF_SHIFT) + SNAP_RUN)
+                             swaps=list(swap.values()), start=end, applied=(GUARD << REF_SHIFT) + SNAP_RUN)
     scenario.expect_property("field", "snapshot taken in the drift", register="STATUS", mask=SNAPSHOT,
                              value=SNAPSHOT, **{"from": swap[WINDOWS - 1]})
     offset = np.round(pattern * drift.amount(WINDOWS - 1 - DRIFT) * 2**STORE_FRACTION).astype(int)

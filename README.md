@@ -309,10 +309,17 @@ reported without failing the run.
   snapshot lies 0.007 to 0.042 Ts from the one held before, and later restores up to 0.075 Ts from it (`make test`,
   `loop_growth_snapshot`, which fails at every configuration except (2, 12), where the saturation run orders the
   second rollback first). For the same reason `loop_rollback_drift` and `loop_rollback_load` fail at every
-  configuration, `loop_growth_gradual` at (16, 12), (8, 12), (16, 10) and (16, 14), and the supervisor unit test at
-  both of its configurations. Of these, the top-level cases at (16, 12) and the unit test at (16, 12) were run on
+  configuration, `loop_growth_gradual` at (16, 12), (8, 12), (16, 10) and (16, 14), `loop_growth_climb` at (2, 12),
+  and the supervisor unit test at both of its configurations. Of these, the top-level cases at (16, 12) and the unit test at (16, 12) were run on
   the RTL, and the others are the runs in which the model's decisions differ from those of the model that the RTL
   matched.
+- Input skews that grow by 1.06 per window, between the growth that climbs and the growth that rises, order no
+  rollback at M = 4 to 16. The gear reaches 6, no skew update saturates, and the skews leave the store's range by
+  window 105 of the run. By window 128 they reach 0.5 Ts, the residue falls, and good runs take snapshots from within
+  the growth, 0.064 to 0.068 Ts from the one held before (`make test`, `loop_growth_climb` on the transaction model,
+  which passes at (2, 12), where the rise run orders a rollback and the snapshot guard holds the snapshot). The
+  specification's statement that followed growth ends at the edge of the skew range with a return to the latest
+  snapshot does not hold for this growth.
 - When both other rates are starved, a loop adapts on one rate with nothing compared, so the stationary-tone
   protection lapses until another rate measures again (specification, Section 9.7). At M = 2, where an
   early-terminated word keeps only 6 bits, such a word within 64 codes of a rail counts as clipped, and a sine with a
