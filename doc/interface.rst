@@ -640,9 +640,9 @@ residue at that scale. Step 7 rounds toward R, so a steady residue is reached ex
    window with ``R > REF + (REF >> 1)``. A good window has ``R <= REF << 1`` and is not a climb window. While the
    snapshot guard is on, a good window must also have ``REF <= SNAP_RES << (REF_FRAC + 1)``. A good window adds one
    to the good run, and any other clears it. When the good run reaches SNAP_RUN, the store values in effect during
-   the window are copied into the snapshot, SNAP_RES is set to REF rounded up to an integer,
-   ``min((REF + 2^REF_FRAC - 1) >> REF_FRAC, 2^32 - 1)``, the guard turns off, SNAPSHOT is set and the good run
-   restarts from zero.
+   the window are copied into the snapshot, SNAP_RES is set to REF as it stood before the window, rounded up to an
+   integer, ``min((REF + 2^REF_FRAC - 1) >> REF_FRAC, 2^32 - 1)``, the guard turns off, SNAPSHOT is set and the good
+   run restarts from zero.
 5. A growth window adds one to the growth run, and any other window clears it. A rise window adds one to the rise run,
    and any other window clears it. When the growth run reaches ROLL_RUN or the rise run reaches ``ROLL_RUN << 1``, a
    rollback is ordered and both runs restart from zero. A growth window leaves the gear and the gear run alone.
