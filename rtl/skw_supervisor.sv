@@ -367,23 +367,34 @@ module skw_supervisor
   end
 
   // ==========================================================================
-  // Snapshot guard bound and limit
+  // Snapshot guard bound, level and limit
   // ==========================================================================
   // SNAP_RES << (REF_FRAC + 1) has REF_FRAC + 1 zero bits, so the bits of REF
   // below them compare as one sticky bit. REF, SNAP_RES and the guard count
-  // change only at a decision or a carried-out load, so both comparisons are
-  // registered from them well before the next decision.
+  // change only at a decision or a carried-out load, so the comparisons and
+  // the rounded level are registered from them well before the next decision.
   logic [  RES_W-1:0] snap_res_q;
   logic               guard_q;
   logic [GUARD_W-1:0] guard_count_q;
   logic [GUARD_W-1:0] guard_count_up_q;
   logic [GUARD_W-1:0] guard_limit_q;
+  logic               guard_full_q;
   logic               guard_reach_q;
   logic               ref_guard_ok_q;
+  logic [  RES_W-1:0] ref_level_q;
 
   // REF <= SNAP_RES << (REF_FRAC + 1)
   always_ff @(posedge clk_i) begin
     ref_guard_ok_q <= ({1'b0, ref_q[REF_W-1:REF_FRAC+1], |ref_q[REF_FRAC:0]} <= {snap_res_q, 1'b0});
+  end
+
+  // REF rounded up to an integer, limited to 32 bits
+  always_ff @(posedge clk_i) begin
+    if (&ref_q[REF_W-1:REF_FRAC]) begin
+      ref_level_q <= ref_q[REF_W-1:REF_FRAC];
+    end else begin
+      ref_level_q <= ref_q[REF_W-1:REF_FRAC] + RES_W'(|ref_q[REF_FRAC-1:0]);
+    end
   end
 
   // count after one more window and 8 << REF_SHIFT
@@ -392,11 +403,13 @@ module skw_supervisor
     guard_limit_q    <= GUARD_W'(GUARD_SCALE) << cfg.ref_shift;
   end
 
-  // count at its limit
+  // count at its limit with and without one more window
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      guard_full_q  <= 1'b0;
       guard_reach_q <= 1'b0;
     end else begin
+      guard_full_q  <= guard_count_q >= guard_limit_q;
       guard_reach_q <= guard_count_up_q >= guard_limit_q;
     end
   end
@@ -465,6 +478,7 @@ module skw_supervisor
   logic                  saturate_reach;
   logic                  snapshot;
   logic                  rollback;
+  logic                  climb_window;
 
   assign growth         = res_jump_q && solver_sup_dir_pos_q && res_steady_q;
   assign climb          = res_climb_q && solver_sup_dir_pos_q;
@@ -490,6 +504,7 @@ module skw_supervisor
     gear_next       = gear_base;
     snapshot        = 1'b0;
     rollback        = 1'b0;
+    climb_window    = 1'b0;
 
     if (skew_applied) begin
       if (!ref_valid_q) begin
@@ -502,6 +517,7 @@ module skw_supervisor
         rise_run_next   = '0;
       end else begin
         // good run and snapshot
+        climb_window    = climb;
         snapshot        = good && (good_count >= {1'b0, cfg.snap_run});
         good_run_next   = snapshot ? '0 : good_count[RUN_LEN_W-1:0];
 
@@ -593,8 +609,10 @@ module skw_supervisor
   // Snapshot guard
   // ==========================================================================
   // The guard clears its count whenever it turns off, so the count is zero
-  // while the guard is off. A rollback restarts the guard even in the window
-  // whose count reaches the limit.
+  // while the guard is off. A window that sets or restarts REF is never a
+  // climb window. A climb window adds nothing to the count but still ends a
+  // guard whose limit was lowered to the count or below. A rollback restarts
+  // the guard even in the window whose count reaches the limit.
   logic [  RES_W-1:0] snap_res_next;
   logic               guard_next;
   logic [GUARD_W-1:0] guard_count_next;
@@ -605,14 +623,14 @@ module skw_supervisor
     guard_count_next = guard_count_q;
 
     if (snapshot) begin
-      snap_res_next = residue;
+      snap_res_next = ref_level_q;
     end
 
     if (skew_applied && guard_q) begin
-      if (snapshot || guard_reach_q) begin
+      if (snapshot || (climb_window ? guard_full_q : guard_reach_q)) begin
         guard_next       = 1'b0;
         guard_count_next = '0;
-      end else begin
+      end else if (!climb_window) begin
         guard_count_next = guard_count_up_q;
       end
     end
