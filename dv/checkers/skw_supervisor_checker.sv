@@ -49,6 +49,7 @@ module skw_supervisor_checker
     // snapshot guard, its count and bound, and the snapshot residue
     input logic                                                         guard_q,
     input logic          [   GUARD_W-1:0]                               guard_count_q,
+    input logic                                                         guard_full_q,
     input logic                                                         guard_reach_q,
     input logic                                                         ref_guard_ok_q,
     input logic          [     RES_W-1:0]                               snap_res_q,
@@ -71,6 +72,7 @@ module skw_supervisor_checker
   localparam int MISS_MAX     = 15;
   localparam int GUARD_SCALE  = 8;
   localparam int SHIFT_MAX    = 15;
+  localparam longint RES_MAX   = (longint'(1) << RES_W) - 1;
   // verilog_format: on
 
   // verilator lint_off UNUSEDSIGNAL
@@ -443,13 +445,32 @@ module skw_supervisor_checker
   // ==========================================================================
   longint guard_bound_now;
   longint guard_limit_now;
+  longint guard_added_now;
+  longint ref_ceil_now;
+  longint ref_level_now;
   logic   guard_forbids_now;
+  logic   jump_now;
+  logic   climb_window_now;
+  logic   guard_full_now;
   logic   guard_reach_now;
+  logic   guard_ends_now;
 
-  assign guard_bound_now   = longint'(snap_res_q) << (REF_FRAC + 1);
+  assign guard_bound_now = longint'(snap_res_q) << (REF_FRAC + 1);
   assign guard_forbids_now = guard_q && (longint'(ref_q) > guard_bound_now);
-  assign guard_limit_now   = longint'(GUARD_SCALE) << cfg.ref_shift;
-  assign guard_reach_now   = (longint'(guard_count_q) + 1) >= guard_limit_now;
+  assign guard_limit_now = longint'(GUARD_SCALE) << cfg.ref_shift;
+  assign guard_full_now = longint'(guard_count_q) >= guard_limit_now;
+  assign guard_reach_now = (longint'(guard_count_q) + 1) >= guard_limit_now;
+
+  // REF rounded up and limited to 32 bits, as recorded by a snapshot
+  assign ref_ceil_now = (longint'(ref_q) + (longint'(1) << REF_FRAC) - 1) >> REF_FRAC;
+  assign ref_level_now = (ref_ceil_now > RES_MAX) ? RES_MAX : ref_ceil_now;
+
+  // a climb window that gets past the jump check adds nothing to the count
+  assign jump_now = residue_scaled > (longint'(ref_q) << cfg.growth_shift);
+  assign climb_window_now = ref_valid_q && res_climb_now && solver_sup_dir_pos_q &&
+      !(jump_now && !(solver_sup_dir_pos_q && res_steady_q));
+  assign guard_added_now = longint'(guard_count_q) + (climb_window_now ? 0 : 1);
+  assign guard_ends_now = guard_added_now >= guard_limit_now;
 
   a_guard_bound_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -458,7 +479,7 @@ module skw_supervisor_checker
 
   a_guard_reach_current :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sched_store_decide |-> guard_reach_q == guard_reach_now)
+    sched_store_decide |-> (guard_reach_q == guard_reach_now) && (guard_full_q == guard_full_now))
   else report_failure("supervisor: registered guard limit comparison stale at the decision");
 
   a_guard_blocks_snapshot :
@@ -484,22 +505,22 @@ module skw_supervisor_checker
   ) |-> sup_reg_snapshot || $past(
       store_reg_load_done
   ) || (sup_solver_applied && $past(
-      guard_reach_now
+      guard_ends_now
   )))
   else report_failure("supervisor: snapshot guard turned off without a snapshot, load or limit");
 
   a_guard_off_at_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sup_solver_applied && $past(
-      guard_q && guard_reach_now
+      guard_q && guard_ends_now
   ) |-> !guard_q || sup_store_decision_q.rollback)
-  else report_failure("supervisor: snapshot guard outlived 8 << REF_SHIFT applied windows");
+  else report_failure("supervisor: snapshot guard outlived 8 << REF_SHIFT counted windows");
 
   a_guard_off_at_snapshot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sup_reg_snapshot |-> !guard_q && (snap_res_q == $past(
-      solver_sup_residue_q
+    sup_reg_snapshot |-> !guard_q && (longint'(snap_res_q) == $past(
+      ref_level_now
   )))
-  else report_failure("supervisor: snapshot left the guard on or did not record its residue");
+  else report_failure("supervisor: snapshot left the guard on or did not record REF rounded up");
 
   a_guard_off_at_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
@@ -507,14 +528,19 @@ module skw_supervisor_checker
   ) |-> !guard_q && (guard_count_q == '0) && (snap_res_q == '0))
   else report_failure("supervisor: carried-out load left the guard on or kept SNAP_RES");
 
-  // frozen, rejected, held and loading windows leave the count alone
+  // frozen, rejected, held and loading windows and climb windows leave the count alone
   a_guard_count_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_window_done && $past(
       guard_q
-  ) && guard_q && !sup_store_decision_q.rollback |-> longint'(guard_count_q) == longint'($past(
+  ) && guard_q &&
+      !sup_store_decision_q.rollback |-> longint'(guard_count_q) == (sup_solver_applied ? $past(
+      guard_added_now
+  ) : longint'($past(
       guard_count_q
-  )) + (sup_solver_applied ? 1 : 0))
-  else report_failure("supervisor: guard count did not count exactly the applied windows");
+  ))))
+  else
+    report_failure(
+        "supervisor: guard count did not count exactly the applied windows that do not climb");
 
   a_guard_off_count_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !guard_q |-> guard_count_q == '0)
@@ -741,6 +767,7 @@ bind skw_supervisor skw_supervisor_checker #(
     .saturate_run_q        (saturate_run_q),
     .guard_q               (guard_q),
     .guard_count_q         (guard_count_q),
+    .guard_full_q          (guard_full_q),
     .guard_reach_q         (guard_reach_q),
     .ref_guard_ok_q        (ref_guard_ok_q),
     .snap_res_q            (snap_res_q),
