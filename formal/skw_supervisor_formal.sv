@@ -37,6 +37,7 @@ module skw_supervisor_formal
   localparam int SHIFT_MAX   = (1 << SHIFT_W) - 1;
   localparam int BOUND_W     = REF_W + 1;
   localparam int LIMIT_W     = GUARD_W + 1;
+  localparam int GROWN_W     = REF_W + (1 << GROWTH_W);
   // verilog_format: on
 
   // ==========================================================================
@@ -96,12 +97,14 @@ module skw_supervisor_formal
   // ==========================================================================
   // A decision or a carried-out load comes at least EVENT_GAP clocks after the
   // last of either, and the window settings hold for EVENT_GAP clocks before a
-  // decision. The settings keep the nonzero runs and GROWTH_SHIFT that the
-  // register file enforces. Every other input is free in every clock.
+  // decision. The residue holds for one clock before a decision. The settings
+  // keep the nonzero runs and GROWTH_SHIFT that the register file enforces.
+  // Every other input is free in every clock.
   logic                      started_q;
   logic        [SINCE_W-1:0] since_event_q;
   skw_window_t               window_q;
   skw_window_t               window_before_q;
+  logic        [  RES_W-1:0] residue_q;
 
   initial started_q = 1'b0;
 
@@ -123,6 +126,7 @@ module skw_supervisor_formal
   always_ff @(posedge clk_i) begin
     window_q        <= sched_loop_window_q;
     window_before_q <= window_q;
+    residue_q       <= solver_sup_residue_q;
   end
 
   always_comb begin
@@ -140,24 +144,50 @@ module skw_supervisor_formal
     if (sched_store_decide) begin
       assume (sched_loop_window_q == window_q);
       assume (window_q == window_before_q);
+      assume (solver_sup_residue_q == residue_q);
     end
   end
 
   // ==========================================================================
-  // Guard bound and limit at full width
+  // Guard bound, level, climb window and limit at full width
   // ==========================================================================
-  logic [LIMIT_W-1:0] guard_limit;
-  logic               guard_reach;
-  logic               guard_forbids;
-  logic               decide_still;
+  // only the enables, FREEZE and the supervisor settings are read
+  // verilator lint_off UNUSEDSIGNAL
+  skw_loop_cfg_t               cfg;
+  // verilator lint_on UNUSEDSIGNAL
+  logic          [BOUND_W-1:0] residue_scaled;
+  logic          [BOUND_W-1:0] ref_full;
+  logic          [GROWN_W-1:0] ref_grown;
+  logic          [BOUND_W-1:0] ref_ceil;
+  logic          [  RES_W-1:0] ref_level;
+  logic                        jump;
+  logic                        climb_window;
+  logic          [LIMIT_W-1:0] guard_limit;
+  logic          [LIMIT_W-1:0] guard_added;
+  logic                        guard_ends;
+  logic                        guard_forbids;
+  logic                        decide_still;
 
-  assign guard_limit = LIMIT_W'(GUARD_SCALE) << sched_loop_window_q.loop.ref_shift;
-  assign guard_reach = ({1'b0, u_sup.guard_count_q} + LIMIT_W'(1)) >= guard_limit;
+  assign cfg = sched_loop_window_q.loop;
+  assign residue_scaled = BOUND_W'(solver_sup_residue_q) << REF_FRAC;
+  assign ref_full = BOUND_W'(u_sup.ref_q);
+  assign ref_grown = GROWN_W'(u_sup.ref_q) << cfg.growth_shift;
+  assign ref_ceil = (ref_full + BOUND_W'((1 << REF_FRAC) - 1)) >> REF_FRAC;
+  assign ref_level = (ref_ceil > BOUND_W'({RES_W{1'b1}})) ? '1 : RES_W'(ref_ceil);
+
+  // a climb window that gets past the jump check adds nothing to the count
+  assign jump = GROWN_W'(residue_scaled) > ref_grown;
+  assign climb_window = u_sup.ref_valid_q && solver_sup_dir_pos_q &&
+      (residue_scaled > ref_full + (ref_full >> 3)) &&
+      !(jump && !(solver_sup_dir_pos_q && u_sup.res_steady_q));
+
+  assign guard_limit = LIMIT_W'(GUARD_SCALE) << cfg.ref_shift;
+  assign guard_added = LIMIT_W'(u_sup.guard_count_q) + LIMIT_W'(!climb_window);
+  assign guard_ends = guard_added >= guard_limit;
   assign guard_forbids = u_sup.guard_q &&
       ({1'b0, u_sup.ref_q} > {u_sup.snap_res_q, (BOUND_W - RES_W)'(0)});
-  assign decide_still = sched_loop_window_q.loop.freeze || reg_store_load_pending ||
-      !(sched_loop_window_q.loop.skew_en || sched_loop_window_q.loop.ofs_en ||
-        sched_loop_window_q.loop.gain_en);
+  assign decide_still = cfg.freeze || reg_store_load_pending ||
+      !(cfg.skew_en || cfg.ofs_en || cfg.gain_en);
 
   // ==========================================================================
   // Values of the previous clock
@@ -167,11 +197,12 @@ module skw_supervisor_formal
   logic               past_still_q;
   logic               past_load_done_q;
   logic               past_forbid_q;
-  logic               past_reach_q;
+  logic               past_ends_q;
+  logic [LIMIT_W-1:0] past_added_q;
+  logic [  RES_W-1:0] past_level_q;
   logic               past_guard_q;
   logic [GUARD_W-1:0] past_count_q;
   logic [  RES_W-1:0] past_snap_res_q;
-  logic [  RES_W-1:0] past_residue_q;
 
   always_ff @(posedge clk_i) begin
     past_rst_q       <= rst_ni;
@@ -179,11 +210,12 @@ module skw_supervisor_formal
     past_still_q     <= sched_store_decide && decide_still;
     past_load_done_q <= store_reg_load_done;
     past_forbid_q    <= sched_store_decide && guard_forbids;
-    past_reach_q     <= guard_reach;
+    past_ends_q      <= guard_ends;
+    past_added_q     <= guard_added;
+    past_level_q     <= ref_level;
     past_guard_q     <= u_sup.guard_q;
     past_count_q     <= u_sup.guard_count_q;
     past_snap_res_q  <= u_sup.snap_res_q;
-    past_residue_q   <= solver_sup_residue_q;
   end
 
   // ==========================================================================
@@ -211,16 +243,15 @@ module skw_supervisor_formal
 
       // turned off by a snapshot, a carried-out load or the count at its limit
       assert (!guard_off || sup_reg_snapshot || past_load_done_q ||
-              (sup_solver_applied && past_reach_q));
-      assert (!(past_guard_q && sup_solver_applied && past_reach_q) || !u_sup.guard_q ||
+              (sup_solver_applied && past_ends_q));
+      assert (!(past_guard_q && sup_solver_applied && past_ends_q) || !u_sup.guard_q ||
               sup_store_decision_q.rollback);
       assert (!past_load_done_q ||
               (!u_sup.guard_q && (u_sup.guard_count_q == '0) && (u_sup.snap_res_q == '0)));
 
-      // counts applied windows only
+      // counts applied windows that do not climb
       assert (!(past_guard_q && u_sup.guard_q && sup_solver_applied &&
-                !sup_store_decision_q.rollback) ||
-              (u_sup.guard_count_q == past_count_q + GUARD_W'(1)));
+                !sup_store_decision_q.rollback) || (LIMIT_W'(u_sup.guard_count_q) == past_added_q));
       assert (u_sup.guard_q || (u_sup.guard_count_q == '0));
       assert (u_sup.guard_count_q < (GUARD_W'(GUARD_SCALE) << SHIFT_MAX));
 
@@ -230,8 +261,8 @@ module skw_supervisor_formal
               guard_kept);
       assert (past_decide_q || past_load_done_q || guard_kept);
 
-      // SNAP_RES written by a snapshot and a carried-out load only
-      assert (!sup_reg_snapshot || ((u_sup.snap_res_q == past_residue_q) && !u_sup.guard_q));
+      // SNAP_RES is REF rounded up, written by a snapshot and a carried-out load only
+      assert (!sup_reg_snapshot || ((u_sup.snap_res_q == past_level_q) && !u_sup.guard_q));
       assert ((u_sup.snap_res_q == past_snap_res_q) || sup_reg_snapshot || past_load_done_q);
     end
   end
@@ -244,6 +275,8 @@ module skw_supervisor_formal
       cover (past_guard_q && sup_reg_snapshot);
       cover (guard_off && sup_solver_applied && !sup_reg_snapshot);
       cover (past_guard_q && sup_store_decision_q.rollback);
+      cover (past_guard_q && u_sup.guard_q && sup_solver_applied && (past_count_q != '0) &&
+             (u_sup.guard_count_q == past_count_q));
       cover (guard_off && past_load_done_q);
       cover (sched_store_decide && u_sup.skew_applied && u_sup.res_good_q && !u_sup.climb &&
              guard_forbids && (u_sup.snap_res_q != '0));
