@@ -15,7 +15,8 @@ of the plan added the cases of Section 3, the review of the decisions taken afte
 of Section 4, the review of the rise run added those of Section 5, and the review of the starved-rate, REF, snapshot,
 clip and load rules added those of Section 6, the review of the 17-tap coarse differentiator added those of
 Section 7, the review of the shared filter noise budget added those of Section 8, and the review of the skip schedule
-and guard decision added those of Section 9. The covering test or run is named by its make target and case. A
+and guard decision added those of Section 9, the reviews of the third-order Taylor term added those of Section 10,
+and the review of the snapshot guard after a rollback added those of Section 11. The covering test or run is named by its make target and case. A
 finding that no test or run covers says so.
 
 2 First review
@@ -924,3 +925,163 @@ catch lined-up tones it also holds clean tones, and at the thresholds that let c
 inputs. The three-period cycle and its agreement check therefore stay in the RTL and the specification, because they
 never stall a loop and hold still at least as well as the best candidate that converges, and the band-edge and
 stillness misses stay listed in the README with their best figures.
+
+10 Review of the third-order Taylor term
+========================================
+
+The third-order term for 14-bit parts adds a second-order coarse stage and a third-derivative fine filter under one
+build parameter. The plan was reviewed before the specification was written (T1 to T3), and the specification change
+was reviewed again before the RTL was merged (T4 to T9). With ideal filters the second-order coarse residual cancels
+to 2.3e-7 of its former size at M = 2 and 2.3e-6 at M = 16, also with a different skew on every neighbour, across
+skips and across a bank swap, and the error then falls by 8 per halving of the skews in yc and by 16 in xf. The tau3
+format, the reach of the new filters and the bank selection of the product stream were worked through and hold. The
+table below lists the faults found.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - T1
+     - A first draft ran hc twice in series for the cross term. The reach grows from 29 to 40 samples at (2, 14) and
+       the look-ahead from 15 to 20 frames, which puts the latency at 44 to 46 clocks against 40.
+     - High
+     - The cross term uses short filters of its own, gin on y beside hc and gout on the product stream, so the reach
+       stays that of hc and h1 (interface specification, Section 6.4).
+     - ``make test``: ``latency_skips`` at (2, 14) and (16, 14), 35 and 24 clocks, identical through skips.
+   * - T2
+     - With a reach of 20 frames at (2, 14), beat 16 would read frames that were never written and measured frames
+       0 to 3 of every window would reach frames corrected with the old bank.
+     - Medium
+     - The reach is unchanged (T1), so FIRST_OUTPUT_FRAME and the swap lead stay valid at every build.
+     - ``make test``: the datapath unit test at (2, 14) and (16, 14) checks that frame 16 lies past the filter reach
+       and crosses bank swaps inside the reach, and every top-level case at both sizes compares the first beat and
+       every beat after each swap with the model. ``make netlist`` at (2, 14), reset from unknown state.
+   * - T3
+     - Either half alone is worse than today: h3 alone raises the figure about 1.75 times at (16, 14), and the
+       coarse half alone with short filters raises it at M = 8 and 16.
+     - Medium
+     - One build parameter, THIRD_ORDER, gates both halves, and they land together.
+     - ``make test``: ``py_filters``, the figure with the term on and off at (2, 14), (4, 14), (8, 14) and
+       (16, 14), at eight seeds each.
+   * - T4
+     - The latency table of the specification had no row for (2, 14) and still gave 23 clocks for (16, 14), where
+       the product stream of the cross term needs one frame of look-ahead of its own.
+     - Medium
+     - Section 7.2 gives 24 clocks at (16, 14) and 35 at (2, 14). gin and gout are held to five taps each, so the
+       chain adds one clock at M = 16 and none at M = 2.
+     - ``make test``: ``latency_skips`` and every other top-level case at (2, 14) and (16, 14), against the table.
+   * - T5
+     - The specification called gin and gout first derivatives, while exact cancellation needs gout to follow the
+       response of hc over the whole band (with package hc and gout an ideal derivative, 74% of the second-order term
+       is left at 0.5 pi at M = 16).
+     - Medium
+     - Not adopted as a design target. At five taps a gout designed to follow hc gave 1.03 of the noise at (2, 14)
+       and (4, 14) against 0.83 and 0.91 for the derivative target. Each new filter is designed against a bound of
+       its own, and the combined figure of Section 6.5 decides, which the package meets with margin.
+     - ``make test``: ``py_filters`` (each filter against its bound, and the combined figure) and ``third_order``
+       at (2, 14) and (16, 14), whose SNDR with the term is 82.3 dB against 80.4 dB without it.
+   * - T6
+     - No bound was given for h3, hc2, gin or gout, and the placeholder taps of the package were not derivatives
+       (hc2 had a DC gain of -0.156).
+     - Medium
+     - Each filter has a share of the noise and a bound derived as the skew paper derives its equations (31) and
+       (33) (Section 6.5).
+     - ``make test``: ``py_filters``.
+   * - T7
+     - ACT_SKEW3 had two readings where the term is not built (a zero read or PSLVERR), and ``apb_errors`` and
+       ``random_mix`` used 0x3C0 as an unlisted address in every build.
+     - Medium
+     - Where THIRD_ORDER = 0 the address is not listed and answers PSLVERR, as in release 1.0 (Sections 1.1 and
+       12.2). The cases use 0x400 as their unlisted address where the term is built.
+     - ``make test``: ``apb_errors``, ``random_mix`` and ``register_readback`` at every configuration, and the
+       register unit test at (2, 12) and (2, 14).
+   * - T8
+     - The rounding row of the noise split did not count the products of the new terms.
+     - Low
+     - The rounding share counts every rounding of the datapath, seven products and y, and tau1 and tau3.
+     - ``make test``: ``py_filters``.
+   * - T9
+     - The specification said that either half alone makes the figure worse. With ideal filters only h3 alone does
+       (1.83, 3.05 and 1.53 times at M = 2, 4 and 16), while the coarse half alone lowers it.
+     - Low
+     - Section 6.5 says that h3 alone makes the figure worse and that with short coarse filters the coarse half
+       alone can.
+     - Not covered by a test, because the fix is to the text of the specification only. ``py_filters`` reports
+       both halves together, on and off.
+
+11 Review of the snapshot guard after a rollback
+================================================
+
+After a rollback during a growth that goes on, the next good run took a snapshot from within the growth. The
+specification now keeps a snapshot guard (Section 10.2), chosen by working the cases through the transaction model,
+and a fresh review worked its first form window by window. In the cases that hold, a growth that stops at the
+rollback ends the guard through REF after 11 to 25 applied windows, a growth of 1.13 that goes on takes no snapshot
+after the first rollback at any M over five seeds, and repeated rollbacks restore the same snapshot every time. The
+table below lists the faults found and the rule as changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - W1
+     - SNAP_RES held the residue of one window, which at M = 2 was 931 against 3425 to 4497 in the windows around it.
+       With a growth of 1.2 that stops and a drift of slope 0.005 after it, only the timeout ended the guard and no
+       snapshot was taken from window 35 to 125.
+     - Medium
+     - SNAP_RES is REF as it stood before the snapshot window, rounded up and limited to 32 bits.
+     - ``make test``: the supervisor unit test and its checker (the recorded value at every snapshot), and
+       ``loop_rollback_drift`` at every configuration. The faster drift of the case itself is not a test.
+   * - W2
+     - The timeout counted every applied window, so a growth between the climb and rise thresholds (M = 2, 1.06 per
+       window) outlasted it, and a snapshot was taken 0.09 Ts from the held one.
+     - Medium
+     - Climb windows do not count toward the guard.
+     - ``make test``: ``loop_growth_climb`` (1.06 per window for 140 windows) and the supervisor unit test. The case
+       passes at (2, 12) and fails at M = 4 to 16, where that growth orders no rollback at all (listed).
+   * - W3
+     - A fault that leaves the store's range and stops ordering rollbacks ends the guard by its timeout, after which
+       a snapshot is taken from within it.
+     - Low
+     - Section 10.2 states that after ``8 << REF_SHIFT`` counted windows such a fault is taken as the new state.
+     - Not covered by a test, because the fix is to the text of the specification only.
+   * - W4
+     - The bound on the next snapshot was not stated as a number, and it counts applied windows only.
+     - Low
+     - Section 10.2 states ``(8 << REF_SHIFT) + SNAP_RUN`` applied windows when every applied window after the first
+       is good.
+     - ``make test``: ``loop_rollback_drift``, within 36 applied windows.
+   * - W5
+     - After reset or a host load SNAP_RES is zero, so a rollback before the first snapshot holds the guard for its
+       whole length, which the text did not say.
+     - Low
+     - Section 10.2 says so.
+     - ``make test``: ``loop_rollback_load`` and the supervisor unit test.
+   * - W6
+     - REF has 47 bits and SNAP_RES shifted by REF_FRAC + 1 has 48, so a narrower compare or a truncating slice
+       gives a different result (SNAP_RES = 2^31 gives a bound of 0 in 47 bits).
+     - Low
+     - The comparison is stated at full width, 48 bits with REF's fraction bits.
+     - ``make test``: supervisor unit vectors at the bound and one above it, and SNAP_RES of 2^31 and 2^32 - 1.
+       ``make formal``: ``supervisor``.
+   * - W7
+     - The count could reach its limit in a window that orders a rollback, and the text did not say which wins.
+     - Low
+     - The rollback wins and the guard stays on with its count at zero (Sections 10.2 and 15).
+     - ``make test``: a directed supervisor unit vector with REF_SHIFT lowered in that window.
+   * - W8
+     - ``loop_growth_snapshot`` at other seeds takes a snapshot at the window where the growth leaves the noise,
+       before any rollback (window 22 at M = 4, seeds 3 and 4).
+     - Low
+     - None. It is outside the guard and the case keeps its seed and its checks (listed).
+     - Not covered by a test.
+
