@@ -1065,7 +1065,8 @@ table below lists the faults found and the rule as changed.
        whole length, which the text did not say.
      - Low
      - Section 10.2 says so.
-     - ``make test``: ``loop_rollback_load`` and the supervisor unit test.
+     - ``make test``: ``loop_rollback_load`` and the supervisor unit test cover a host load during the guard. A
+       rollback before the first snapshot after a load is not a test of its own.
    * - W6
      - REF has 47 bits and SNAP_RES shifted by REF_FRAC + 1 has 48, so a narrower compare or a truncating slice
        gives a different result (SNAP_RES = 2^31 gives a bound of 0 in 47 bits).
