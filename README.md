@@ -27,8 +27,12 @@ no test shows a hung stream or bus. Every figure below names the make target tha
 this release or on its transaction and floating-point models where the figure says so. Some loop targets of the
 requirements are still missed. The mean SNDR at M = 16 on the RTL subset, the settling of a sinusoid within 40
 cycles and stillness on tones at or near the interleaving spurs are among them, and on some of those tones the loop
-leaves the spurs above their uncalibrated level. The rollback to the last good snapshot also holds only up to the
-first rollback of a growth that goes on. The known issues at the end list each miss with its best figure.
+leaves the spurs above their uncalibrated level. The known issues at the end list each miss with its best figure.
+
+Since release 1.0 the block has gained the first item of the requirements' later work, the third-order Taylor term
+for 14-bit parts, built by default at N = 14 and absent from the 10- and 12-bit builds, whose logic and results are
+unchanged. (2, 14) has joined the built configurations. The supervisor now also keeps the snapshot from before a
+growth that goes on through every later rollback.
 
 ## Features
 
@@ -36,6 +40,7 @@ The table below lists the features of the release.
 
 | Feature | State |
 | --- | --- |
+| Third-order Taylor term for 14-bit parts (build parameter THIRD_ORDER, on by default at N = 14): second-order coarse stage with its own short filters, third-derivative fine filter, tau^3/6 formed once per bank write and read back at ACT_SKEW3 | Built |
 | Capture and re-sequencer: lane groups, lock, lock timeout, arrival-clock framing, rotation and tags, mid-code fill, missing words, early-termination and rotation checks | Built |
 | Intervention scheduler: skip requests with PERIOD and PHASE cycling through three periods with a per-window phase dither, rotation, window timeline, bank swap | Built |
 | Offset and gain application, coarse correction, fine first- and second-derivative correction | Built |
@@ -43,7 +48,7 @@ The table below lists the features of the release.
 | Correlator bank: M adjacent-pair correlators with Mitchell's multiplier and the derivative correlator, every pair of every measured frame | Built |
 | Skew solver: differences, power-of-two normalization, serial circulant U-pseudo-inverse product, residue and direction | Built |
 | Offset and gain loops: per-tag sums at full rate, exactly zero-sum updates on stores with 16 extra fraction bits | Built |
-| Loop supervisor: reject causes, three-rate agreement check with per-rate miss counts that leave a starved rate out, residue watch with snapshot, rollback on a run of growth windows, on a steady rise and on a run of saturated updates, and gear | Built |
+| Loop supervisor: reject causes, three-rate agreement check with per-rate miss counts that leave a starved rate out, residue watch with snapshot, rollback on a run of growth windows, on a steady rise and on a run of saturated updates, a snapshot guard after each rollback, and gear | Built |
 | Coefficient store: zero-sum LMS update, whole-or-nothing saturation, snapshot, rollback, host load with zero-mean projection | Built |
 | APB4 register file with registered responses: freeze, loop enables, step sizes and thresholds, status, interrupt, counters, factory preload through the staging bank and host load, two shadowed coefficient banks swapped only at window boundaries, readback of the active bank and the snapshot | Built |
 
@@ -78,7 +83,7 @@ the skip schedule in the floating-point model) and `make decision-aligned` (the 
 of design review Sections 9.3 and 9.4 added) run outside CI. Python 3 with NumPy and
 SciPy is needed. `.ci/run` installs both into a virtual environment in `build/venv` and puts it first on the path, so
 it also runs where the system Python refuses installs into its own packages. The configurations built are (M, N) =
-(16, 12), (8, 12), (4, 12), (2, 12), (16, 10) and (16, 14).
+(16, 12), (8, 12), (4, 12), (2, 12), (16, 10), (16, 14) and (2, 14), each with THIRD_ORDER at its default.
 
 ## Results
 
@@ -96,17 +101,22 @@ the floating-point figure with the true coefficients. Every beat of these runs i
 | (4, 12) | 27 | 65.9 dB | 65.5 dB | 65.9 dB |
 | (2, 12) | 33 | 66.1 dB | 60.8 dB | 60.8 dB |
 | (16, 10) | 21 | 54.0 dB | 52.9 dB | 53.9 dB |
-| (16, 14) | 23 | 67.0 dB | 64.6 dB | 66.9 dB |
+| (16, 14) | 24 | 67.0 dB | 64.4 dB | 66.9 dB |
+| (2, 14) | 35 | 66.9 dB | 65.5 dB | 65.5 dB |
 
-The filter package `rtl/skw_filter_pkg.sv` is written whole by `make filters`, which designs the coarse filter and the
-fine filters of all twelve (M, N) pairs with SciPy's `milp` and ran in 5 minutes 35 seconds with `JOBS=2`. One coarse
-filter of 23 taps of 9 bits serves every configuration. The coarse residual, both fine errors and the datapath rounding
-share one quantization-noise budget (specification, Section 6.5). The table below gives the fine filters of the built
-configurations with the figures of `make test` (`py_filters`): each filter's worst magnitude error to 0.88 pi against
-its bound in the skew paper cited in Section 6.5 of the specification (equations 31 and 33), and the combined figure of
-Section 6.5 against the quantization noise. That figure is the exact error of both correction stages plus the datapath
-rounding, taken for each part at its worst tone up to 0.88 pi (225 tones and every pi k/M at its worst phase), and its
-98th percentile over 20,000 parts.
+The filter package `rtl/skw_filter_pkg.sv` is written whole by `make filters`, which designs the coarse filter, the
+fine filters of all twelve (M, N) pairs and the third-order filters with SciPy's `milp`. Every integer solve ends
+proven optimal or proven infeasible, and a solve that stops without proof stops the design, so the package is the same
+on every machine. Two runs with `JOBS=3` took 165 and 164 seconds and wrote identical packages. One coarse filter of
+23 taps of 9 bits serves every configuration. The coarse residual, the fine errors, the third-order terms and the
+datapath rounding share one quantization-noise budget (specification, Section 6.5). The table below gives the fine
+filters of the built configurations with the figures of `make test` (`py_filters`): each filter's worst magnitude
+error to 0.88 pi against its bound in the skew paper cited in Section 6.5 of the specification (equations 31 and 33),
+and the combined figure of Section 6.5 against the quantization noise. That figure is the exact error of both
+correction stages plus the datapath rounding, taken for each part at its worst tone up to 0.88 pi (225 tones and
+every pi k/M at its worst phase), and its 98th percentile over the parts. For the 10- and 12-bit pairs it is taken
+over 20,000 parts of one seed. For the 14-bit pairs, which are built with the third-order term, it is the largest over
+eight seeds of 2,500 parts each, and the figure of the same filters without the term is given beside it.
 
 | (M, N) | h1 taps, bits | h1 error / bound (31) | h2 taps, bits | h2 error / bound (33) | Combined / quantization noise |
 | --- | --- | --- | --- | --- | --- |
@@ -115,12 +125,33 @@ rounding, taken for each part at its worst tone up to 0.88 pi (225 tones and eve
 | (4, 12) | 29, 11 | 0.50 | 7, 6 | 0.23 | 0.46 |
 | (2, 12) | 29, 11 | 0.46 | 5, 7 | 0.27 | 0.49 |
 | (16, 10) | 21, 9 | 0.54 | 3, 5 | 0.21 | 0.34 |
-| (16, 14) | 35, 13 | 0.54 | 9, 8 | 0.28 | 0.98 |
+| (16, 14) | 35, 13 | 0.54 | 9, 8 | 0.29 | 0.58 (1.05 without the term) |
+| (8, 14) | 35, 13 | 0.53 | 9, 8 | 0.33 | 0.53 (1.12 without the term) |
+| (4, 14) | 35, 14 | 0.52 | 9, 8 | 0.33 | 0.58 (1.58 without the term) |
+| (2, 14) | 37, 13 | 0.46 | 9, 8 | 0.25 | 0.54 (2.06 without the term) |
 
-The parts come from one fixed seed. In runs of the same check with five other seeds and with a grid of 901 tones in
-place of 225, which no make target repeats, the figures of the 12-bit and 10-bit pairs stayed within 7% of those
-above and no figure rose by more than 1.1% on the finer grid, but the figure of (16, 14) lay between 0.969 and 1.003,
-so that pair does not meet the budget at every seed.
+(8, 14) and (4, 14) are designed and checked but not built. Each third-order filter has a bound of its own, derived
+from its share of the noise as the skew paper derives its equations (31) and (33), and the table below gives them
+with the figures of `py_filters`. hc2, gin and gout serve every pair and h3 is designed per pair. The bounds of hc2,
+gin and gout vary with frequency and are loose at low frequencies, where the terms they correct are small, so the
+shortest filters that meet them are far from derivatives there (gin and gout respond as j(2 sin w - sin 2w)). The
+combined figure above holds them.
+
+| Filter | Taps, bits | Fraction bits | Worst error / bound |
+| --- | --- | --- | --- |
+| hc2 | 3, 4 | 1 | 0.69 |
+| gin | 5, 3 | 1 | 0.98 |
+| gout | 5, 3 | 1 | 0.98 |
+| h3 at (2, 14) | 5, 4 | 1 | 0.99 |
+| h3 at (4, 14) | 7, 4 | 0 | 0.99 |
+| h3 at (8, 14) and (16, 14) | 7, 4 | 0 | 0.93 and 0.91 |
+
+In runs of the check of the 10- and 12-bit pairs with five other seeds and with a grid of 901 tones in place of
+225, which no make target repeats, their figures stayed within 7% of those above and no figure rose by more than 1.1%
+on the finer grid. The `third_order` case of `make test` shows the term at work on the RTL: a noise-free part beyond
+the 98th percentile with a -1 dBFS tone at 0.44 fs, host-loaded, reaches 82.3 dB at (16, 14) and at (2, 14), against
+85.7 and 85.8 dB for the mismatch-free part, where the budget asks for at least 80.9 and 81.1 dB and the transaction
+model without the term gives 80.4 and 80.3 dB.
 
 With the true coefficients in the floating-point model, a -1 dBFS tone at 0.44 fs loses at most 1.28 dB of SNDR
 against the mismatch-free part after output rounding, over ten parts (seeds 1 to 10) at every built configuration,
@@ -310,21 +341,16 @@ reported without failing the run.
   or still inside the residue noise, completes good runs, so the snapshot can follow its start. At the reset GEAR_RUN
   the gear rises during such growth, so the rise run or the saturation run usually ends it with a rollback, and
   `loop_growth_slow` sets GEAR_RUN and SNAP_RUN to 15 to check the followed growth and the snapshot alone.
-- The supervisor RTL does not yet have the snapshot guard of the specification, Section 10.2, which the transaction
-  model and the supervisor unit reference follow. After a rollback during growth that goes on, the residue falls while
-  the loop catches up with the grown skews, and seven windows later the RTL takes a snapshot from within the growth,
-  to which every later rollback, also of the saturation run, returns. With the skews growing by 1.13 per window that
-  snapshot lies 0.007 to 0.042 Ts from the one held before, and later restores up to 0.075 Ts from it (`make test`,
-  `loop_growth_snapshot`, which fails at every configuration except (2, 12), where the saturation run orders the
-  second rollback first). For the same reason `loop_rollback_drift` and `loop_rollback_load` fail at every
-  configuration, `loop_growth_gradual` at (16, 12), (8, 12), (16, 10) and (16, 14), `loop_growth_climb` at (2, 12),
-  and the supervisor unit test at both of its configurations. Of these, the top-level cases at (16, 12) and the unit test at (16, 12) were run on
-  the RTL, and the others are the runs in which the model's decisions differ from those of the model that the RTL
-  matched.
+- A rollback ends in a snapshot guard (specification, Section 10.2), so a growth that goes on no longer moves the
+  snapshot. The guard lasts at most `8 << REF_SHIFT` counted windows, so a fault that leaves the store's range and
+  stops ordering rollbacks is then taken as the new state of the part (design review, W3). `loop_growth_snapshot`
+  passes at its seed, but with other seeds the window in which the growth leaves the residue noise can complete a good
+  run before any rollback (window 22 at M = 4 with seeds 3 and 4, window 24 at M = 2 with seed 3, about 0.001 Ts from
+  the held snapshot), a study of the design review (W8) that no make target repeats.
 - Input skews that grow by 1.06 per window, between the growth that climbs and the growth that rises, order no
   rollback at M = 4 to 16. The gear reaches 6, no skew update saturates, and the skews leave the store's range by
   window 105 of the run. By window 128 they reach 0.5 Ts, the residue falls, and good runs take snapshots from within
-  the growth, 0.064 to 0.068 Ts from the one held before (`make test`, `loop_growth_climb` on the transaction model,
+  the growth, 0.064 to 0.068 Ts from the one held before (`make test`, `loop_growth_climb`,
   which passes at (2, 12), where the rise run orders a rollback and the snapshot guard holds the snapshot). The
   specification's statement that followed growth ends at the edge of the skew range with a return to the latest
   snapshot does not hold for this growth.
@@ -342,11 +368,8 @@ reported without failing the run.
 - A sub-ADC whose own offset or gain error lies further from the mean than the half range that a load leaves drives
   its entry to the edge of the store. Every later update of that store is then held whole for as long as the entry
   wants to move outward, and SAT_CNT counts every such window (`make test`, `store_limits`).
-- The shared noise budget of the filter package is not met at (2, 14), (4, 14) and (8, 14), which CI does not build,
-  where `make test` (`py_filters`) reports 1.85, 1.53 and 1.17 of the quantization noise, because the coarse stage's
-  own second-order error passes through h1 and is multiplied by the skew again (specification, Section 6.5).
-- At (16, 14) the shared noise budget is met at the seed of `make test` (`py_filters`, 0.98 of the quantization
-  noise), but not at every seed. In runs of the same check with five other seeds, which no make target repeats, the
-  figure lay between 0.969 and 1.003.
+- `loop_rates` fails at (2, 14), where the part drawn has small skews and the loop has closed most of their error by
+  the second window, so the skews end at 0.107 of the rms error read then against 0.1 (`make test`). Without the
+  third-order term the RTL ends the same way, so the case's premise, not the term, sets the figure.
 - The block is laid out only unit by unit at (2, 12) (`make pnr`). The whole block has not been laid out at any
   configuration, and KLayout DRC and LVS have not been run on the unit layouts.
