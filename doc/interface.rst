@@ -416,7 +416,9 @@ while the block is in reset.
 
 The latency is counted from the nominal clock t_f of a frame to the clock in which its beat is first presented. It is
 constant for a configuration, identical for skip frames and every other frame, and at most 40 clocks. The table below
-gives the latency of each built configuration.
+gives the latency of each built configuration, with THIRD_ORDER at its default. At (16, 14) the chain of the
+third-order coarse term through p adds one clock. At (2, 14) it runs beside the longer look-ahead of hc and adds
+none.
 
 ========  =======
 (M, N)    Clocks
@@ -426,7 +428,8 @@ gives the latency of each built configuration.
 (4, 12)   27
 (2, 12)   33
 (16, 10)  21
-(16, 14)  23
+(16, 14)  24
+(2, 14)   35
 ========  =======
 
 8 Calibration windows
