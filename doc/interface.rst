@@ -301,9 +301,10 @@ With THIRD_ORDER = 1 the coarse stage is of second order. It also cancels the co
 ``tau^2/2 x'' - tau hc * (tau x')`` (the skew paper, Appendix B), so that only third-order terms of it reach the fine
 filters. Three short filters of the package are added: ``hc2`` (HC2_TAPS symmetric taps with HC2_FRAC fraction bits),
 and ``gin`` and ``gout`` (GIN_TAPS and GOUT_TAPS antisymmetric taps with GIN_FRAC and GOUT_FRAC fraction bits). hc2
-approximates the second derivative and gin the first derivative up to 0.88 pi. gout approximates the response of hc
-itself over the whole band, because the product of tau and x' that it must match spreads over the band wherever the
-skews differ between sub-ADCs. With C2 = (HC2_TAPS-1)/2, GI = (GIN_TAPS-1)/2, GO = (GOUT_TAPS-1)/2, and tau1 and
+approximates the second derivative and gin and gout the first derivative, each within a bound of its own that varies
+with frequency (Section 6.5). gout acts on the product of tau and x', which spreads over the whole band wherever the
+skews differ between sub-ADCs, so its bound covers the band to pi. The bounds are loose at low frequencies, where the
+terms are small, and the shortest filters that meet them are far from derivatives there. With C2 = (HC2_TAPS-1)/2, GI = (GIN_TAPS-1)/2, GO = (GOUT_TAPS-1)/2, and tau1 and
 tau2 of each sample's own tag from the bank of that sample's own frame::
 
     c2[n] = sum over k of hc2[k] * y[n + C2 - k]
@@ -364,11 +365,15 @@ the second, which is why THIRD_ORDER is on by default at N = 14. The two terms h
 the figure worse, and with short coarse filters so can the coarse half alone. Both halves are therefore built under
 one parameter.
 
-The filters are designed to a split of the noise among the second-order terms of the error: the h1 error
-``tau (jw - H1(w))``, the h2 error ``tau^2/2 (-w^2 - H2(w))`` and the coarse residual
-``-tau h1 * (tau (jw - Hc(w)))``, which is the skew paper's equation (50) taken through the actual h1. The table
-below gives the split. Each share is the power of that term alone for the 98th-percentile part, and the rest of the
-noise covers the correlation of the terms, whose percentiles do not add, and the higher-order terms.
+The budget holds at every pair of the package, at the 14-bit pairs with the third-order term. The filters are designed
+to a split of the noise among the terms of the error: the h1 error ``tau (jw - H1(w))``, the h2 error
+``tau^2/2 (-w^2 - H2(w))``, the coarse residual ``-tau h1 * (tau (jw - Hc(w)))``, which is the skew paper's equation
+(50) taken through the actual h1, and with the third-order term the errors of hc2, gin, gout and h3. A bound that
+varies with w is the error at w that alone, with every other filter ideal, brings the 98th-percentile part to the
+quantization noise after h1 and tau, times the square root of the share (for gout the error is taken at every spur of
+p, whose M - 1 spurs share the power). The table below gives the split. Each share is the power of that term alone
+for the 98th-percentile part, and the rest of the noise covers the correlation of the terms, whose percentiles do not
+add, and the higher-order terms.
 
 ========  ==================================  ==================================================================
 Term      Share of the quantization noise     Bound
@@ -376,11 +381,17 @@ Term      Share of the quantization noise     Bound
 h1        0.30                                ``sqrt(0.30) * sqrt(2M / (3 chi2(0.98, M - 1))) / (2^N sigma_tau)``
 h2        0.10                                ``sqrt(0.10)`` times the bound of equation (33) at zero h1 error
 hc        0.15 at (2, 14), less elsewhere     0.0219 (Section 6.4)
-Rounding  ``3 * 2^-8 + (2^(N-1) w)^2 2^-37``  Set by the formats of Section 6.1
+hc2       0.05                                Varies with w, 1.77 at its lowest
+gin       0.05                                Varies with w, 0.96 at its lowest
+gout      0.20                                Varies with w, 0.64 at its lowest
+h3        0.05                                ``sqrt(0.05) * sqrt(24M / kappa6) / (2^N sigma_tau^3)``
+Rounding  ``3 * 2^-8 + (2^(N-1) w)^2 2^-37``  Set by the formats of Section 6.1, and with the third-order term
+                                              ``4 * 2^-8 + (2^(N-1) w^3)^2 2^-55`` more
 ========  ==================================  ==================================================================
 
-Here ``chi2(0.98, M - 1)`` is the 0.98 quantile of a chi-squared variable of M - 1 degrees of freedom, which the sum
-of squared skews referenced to their mean follows. The skew paper's equation (30) takes (1 - 1/M) times one of M
+Here ``kappa6`` is the 0.98 quantile of the sum over the sub-ADCs of the sixth power of the skews referenced to their
+mean, in units of their standard deviation, and ``chi2(0.98, M - 1)`` is the 0.98 quantile of a chi-squared variable
+of M - 1 degrees of freedom, which the sum of squared skews referenced to their mean follows. The skew paper's equation (30) takes (1 - 1/M) times one of M
 degrees of freedom instead, so its bound (31) lies 18% above the h1 term's full share at M = 2 and 6% at M = 4. Both
 filters also meet the skew paper's own bounds, equation (31) for h1 (0.0141 at M = 8 and N = 12) and equation (33)
 for h2.
