@@ -130,6 +130,13 @@ module skw_coarse_corr
     $fatal(1, "second-order coarse filters reach past hc");
   end
 
+  // the pre-add takes hc2 as symmetric
+  for (genvar k = 0; k <= C2; k++) begin : g_second_taps
+    if (THIRD_ORDER && hc2_coef(k) != hc2_coef(2 * C2 - k)) begin : g_error
+      $fatal(1, "second-derivative tap %0d is not symmetric", k);
+    end
+  end
+
   if (THIRD_ORDER && STREAM_W > ADD_W_MAX) begin : g_stream_width_error
     $fatal(1, "a %0d-bit product stream does not resolve in one stage", STREAM_W);
   end

@@ -112,6 +112,13 @@ module skw_fine_corr
     $fatal(1, "the third-derivative filter reaches past h1");
   end
 
+  // the pre-add takes h3 as antisymmetric
+  for (genvar k = 0; k <= H3; k++) begin : g_third_taps
+    if (THIRD_ORDER && h3_coef(M, N, k) != -h3_coef(M, N, 2 * H3 - k)) begin : g_error
+      $fatal(1, "third-derivative tap %0d is not antisymmetric", k);
+    end
+  end
+
   // ==========================================================================
   // Output ranges
   // ==========================================================================
