@@ -36,7 +36,7 @@ VFLAGS_SIM := --binary --timing --assert -Wall -Wno-fatal -Werror-USERFATAL --x-
 COV_VLT    := dv/coverage/skw_coverage.vlt
 VFLAGS_COV := --coverage-line --coverage-user $(COV_VLT)
 
-.PHONY: all ci lint elab test formal mutants mutants-draw coverage filters synth targets decision unit-cells clean FORCE
+.PHONY: all ci lint elab test formal mutants mutants-draw mutants-equiv coverage filters synth targets decision unit-cells clean FORCE
 .DELETE_ON_ERROR:
 .SECONDARY:
 
@@ -137,6 +137,11 @@ formal:
 # ============================================================================
 mutants:
 	@scripts/run_mutants.sh dv/mutants/mutants.tsv $(BUILD)/mutants
+
+# surviving faults whose reason says they are proved equivalent, on the copies
+# that make mutants leaves (outside CI)
+mutants-equiv:
+	@scripts/equiv_mutants.sh dv/mutants/mutants.tsv $(BUILD)/mutants
 
 # make mutants-draw DRAW="UNIT TEST CONTROL_COUNT DATA_COUNT FILE..."
 mutants-draw:
