@@ -68,6 +68,9 @@ so the window lengths and most window counts of the requirements and the review 
 Case                      Purpose
 ========================  ===========================================================================================
 ``host_load``             True skews, offsets and gains loaded by the host, SNDR before and after the swap
+``third_order``           A noise-free part beyond the 98th percentile with a -1 dBFS tone at 0.44 fs, host-loaded,
+                          its SNDR within the noise budget of the mismatch-free part, and where the third-order term
+                          is built the transaction model without the term outside it, with ACT_SKEW3 read back
 ``latency_skips``         Constant latency through skip frames and consecutive skips
 ``skip_wrap``             Skips through a whole rotation cycle, the last lane and the wrap, a tone at k*fs/(2M)
 ``reset_mid``             Reset in mid-traffic, an APB access and lane data in the first clock after reset
@@ -159,12 +162,10 @@ Some loop cases fail on the RTL of the release. Their result lines are listed in
 the reason for each, so ``make test`` reports them as known issues and does not fail on them. ``loop_stationary``,
 ``loop_noise_spread``, ``loop_tone_period``, ``loop_tone_half``, ``loop_tone_creep``, ``loop_tone_bins`` and
 ``loop_tone_midbins`` fail at every configuration, and ``loop_tone_start`` fails at (16, 12), (16, 10) and (16, 14).
-``loop_growth_snapshot`` fails at every configuration except (2, 12), where the saturation run orders the second
-rollback before a good run completes. ``loop_rollback_drift`` and ``loop_rollback_load`` fail at every configuration,
-``loop_growth_gradual`` at (16, 12), (8, 12), (16, 10) and (16, 14) and ``loop_growth_climb`` at (2, 12), because the
-supervisor RTL does not yet have the snapshot guard of the specification, Section 10.2, that the model follows.
-``loop_growth_climb`` fails at every other configuration in the model itself, because the growth orders no rollback
-there and, once the skews are far past the store's range, good runs take snapshots from within it. No other top-level
+``loop_growth_climb`` fails at (4, 12), (8, 12), (16, 12), (16, 10) and (16, 14) on the model and the RTL alike,
+because the growth orders no rollback there and, once the skews are far past the store's range, good runs take
+snapshots from within it. ``loop_rates`` fails at (2, 14), whose part has small skews that the loop has mostly
+corrected by the window that the case reads. No other top-level
 case is listed.
 
 4 Unit tests and proofs
@@ -173,8 +174,11 @@ case is listed.
 The capture unit test drives capture and the scheduler from a behavioural lane model and checks every released frame
 against expectations computed from the specification, across the three skip periods. The datapath unit test drives the
 four datapath units with random frames, descriptors and coefficient banks and compares every sample with integer sums
-of the specification's equations. The register unit test covers the whole map, legality, PSTRB, status and interrupt,
-counters, host loads and the registered APB response through reset. The correlator, solver, offset and gain, and
+of the specification's equations, the third-order terms included where the build has them. Its banks hold tau over
+the whole store range, near zero and at the field limits, its rotation runs held, stepped by skips and random, and
+its bank swaps fall inside the filter reach. The register unit test covers the whole map, legality, PSTRB, status and
+interrupt, counters, host loads and the registered APB response through reset, and at (2, 14) the readback of tau3 at
+ACT_SKEW3 on both sides of the swap clock. The correlator, solver, offset and gain, and
 supervisor unit tests compare every window result with Python references built on the model's arithmetic or written
 from the specification.
 
@@ -184,14 +188,17 @@ from the specification.
 Result                  Script                            Checks
 ======================  ================================  ==============================================================
 ``py_filters``          ``dv/tests/test_filters.py``      Filter package against each filter's bound and the shared
-                                                          noise budget of the specification, Section 6.5
+                                                          noise budget of the specification, Section 6.5, at the
+                                                          14-bit pairs with the third-order term over eight seeds,
+                                                          with the figure without the term reported
 ``py_model``            ``dv/model/test_model.py``        Transaction model's formats, products, solver, loops,
                                                           supervisor and register rules against worked values, and
                                                           its main path against a per-sample implementation
 ``py_float_model``      ``dv/tests/test_float_model.py``  Floating-point model's tables, ideal filters, multiplier,
                         ``--group model``                 SNDR yardstick, skip schedule, loop rules and short loop runs
 ``py_float_package``    ``dv/tests/test_float_model.py``  Correction with the filter package against ideal filters at
-                        ``--group package``               every configuration, within 1 dB of SNDR
+                        ``--group package``               every configuration and the 14-bit pairs with the term, and
+                                                          noise-free parts with and without the term
 ======================  ================================  ==============================================================
 
 ``make formal`` runs the proofs, each with a time limit of 10 minutes (15 minutes for the store). The capture proof is
@@ -213,6 +220,13 @@ the store nor the snapshot, a rollback restores the snapshot and a snapshot copi
 correlator sums. The update is ready within M(M/2 + 1) + 10 clocks of the latched window and sums to zero unless an
 entry is at a saturation limit. ``capture_cover``, ``sched_cover`` and ``store_cover`` show that the events the
 properties depend on are reached.
+
+The supervisor proof takes the supervisor at M = 2 and N = 10 and closes by k-induction of depth 4. No snapshot is
+taken while the snapshot guard is on and REF lies above SNAP_RES shifted left by REF_FRAC + 1, compared at full
+width, the guard turns on exactly at a rollback with its count at zero and off only at a snapshot, a carried-out load
+or its limit, a snapshot records REF rounded up, and the count steps by exactly the applied windows that do not climb.
+Decisions and loads are at least two clocks apart, the settings that the register file enforces hold, and every other
+input is free. ``supervisor_cover`` reaches the guard's events within depth 40.
 
 5 Loop targets at full length
 =============================
@@ -324,9 +338,10 @@ Section 10.2).
 ----------------
 
 The cover points are placed in ``dv/checkers/skw_cover.sv``, which is bound to ``skw_top`` in every top-level build.
-Each is a ``cover property`` except the register accesses, which are the bins of one covergroup. There are 49 cover
-properties and 49 bins (14 for writes and 35 for reads, one for each register or array of the map that allows the
-access), 98 points in all. The table below lists them.
+Each is a ``cover property`` except the register accesses, which are the bins of one covergroup. There are 52 cover
+properties and 50 bins (14 for writes and 36 for reads, one for each register or array of the map that allows the
+access), 102 points in all. A point that a build cannot reach (the third-order points without the term, and the
+unlisted ACT_SKEW3 with it) is hit at the other builds. The table below lists them.
 
 ===========================  ====================================================================  ===============
 Name                         A hit shows                                                           Measured at
@@ -378,6 +393,9 @@ Name                         A hit shows                                        
 ``load_refused_*_sum``       A host load refused by the offset sum or by the gain sum alone, with  Store
                              every projected skew in range, one point each
 ``bank_swap``                The bank bit toggling at a swap frame                                 Scheduler
+``third_order_build``        A beat after a bank swap in a build with the third-order term         Output
+``tau3_readback``            A non-zero ACT_SKEW3 read in a build with the term                    APB
+``tau3_unlisted``            An ACT_SKEW3 read answered with PSLVERR in a build without the term   APB
 ``act_read_at_swap``         An ACT read whose setup clock is the swap clock                       APB, scheduler
 ``act_read_before_swap``     An ACT read whose setup clock is the clock before the swap clock      APB, scheduler
 ``apb_held_through_reset``   An access whose setup phase falls in reset, completed after it        APB
@@ -472,8 +490,14 @@ line, and any other a data line. Each class is drawn to its own count. Rows are 
 ``DRAW_SINCE`` set takes only the lines added since that revision. A row leaves the table only when its copy does not
 build or its line is gone.
 
-The table holds 34 rows, 18 on control lines and 16 on data lines, and one of them (M02) is waived as equivalent,
-with its reason in the row. The table below gives the rows by unit and the unit testbench that must catch them.
+The table holds 41 rows, 19 on control lines and 22 on data lines. The seven rows M44 to M51 were drawn with
+``DRAW_SINCE`` on the lines of the third-order term in the coarse, fine and store units, and M43 and M46 of that draw
+left the table because their copies stop at an elaboration check. Two rows are waived as equivalent with their
+reasons, M02 and M50, and three, M44, M47 and M48, change only elaboration constants and are proved equivalent by
+``make mutants-equiv`` (``scripts/equiv_mutants.sh``), which shows with Yosys's equivalence checker that the unit of
+the copy equals the unit of the design, flattened, at the configuration of the row's test. eqy's partitioning did not
+finish on these units within 15 minutes, so the proof uses Yosys's ``equiv_make``, ``equiv_simple`` and
+``equiv_induct`` directly. The table below gives the rows by unit and the unit testbench that must catch them.
 
 ===============  =======  ====  ==========================================
 Unit             Control  Data  Unit testbench
@@ -481,10 +505,10 @@ Unit             Control  Data  Unit testbench
 ``capture``      3        1     Capture
 ``sched``        2        1     Capture
 ``og_cal``       1        2     Datapath
-``coarse_corr``  0        2     Datapath
-``fine_corr``    0        1     Datapath at (16, 14)
+``coarse_corr``  0        4     Datapath, at (2, 14) for the third-order rows
+``fine_corr``    0        3     Datapath at (16, 14)
 ``output``       2        1     Datapath
-``coef_store``   1        2     Registers
+``coef_store``   2        4     Registers, at (2, 14) for two third-order rows
 ``regfile``      2        1     Registers
 ``corr_bank``    1        1     Correlator
 ``og_loop``      1        1     Offset and gain
