@@ -195,7 +195,7 @@ spur-coincident input reaches -96.3 dBc with intervention (`make test`, `py_floa
 
 At L = 2^10 `make test` checks the same input classes at every configuration: the AM carriers at M = 2 reach
 -64.7 dBc with intervention on and -10.4 dBc without (`loop_am_carriers`), and no coefficient moves over 50 silent
-and 50 clipped windows (`loop_still_long`). The pipeline latency is 21 to 33 clocks against at most 40, the same
+and 50 clipped windows (`loop_still_long`). The pipeline latency is 21 to 35 clocks against at most 40, the same
 through skips (`make test`, table above).
 
 `make coverage` merges the line and user coverage of every top-level case at every configuration and of the register
