@@ -162,11 +162,10 @@ Some loop cases fail on the RTL of the release. Their result lines are listed in
 the reason for each, so ``make test`` reports them as known issues and does not fail on them. ``loop_stationary``,
 ``loop_noise_spread``, ``loop_tone_period``, ``loop_tone_half``, ``loop_tone_creep``, ``loop_tone_bins`` and
 ``loop_tone_midbins`` fail at every configuration, and ``loop_tone_start`` fails at (16, 12), (16, 10) and (16, 14).
-``loop_growth_climb`` fails at (4, 12), (8, 12), (16, 12), (16, 10) and (16, 14) on the model and the RTL alike,
-because the growth orders no rollback there and, once the skews are far past the store's range, good runs take
+``loop_growth_climb`` fails at (4, 12), (8, 12), (16, 12), (16, 10), (16, 14) and (2, 14) on the model and the RTL
+alike, because the growth orders no rollback there and, once the skews are far past the store's range, good runs take
 snapshots from within it. ``loop_rates`` fails at (2, 14), whose part has small skews that the loop has mostly
-corrected by the window that the case reads. No other top-level
-case is listed.
+corrected by the window that the case reads. No other top-level case is listed.
 
 4 Unit tests and proofs
 =======================

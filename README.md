@@ -351,7 +351,8 @@ reported without failing the run.
   rollback at M = 4 to 16. The gear reaches 6, no skew update saturates, and the skews leave the store's range by
   window 105 of the run. By window 128 they reach 0.5 Ts, the residue falls, and good runs take snapshots from within
   the growth, 0.064 to 0.068 Ts from the one held before (`make test`, `loop_growth_climb`,
-  which passes at (2, 12), where the rise run orders a rollback and the snapshot guard holds the snapshot). The
+  which passes at (2, 12), where the rise run orders a rollback and the snapshot guard holds the snapshot, and fails
+  at (2, 14) as at M = 4 to 16). The
   specification's statement that followed growth ends at the edge of the skew range with a return to the latest
   snapshot does not hold for this growth.
 - When both other rates are starved, a loop adapts on one rate with nothing compared, so the stationary-tone
