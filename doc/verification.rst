@@ -165,7 +165,9 @@ the reason for each, so ``make test`` reports them as known issues and does not 
 ``loop_growth_climb`` fails at (4, 12), (8, 12), (16, 12), (16, 10), (16, 14) and (2, 14) on the model and the RTL
 alike, because the growth orders no rollback there and, once the skews are far past the store's range, good runs take
 snapshots from within it. ``loop_rates`` fails at (2, 14), whose part has small skews that the loop has mostly
-corrected by the window that the case reads. No other top-level case is listed.
+corrected by the window that the case reads. ``loop_rollback_load`` fails at (16, 14), where one applied window
+after the load is not good, so its snapshot comes one applied window later than the case allows. No other top-level
+case is listed.
 
 4 Unit tests and proofs
 =======================

@@ -5,8 +5,9 @@
 # Usage: equiv_mutants.sh TABLE WORKDIR
 # Takes every row whose reason starts with "Equivalent, proved", and proves
 # the unit of the copy that run_mutants.sh left in WORKDIR/ID equivalent to
-# the unit of this tree, flattened, at the configuration of the row's test,
-# with Yosys's equivalence checker (equiv_make, equiv_simple, equiv_induct).
+# the unit of this tree, flattened, at the configuration of the row's test or
+# at the one that the reason's first sentence names ("at (M, N)"), with
+# Yosys's equivalence checker (equiv_make, equiv_simple, equiv_induct).
 set -u
 
 table=$1
@@ -20,8 +21,12 @@ sources() {
 
 while IFS=$'\t' read -r id unit class file line old new test_name reason; do
   [[ "$reason" == "Equivalent, proved"* ]] || continue
+  # the configuration of the row's test, or the one that the reason names
   config=4_12
   [[ "$test_name" == *@* ]] && config=${test_name#*@}
+  if [[ "$reason" =~ ^Equivalent,\ proved[^.]*\ at\ \(([0-9]+),\ ([0-9]+)\) ]]; then
+    config=${BASH_REMATCH[1]}_${BASH_REMATCH[2]}
+  fi
   m=${config%_*}
   n=${config#*_}
   third=$([ "$n" = 14 ] && echo 1 || echo 0)

@@ -1190,7 +1190,9 @@ def test_package():
         first = np.sum(filters.first * np.sin(w * (filters.first_half - np.arange(len(filters.first)))))
         check(f"h1 response M={m} N={n}", abs(first / 2**filters.first_frac / w - 1.0) < 0.05, True)
 
-    # third-order set: symmetry, and the sign of each response as the package's orientation gives it
+    # third-order set: symmetry, and the sign of each response as the package's orientation gives it, taken at
+    # the band edge because their bounds leave them free to differ from a derivative at low frequencies
+    edge = 0.88 * np.pi
     for m in (2, 4, 8, 16):
         filters = load_filters(m, 14)
         sets = (("hc2", filters.coarse2, 2, 1), ("gin", filters.cross_in, 1, -1), ("gout", filters.cross_out, 1, -1),
@@ -1199,8 +1201,8 @@ def test_package():
             check(f"{name} {'symmetric' if mirror > 0 else 'antisymmetric'} M={m}", taps.tolist(),
                   (mirror * taps[::-1]).tolist())
             half = (len(taps) - 1) // 2
-            response = np.sum(taps * np.exp(1j * w * (half - np.arange(len(taps)))))
-            ideal = (1j * w) ** order
+            response = np.sum(taps * np.exp(1j * edge * (half - np.arange(len(taps)))))
+            ideal = (1j * edge) ** order
             same_sign = np.sign(response.real) == np.sign(ideal.real) if order == 2 else \
                 np.sign(response.imag) == np.sign(ideal.imag)
             check(f"{name} response sign M={m}", bool(same_sign), True)
