@@ -409,20 +409,25 @@ Name                         A hit shows                                        
 6.4 Results
 -----------
 
-The figures below come from ``make coverage`` over the 43 top-level cases at the six configurations and the register
-unit test at three.
+The figures below come from ``make coverage`` over the 47 top-level cases at the seven configurations and the
+register unit test at four.
 
 ============  ===========================  ===========================
 Figure        Before exclusions            After exclusions
 ============  ===========================  ===========================
-Lines         93.4% (1531 of 1640)         100.0% (1532 of 1532)
-Branch arms   97.8% (539 of 551)           100.0% (539 of 539)
-Cover points  98 of 98                     98 of 98
+Lines         90.9% (1629 of 1793)         99.8% (1630 of 1634)
+Branch arms   96.1% (566 of 589)           99.8% (566 of 567)
+Cover points  102 of 102                   102 of 102
 ============  ===========================  ===========================
 
-No line or branch arm is left unhit after the exclusions. The saturation of the event counters is reached only by the
-register unit test, from counters that it presets to just below 2^32 - 1. Verilator does not count an if arm that
-ends in a ``return`` inside a function, so the solver's ``saturate`` function returns once, at its end.
+Four lines and one branch arm are left unhit after the exclusions and are not excluded. Two are the bodies of delay
+loops in ``skw_coarse_corr`` that run only where the cross term of the third-order stage is shorter than the hc path
+by more than one stage, which no built configuration is. The others are the limit of the supervisor's REF level to
+32 bits, which no case reaches because REF never comes near 2^47 in a window, and which the supervisor proof of
+``make formal`` covers with decisions closer together than the window timing allows. The saturation of the event
+counters is reached only by the register unit test, from counters that it presets to just below 2^32 - 1. Verilator
+does not count an if arm that ends in a ``return`` inside a function, so the solver's ``saturate`` function returns
+once, at its end.
 
 7 Netlist checks
 ================

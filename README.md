@@ -199,13 +199,17 @@ and 50 clipped windows (`loop_still_long`). The pipeline latency is 21 to 35 clo
 through skips (`make test`, table above).
 
 `make coverage` merges the line and user coverage of every top-level case at every configuration and of the register
-unit test. In its last run, on the design as it stands, it reported 100.0% of lines (1532 of 1532) and 100.0% of branch
-arms (539 of 539) of `rtl/` after the listed exclusions, against 90%, and all 98 cover points of the test plan hit. The
-method and the exclusions are in `doc/verification.rst`.
+unit test. In its last run, on the design as it stands, it reported 99.8% of lines (1630 of 1634) and 99.8% of branch
+arms (566 of 567) of `rtl/` after the listed exclusions, against 90%, and all 102 cover points of the test plan hit.
+The lines left are two delay loops of the coarse unit that no built configuration gives more than one stage and the
+limit of the supervisor's REF level to 32 bits, which no case reaches and the supervisor proof of `make formal` covers.
+The method and the exclusions are in `doc/verification.rst`.
 
-In the last run of `make ci` on the release, `make test` passed 240 result lines and reported the 50 failures listed in
-`dv/tests/known_issues.txt` as known issues, `make mutants` killed 33 of the 34 planted faults and waived the other
-(M02) as equivalent with its reason, and every proof of `make formal` passed.
+In the last run of `make ci` on the design as it stands, from a clean clone with an empty HOME in 21 minutes,
+`make test` passed 303 result lines and reported the 60 failures listed in `dv/tests/known_issues.txt` as known
+issues, `make mutants` killed 36 of the 41 planted faults, two survivors (M02 and M50) are waived as equivalent with
+their reasons and three (M44, M47 and M48) are proved equivalent by `make mutants-equiv`, and every proof of
+`make formal` passed.
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
