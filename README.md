@@ -278,7 +278,14 @@ are `host_load`, with host-loaded skews and no skips, and `latency_skips`, with 
 early-terminated words that follow each skip. The simulation has zero delay. In the last run, on the RTL of this
 release and the netlist of the (2, 12) run above, the netlist left reset with every control output known within
 228 clocks, `host_load` matched the transaction model in all 2,425 beats, 19 APB accesses and the interrupt, and
-`latency_skips` in all 2,705 beats, 961 skips and 9 APB accesses, in 6 minutes.
+`latency_skips` in all 2,705 beats, 961 skips and 9 APB accesses, in 6 minutes. These (2, 12) runs were made on
+the RTL of release 1.0, before the snapshot guard.
+
+On the current RTL, `make netlist NETLIST_CONFIG=2_14` synthesized (2, 14) with the third-order term in 21 minutes.
+The netlist left reset with every control output known within 232 clocks, and `latency_skips` matched the transaction
+model in every beat, skip and APB access. `host_load` matched in all 2,423 beats, but its STATUS read after the first
+decision returned WIN_REJECT unknown, which fails the run (see the known issues). The same testbench on the elaborated
+RTL (`make netlist-rtl NETLIST_CONFIG=2_14`) passes both cases.
 
 ## Known issues
 
@@ -379,5 +386,13 @@ reported without failing the run.
 - `loop_rates` fails at (2, 14), where the part drawn has small skews and the loop has closed most of their error by
   the second window, so the skews end at 0.107 of the rms error read then against 0.1 (`make test`). Without the
   third-order term the RTL ends the same way, so the case's premise, not the term, sets the figure.
+- `make netlist` at (2, 14) fails `host_load` on an unknown WIN_REJECT in the STATUS read after the first decision.
+  The unknown starts in the high half of an offset and gain sum of squares (`skw_og_stats`), a data flop without
+  reset that the first measured frame clears. In the netlist that clear is spread over gates whose two paths cancel
+  only logically, so two unknown bits leave the flop unknown where any 0 or 1 values would clear it, and the unknown
+  reaches the power exponent and the low-power reject. With those flops started at all zeros or all ones the replay
+  passes and the logs are identical, so this is X pessimism of the gate-level simulation, not a dependence of the
+  design on its initial state. The logic is that of release 1.0, whose (2, 12) netlist passed. A reset on those flops
+  would remove it but would change the 10- and 12-bit netlists, so it is not made.
 - The block is laid out only unit by unit at (2, 12) (`make pnr`). The whole block has not been laid out at any
   configuration, and KLayout DRC and LVS have not been run on the unit layouts.
