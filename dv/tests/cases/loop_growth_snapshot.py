@@ -22,9 +22,13 @@ SNAPSHOT = 1 << STATUS_BITS["SNAPSHOT"]
 
 
 def build(m, n, seed):
+    return held_through_growth(m, n, seed, WINDOWS, GROWTH, min_rollbacks=2)
+
+
+def held_through_growth(m, n, seed, windows, rate, min_rollbacks):
     growth = load_case("loop_growth_gradual")
-    scenario, plan = growth.runaway(m, n, seed, WINDOWS, GROWTH)
-    emerge = growth.DRIFT + math.ceil(math.log(4) / math.log(GROWTH))
+    scenario, plan = growth.runaway(m, n, seed, windows, rate)
+    emerge = growth.DRIFT + math.ceil(math.log(4) / math.log(rate))
 
     status = ("STATUS", "DIAG_CAUSE", "DIAG_RESIDUE", "ROLLBACK_CNT")
     for window in plan[:emerge]:
@@ -43,6 +47,7 @@ def build(m, n, seed):
 
     # every later rollback returns to it
     swaps = [scenario.frame_clock(window["swap"]) for window in plan[emerge - 1:]]
-    scenario.expect_property("rollback", "every rollback returns to the snapshot", swaps=swaps, min_rollbacks=2,
+    scenario.expect_property("rollback", "every rollback returns to the snapshot", swaps=swaps,
+                             min_rollbacks=min_rollbacks,
                              pairs=[["ACT_SKEW", "SNAP_SKEW"]])
     return scenario
