@@ -217,7 +217,7 @@ decision:
 
 .PHONY: decision-aligned
 
-# the same table with the reviewers' rows near the aligned frequencies added; it shares the cache of make decision,
+# the same table with the design review's rows near the aligned frequencies added; it shares the cache of make decision,
 # so after that target only the added rows run
 decision-aligned:
 	@mkdir -p $(DECISION)

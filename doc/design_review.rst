@@ -1047,7 +1047,8 @@ table below lists the faults found and the rule as changed.
      - Medium
      - Climb windows do not count toward the guard.
      - ``make test``: ``loop_growth_climb`` (1.06 per window for 140 windows) and the supervisor unit test. The case
-       passes at (2, 12) and fails at M = 4 to 16, where that growth orders no rollback at all (listed).
+       passes at (2, 12) and fails at M = 4 to 16 and at (2, 14), where that growth orders no rollback at all
+       (listed).
    * - W3
      - A fault that leaves the store's range and stops ordering rollbacks ends the guard by its timeout, after which
        a snapshot is taken from within it.

@@ -164,9 +164,9 @@ LOCK_TIMEOUT is set in the 1024th of them and capture keeps waiting. A later lan
 
 After lock every lane is expected in every clock from its first frame-0 clock on. A lane whose valid bit is low in an
 expected clock has a missing word. Capture substitutes the value 0 for it, without mid-code fill, takes its
-early-termination flag as the expected one, marks the frame bad and adds one to MISSING_CNT. A late word is therefore seen as a missing word followed
-by a word taken for the following frame, and a word that is lost only affects its own frame. No lane error can shift a
-lane by a frame.
+early-termination flag as the expected one, marks the frame bad and adds one to MISSING_CNT. A late word is therefore
+seen as a missing word followed by a word taken for the following frame, and a word that is lost only affects its own
+frame. No lane error can shift a lane by a frame.
 
 4.4 Early-termination check
 ---------------------------
@@ -227,15 +227,15 @@ Frames before 64 are never skip frames. With M*PERIOD dividing L, every L consec
 rotation cycles at each of the three periods, so every sub-ADC is skipped equally often within a window and every pair
 correlator sees the same number of pairs.
 
-Any fixed skip period makes one tone near each k*fs/M look stationary to every sub-ADC. At period P that is the tone
-at ``k*fs/M + k*fs/(M^2*P)`` (to first order), because each skip takes back the phase drift of the preceding P frames. Such a tone appears
-to the offset and gain estimators as a per-sub-ADC offset, and to the pair correlators as skew. A tone that is
-stationary, or drifts by half a cycle per window, at one of the three periods drifts by at least one whole cycle per
-window at another. The agreement check of Section 9.7 uses this to hold a loop whose estimate is biased by such a tone.
-A tone that drifts by a fraction of a cycle per window keeps that fraction at every period, so the check alone leaves a
-bias of the order of the tone amplitude divided by pi times the largest drift. The dither moves the skip phase from
-window to window, but for a tone close to k*fs/M it turns the phase of that bias by little, so such a tone can still
-move the coefficients.
+Any fixed skip period makes one tone near each k*fs/M look stationary to every sub-ADC. At period P that is the tone at
+``k*fs/M + k*fs/(M^2*P)`` (to first order), because each skip takes back the phase drift of the preceding P frames. Such
+a tone appears to the offset and gain estimators as a per-sub-ADC offset, and to the pair correlators as skew. A tone
+that is stationary, or drifts by half a cycle per window, at one of the three periods drifts by at least one whole cycle
+per window at another. The agreement check of Section 9.7 uses this to hold a loop whose estimate is biased by such a
+tone. A tone that drifts by a fraction of a cycle per window keeps that fraction at every period, so the check alone
+leaves a bias of the order of the tone amplitude divided by pi times the largest drift. The dither moves the skip phase
+from window to window, but for a tone close to k*fs/M it turns the phase of that bias by little, so such a tone can
+still move the coefficients.
 
 6 Correction arithmetic
 =======================
@@ -304,8 +304,9 @@ and ``gin`` and ``gout`` (GIN_TAPS and GOUT_TAPS antisymmetric taps with GIN_FRA
 approximates the second derivative and gin and gout the first derivative, each within a bound of its own that varies
 with frequency (Section 6.5). gout acts on the product of tau and x', which spreads over the whole band wherever the
 skews differ between sub-ADCs, so its bound covers the band to pi. The bounds are loose at low frequencies, where the
-terms are small, and the shortest filters that meet them are far from derivatives there. With C2 = (HC2_TAPS-1)/2, GI = (GIN_TAPS-1)/2, GO = (GOUT_TAPS-1)/2, and tau1 and
-tau2 of each sample's own tag from the bank of that sample's own frame::
+terms are small, and the shortest filters that meet them are far from derivatives there. With C2 = (HC2_TAPS-1)/2, GI =
+(GIN_TAPS-1)/2, GO = (GOUT_TAPS-1)/2, and tau1 and tau2 of each sample's own tag from the bank of that sample's own
+frame::
 
     c2[n] = sum over k of hc2[k] * y[n + C2 - k]
     gi[n] = sum over k of gin[k] * y[n + GI - k]
@@ -390,11 +391,11 @@ Rounding  ``3 * 2^-8 + (2^(N-1) w)^2 2^-37``  Set by the formats of Section 6.1,
 ========  ==================================  ==================================================================
 
 Here ``kappa6`` is the 0.98 quantile of the sum over the sub-ADCs of the sixth power of the skews referenced to their
-mean, in units of their standard deviation, and ``chi2(0.98, M - 1)`` is the 0.98 quantile of a chi-squared variable
-of M - 1 degrees of freedom, which the sum of squared skews referenced to their mean follows. The skew paper's equation (30) takes (1 - 1/M) times one of M
-degrees of freedom instead, so its bound (31) lies 18% above the h1 term's full share at M = 2 and 6% at M = 4. Both
-filters also meet the skew paper's own bounds, equation (31) for h1 (0.0141 at M = 8 and N = 12) and equation (33)
-for h2.
+mean, in units of their standard deviation, and ``chi2(0.98, M - 1)`` is the 0.98 quantile of a chi-squared variable of
+M - 1 degrees of freedom, which the sum of squared skews referenced to their mean follows. The skew paper's equation
+(30) takes (1 - 1/M) times one of M degrees of freedom instead, so its bound (31) lies 18% above the h1 term's full
+share at M = 2 and 6% at M = 4. Both filters also meet the skew paper's own bounds, equation (31) for h1 (0.0141 at M =
+8 and N = 12) and equation (33) for h2.
 
 6.6 Output rounding
 -------------------
@@ -464,11 +465,11 @@ L+240                     Swap frame             Bank bit changes if the shadow 
 L+256                     Next window start
 ========================  =====================  ===================================================================
 
-The settings of window 0 are sampled at frame 48. A value is sampled in the nominal clock of the frame named, and an
-APB write whose access phase ends before that clock is seen. A write whose access phase ends in that clock or later is
-seen at the next sampling. The settings sampled for a window are LOG2_L, LOG2_PERIOD, PHASE, all CTRL bits, all STEP
-fields, all REJECT fields, CLIP_MAX, all SUPV fields, AGREE_SHIFT and HOLD_LIMIT. They apply to the measurement of that window and to its
-decision.
+The settings of window 0 are sampled at frame 48. A value is sampled in the nominal clock of the frame named, and an APB
+write whose access phase ends before that clock is seen. A write whose access phase ends in that clock or later is seen
+at the next sampling. The settings sampled for a window are LOG2_L, LOG2_PERIOD, PHASE, all CTRL bits, all STEP fields,
+all REJECT fields, CLIP_MAX, all SUPV fields, AGREE_SHIFT and HOLD_LIMIT. They apply to the measurement of that window
+and to its decision.
 
 The swap frame lies 16 frames before the next window start, more than the combined look-back of the coarse and fine
 filters, and more than 200 frames after the last measured frame. Every measured frame and every sample its filters reach
@@ -485,8 +486,8 @@ Banks A and B hold the coefficients. The bank bit of a frame selects one of them
 shadow. A decision writes the store when it carries out a host load, restores the snapshot, or applies the update of at
 least one loop. The store's values are then written into the shadow bank, and the bank bit toggles from the swap frame
 of the same window on, even when no value differs from the active bank. A decision that writes nothing (a refused load,
-a frozen or disabled loop, a rejected window, or updates all held by saturation) leaves the bank bit alone. The bank
-bit changes at no other frame. After reset both banks and the store hold zero and the bank bit is 0. The swap clock is the
+a frozen or disabled loop, a rejected window, or updates all held by saturation) leaves the bank bit alone. The bank bit
+changes at no other frame. After reset both banks and the store hold zero and the bank bit is 0. The swap clock is the
 nominal clock of the swap frame, the first clock in which the new bank is active.
 
 9 Estimation and loop arithmetic
@@ -495,9 +496,9 @@ nominal clock of the swap frame, the first clock in which the new bank is active
 9.1 Multipliers
 ---------------
 
-Mitchell's product of two signed integers a and b is defined from their magnitudes ``|a|`` and ``|b|``. It is 0 when either is
-0. Otherwise, with ``ka = floor(log2 |a|)``, ``kb = floor(log2 |b|)``, Q = 16, ``fa = (|a| - 2^ka) << (Q - ka)`` and
-``fb = (|b| - 2^kb) << (Q - kb)``, and ``s = fa + fb``::
+Mitchell's product of two signed integers a and b is defined from their magnitudes ``|a|`` and ``|b|``. It is 0 when
+either is 0. Otherwise, with ``ka = floor(log2 |a|)``, ``kb = floor(log2 |b|)``, Q = 16,
+``fa = (|a| - 2^ka) << (Q - ka)`` and ``fb = (|b| - 2^kb) << (Q - kb)``, and ``s = fa + fb``::
 
     mag = ((2^Q + s) << (ka + kb)) >> Q        when s < 2^Q
     mag = (s << (ka + kb + 1)) >> Q            otherwise
@@ -538,8 +539,9 @@ update of the skew store is ``tau_m + v_m``. The solver's arithmetic is only use
 as 0 for DIAG_DERIV, and the RES that DIAG_RESIDUE reports for the window is formed with that k.
 
 The residue vector of the window is ``rho_m = sat(e_m >>> sh0, 32)`` (``e_m << -sh0`` when sh0 < 0), which does not
-depend on the step, and the residue is ``RES = min(sum over m of |rho_m|, 2^32 - 1)``, an unsigned 32-bit value. The direction
-product of two windows a and b is ``D = sum over m of sat(rho_m(a), 16) * sat(rho_m(b), 16)``, carried at full width.
+depend on the step, and the residue is ``RES = min(sum over m of |rho_m|, 2^32 - 1)``, an unsigned 32-bit value. The
+direction product of two windows a and b is ``D = sum over m of sat(rho_m(a), 16) * sat(rho_m(b), 16)``, carried at full
+width.
 
 9.4 Saturation
 --------------
@@ -721,9 +723,10 @@ enables and a change of any setting. No register shows the guard or SNAP_RES.
 The supervisor also keeps a saturation run. A decision in which the skew loop would apply its update but is held by
 saturation (Section 9.4) adds one to it, a decision that applies the skew update clears it, and other decisions leave
 it alone. When it reaches ROLL_RUN, a rollback is ordered (Section 11) and the run restarts from zero. The decision
-of that rollback sets ROLLBACK and not SATURATE. Followed growth
-therefore ends at the edge of the skew range with a return to the latest snapshot. The saturation run
-is zero after reset, a rollback and a carried-out host load.
+of that rollback sets ROLLBACK and not SATURATE. Followed growth that drives the skew updates into saturation
+therefore ends at the edge of the skew range with a return to the latest snapshot. Input skews that leave the skew
+range while no update saturates are not caught by this run. The saturation run is zero after reset, a rollback and a
+carried-out host load.
 A run reaches its limit when its count, after the window's own increment, is at least the limit, so lowering a limit
 below a running count fires at the next counting window. After a rollback and a carried-out host load REF is
 invalid and the good run, the growth run, the rise run, the gear run and the gear are zero. The gear and the gear
@@ -738,14 +741,15 @@ A residue that grows by a steady factor r per applied window settles at ``(r - 1
 ``a = 2^-REF_SHIFT``. At the reset values that stays below the growth factor for every r that the agreement check lets
 through, so while every window is applied such growth makes no jump. It keeps RES above 1.5 times REF when r exceeds
 ``1 + a/2`` (1.125 at the reset values), so the rise run orders the rollback. Slower growth is treated as drift of the
-part and followed, and orders no rollback by itself. It cannot be told apart from the slow residue creep of a tone near an interleaving
-spur by RES and D alone, and a rollback on such a tone would return the gear to zero and move the coefficients more
-than the tone does. Every window of a steady growth by r > 1 + a/8 (1.03 at the reset values) settles more than REF/8 above REF and,
-with a consistent direction, is a climb window, so it completes no good run. Up to the first rollback the snapshot
-therefore stays at the last coefficients before the growth rose out of the residue noise. Growth that is still inside
-the noise can complete a good run. Note that climb windows count toward the gear run, so at a small GEAR_RUN the
-gear rises during a slow growth and the loop follows it ever more slowly. The residue then grows faster than the
-input, and the rise run or, at the edge of the skew range, the saturation run orders a rollback to that snapshot.
+part and followed, and orders no rollback by itself. It cannot be told apart from the slow residue creep of a tone near
+an interleaving spur by RES and D alone, and a rollback on such a tone would return the gear to zero and move the
+coefficients more than the tone does. Every window of a steady growth by r > 1 + a/8 (1.03 at the reset values) settles
+more than REF/8 above REF and, with a consistent direction, is a climb window, so it completes no good run. Up to the
+first rollback the snapshot therefore stays at the last coefficients before the growth rose out of the residue noise.
+Growth that is still inside the noise can complete a good run. Note that climb windows count toward the gear run, so at
+a small GEAR_RUN the gear rises during a slow growth and the loop follows it ever more slowly. The residue then grows
+faster than the input, and the rise run or, at the edge of the skew range, the saturation run orders a rollback to that
+snapshot.
 
 The guard keeps the snapshot there after a rollback during growth that goes on. The rollback makes REF invalid, the
 next applied window sets REF to its own residue, far above the level held with the snapshot, and the residue then
@@ -904,11 +908,12 @@ ceilings and the Mitchell products lies between about 0.7 and 1.8, so a skew ste
 12.4 Effect of writes
 ---------------------
 
-The window settings listed in Section 8.1 take effect when they are next sampled. The registers read back what was
-last written, not what is in effect. CMD.LOAD sets LOAD_PENDING, which stays set until the decision that takes the load.
-A LOAD whose access phase ends while a load is pending has no further effect, except in the clock of a decision frame,
-where the pending load is taken and the new LOAD leaves LOAD_PENDING set for the next decision. CMD.CLEAR zeroes every counter at the end of the access.
-A counter event in the same clock is counted after the clear. The interrupt enables and the status bits act at once.
+The window settings listed in Section 8.1 take effect when they are next sampled. The registers read back what was last
+written, not what is in effect. CMD.LOAD sets LOAD_PENDING, which stays set until the decision that takes the load. A
+LOAD whose access phase ends while a load is pending has no further effect, except in the clock of a decision frame,
+where the pending load is taken and the new LOAD leaves LOAD_PENDING set for the next decision. CMD.CLEAR zeroes every
+counter at the end of the access. A counter event in the same clock is counted after the clear. The interrupt enables
+and the status bits act at once.
 
 13 Errors, status and interrupt
 ===============================

@@ -47,7 +47,8 @@ Part                           Contents
 ``dv/coverage/``               Coverage scope of the top-level build and the list of coverage exclusions
 ``dv/unit/``                   Unit testbenches of capture with the scheduler, the datapath, the registers, the
                                correlator bank, the solver, the offset and gain loops and the supervisor
-``formal/``                    SymbiYosys proofs of the re-sequencer, the scheduler and the coefficient store
+``formal/``                    SymbiYosys proofs of the re-sequencer, the scheduler, the coefficient store and the
+                               supervisor
 ``dv/netlist/``                Icarus testbench of the synthesized netlist, reset from unknown state and case replay
 ``dv/mutants/mutants.tsv``     Planted one-line faults and the test that must catch each
 =============================  =========================================================================================
@@ -158,7 +159,7 @@ can reach the whole skew error. Cases whose premise is a small skew residue on a
 of every rate lie a multiple of 256 samples apart, so every broken pair meets that term at one phase, every
 correlator loses the same products and the tone leaves no bias.
 
-Some loop cases fail on the RTL of the release. Their result lines are listed in ``dv/tests/known_issues.txt`` with
+Some loop cases fail on the RTL as it stands. Their result lines are listed in ``dv/tests/known_issues.txt`` with
 the reason for each, so ``make test`` reports them as known issues and does not fail on them. ``loop_stationary``,
 ``loop_noise_spread``, ``loop_tone_period``, ``loop_tone_half``, ``loop_tone_creep``, ``loop_tone_bins`` and
 ``loop_tone_midbins`` fail at every configuration, and ``loop_tone_start`` fails at (16, 12), (16, 10) and (16, 14).
@@ -273,7 +274,7 @@ with the lane words of every clock beside them, and ``check_long.py`` holds the 
 self-check of ``gen.py`` is not run on them. The testbench's checksum of every clock's lane words and the divider
 model's check of every skip request stand in for it.
 
-Some targets are missed at the release. Their result lines are listed in ``dv/tests/known_issues.txt`` with the
+Some targets are missed by the design as it stands. Their result lines are listed in ``dv/tests/known_issues.txt`` with the
 reason for each: the sinusoid settling at M = 8 and 16 on the model and on the RTL (``targets_model_sine_settling_*``
 and ``targets_rtl_sine_settling_*``), the mean sinusoid SNDR of the RTL subset at M = 16 (``targets_rtl_sine_mean_16``)
 and the full-length checks of ``make targets-float`` (``targets_float``).
@@ -501,7 +502,8 @@ The table holds 41 rows, 19 on control lines and 22 on data lines. The seven row
 left the table because their copies stop at an elaboration check. Two rows are waived as equivalent with their
 reasons, M02 and M50, and three, M44, M47 and M48, change only elaboration constants and are proved equivalent by
 ``make mutants-equiv`` (``scripts/equiv_mutants.sh``), which shows with Yosys's equivalence checker that the unit of
-the copy equals the unit of the design, flattened, at the configuration of the row's test. eqy's partitioning did not
+the copy equals the unit of the design, flattened, at the configuration of the row's test or at the one its reason
+names. eqy's partitioning did not
 finish on these units within 15 minutes, so the proof uses Yosys's ``equiv_make``, ``equiv_simple`` and
 ``equiv_induct`` directly. The table below gives the rows by unit and the unit testbench that must catch them.
 
@@ -527,5 +529,5 @@ The outcome of each row is printed by ``make mutants`` and is not recorded in th
 9 Not yet covered
 =================
 
-The loop targets are measured on the RTL for the parts and tones of Section 5 only, and the wider Monte Carlo breadth
-for the floating-point model only.
+The loop targets are measured on the RTL for the subset of Section 5 only, and on the transaction and floating-point
+models for the two parts of Section 5 only.

@@ -19,24 +19,24 @@ on ASAP7, with an APB4 slave on the same clock for configuration.
  APB4 <------> REGISTER FILE, STAGING BANK, STORE (LMS update, snapshot), COEFFICIENT BANKS A/B
 ```
 
-## Release 1.0
+## Status
 
-This is release 1.0. It has every feature of the requirements, built and tested at the six configurations named
-under Running. Every beat, register read and skip request of every test is bit-exact with the transaction model, and
-no test shows a hung stream or bus. Every figure below names the make target that measured it, on the RTL of
-this release or on its transaction and floating-point models where the figure says so. Some loop targets of the
-requirements are still missed. The mean SNDR at M = 16 on the RTL subset, the settling of a sinusoid within 40
+Release 1.0 had every feature of the requirements, built and tested at six configurations. Since then the block has
+gained the first item of the requirements' later work, the third-order Taylor term for 14-bit parts, built by default
+at N = 14 and absent from the 10- and 12-bit builds, whose logic it leaves unchanged. (2, 14) has joined the built
+configurations, so the design is built and tested at the seven named under Running. The supervisor now also keeps the
+snapshot from before a growth that goes on through every later rollback, at every configuration.
+
+Every beat, register read and skip request of every test is bit-exact with the transaction model, and no test shows a
+hung stream or bus. Every figure below names the make target that measured it, on the RTL as it stands unless the
+figure says otherwise, or on its transaction and floating-point models where the figure says so. Some loop targets of
+the requirements are still missed. The mean SNDR at M = 16 on the RTL subset, the settling of a sinusoid within 40
 cycles and stillness on tones at or near the interleaving spurs are among them, and on some of those tones the loop
 leaves the spurs above their uncalibrated level. The known issues at the end list each miss with its best figure.
 
-Since release 1.0 the block has gained the first item of the requirements' later work, the third-order Taylor term
-for 14-bit parts, built by default at N = 14 and absent from the 10- and 12-bit builds, whose logic and results are
-unchanged. (2, 14) has joined the built configurations. The supervisor now also keeps the snapshot from before a
-growth that goes on through every later rollback.
-
 ## Features
 
-The table below lists the features of the release.
+The table below lists the features of the block.
 
 | Feature | State |
 | --- | --- |
@@ -52,8 +52,9 @@ The table below lists the features of the release.
 | Coefficient store: zero-sum LMS update, whole-or-nothing saturation, snapshot, rollback, host load with zero-mean projection | Built |
 | APB4 register file with registered responses: freeze, loop enables, step sizes and thresholds, status, interrupt, counters, factory preload through the staging bank and host load, two shadowed coefficient banks swapped only at window boundaries, readback of the active bank and the snapshot | Built |
 
-The behaviour at the ports and registers is specified in `doc/interface.rst`. The review findings on the architecture
-and the tests that cover them are in `doc/design_review.rst`, and the test plan is in `doc/verification.rst`.
+The behaviour at the ports and registers is given in the interface specification. The review findings on the
+architecture and the tests that cover them are in the design review record, and the test plan is in the verification
+plan. All three are in `doc/` (see Layout).
 
 ## Layout
 
@@ -79,7 +80,7 @@ the transaction model at every configuration), `make mutants` (the planted fault
 full length, `targets-model` on the transaction model with the floating-point model beside it and `targets-rtl` on
 the RTL), `make targets-float`, `make synth`, `make pnr`,
 `make netlist`, `make netlist-rtl`, `make unit-cells`, `make filters`, `make decision` (the decision table of
-the skip schedule in the floating-point model) and `make decision-aligned` (the same table with the reviewers' rows
+the skip schedule in the floating-point model) and `make decision-aligned` (the same table with the rows
 of design review Sections 9.3 and 9.4 added) run outside CI. Python 3 with NumPy and
 SciPy is needed. `.ci/run` installs both into a virtual environment in `build/venv` and puts it first on the path, so
 it also runs where the system Python refuses installs into its own packages. The configurations built are (M, N) =
@@ -203,7 +204,7 @@ unit test. In its last run, on the design as it stands, it reported 99.8% of lin
 arms (566 of 567) of `rtl/` after the listed exclusions, against 90%, and all 102 cover points of the test plan hit.
 The lines left are two delay loops of the coarse unit that no built configuration gives more than one stage and the
 limit of the supervisor's REF level to 32 bits, which no case reaches and the supervisor proof of `make formal` covers.
-The method and the exclusions are in `doc/verification.rst`.
+The method and the exclusions are in the verification plan, Section 6.
 
 In the last run of `make ci` on the design as it stands, from a clean clone with an empty HOME in 21 minutes,
 `make test` passed 303 result lines and reported the 60 failures listed in `dv/tests/known_issues.txt` as known
@@ -363,9 +364,8 @@ reported without failing the run.
   window 105 of the run. By window 128 they reach 0.5 Ts, the residue falls, and good runs take snapshots from within
   the growth, 0.064 to 0.068 Ts from the one held before (`make test`, `loop_growth_climb`,
   which passes at (2, 12), where the rise run orders a rollback and the snapshot guard holds the snapshot, and fails
-  at (2, 14) as at M = 4 to 16). The
-  specification's statement that followed growth ends at the edge of the skew range with a return to the latest
-  snapshot does not hold for this growth.
+  at (2, 14) as at M = 4 to 16). The saturation run of the specification (Section 10.2) does not catch this
+  growth, because no update saturates.
 - When both other rates are starved, a loop adapts on one rate with nothing compared, so the stationary-tone
   protection lapses until another rate measures again (specification, Section 9.7). At M = 2, where an
   early-terminated word keeps only 6 bits, such a word within 64 codes of a rail counts as clipped, and a sine with a
