@@ -16,10 +16,12 @@ PACKAGE = Path(__file__).resolve().parents[2] / "rtl" / "skw_filter_pkg.sv"
 BLACKMAN_HARRIS = (0.35875, 0.48829, 0.14128, 0.01168)
 LEAKAGE_BINS = 5
 
-# window timing and store widths of the specification
+# window timing, field ranges and store widths of the specification
 WINDOW_GAP         = 256
 FIRST_WINDOW_FRAME = 64
 RATES              = 3
+LOG2_L_RANGE       = (10, 16)
+LOG2_PERIOD_LOW    = 2
 RESIDUE_LIMIT      = 2**32 - 1
 MISS_LIMIT         = 15
 NORM_LIMIT         = 2**32 - 1
@@ -403,10 +405,10 @@ class LoopSettings:
     QUARTER_FACTOR, or QUARTER_FACTOR_TWO at M = 2, where each loop's vector has one degree of freedom and the ratio
     of two noise-only norms exceeds 2 in about 30% of windows and 8 in about 8%. own_holds gives every loop
     its own hold counter, so only the loops that disagree are held. dexp_unweighted compares k - TAPER_BITS with
-    DEXP_MIN and DEXP_MAX under the taper, as the weights raise k by up to TAPER_BITS. With a taper, LOG2_PERIOD must
-    be at least TAPER_LOG2_PERIOD, so the taper is at least 8 frames long and its first weight is 0. window_aligned
-    places a skip on the first frame of every window in place of PHASE and the dither, so the window edges fall on
-    segment ends, where the taper is already zero, and every segment of the window is whole.
+    DEXP_MIN and DEXP_MAX under the taper, as the weights raise k by up to TAPER_BITS. With a taper, the shortest skip
+    period of the cycle must be at least 2^TAPER_LOG2_PERIOD, so the taper is at least 8 frames long and its first
+    weight is 0. window_aligned places a skip on the first frame of every window in place of PHASE and the dither, so
+    the window edges fall on segment ends, where the taper is already zero, and every segment of the window is whole.
 
     Rules of the alternating aligned schedule, off at their defaults. alternate_periods takes PERIOD in even windows
     and PERIOD/2 in odd ones, so no tone stays lined up with the skips in every window. gap_skips "grid" keeps the
@@ -480,14 +482,44 @@ class LoopSettings:
     hold_windows:        int  = None
 
 
+def schedule_log2_period(m, settings):
+    """LOG2_PERIOD of the settings, LOG2_L - clog2(M) when it is not given."""
+    return settings.log2_l - clog2(m) if settings.log2_period is None else settings.log2_period
+
+
+def schedule_fault(m, settings):
+    """Why the schedule of these settings cannot be configured, or None when it can.
+
+    LOG2_L and LOG2_PERIOD must lie in the specification's ranges. A taper (skip_cut) also needs a skip period of
+    at least 2^TAPER_LOG2_PERIOD at PERIOD/2^(rate_count - 1), the shortest period of the cycle, and at PERIOD
+    under the alternating periods, whose PERIOD/2 runs a taper of 4 frames.
+    """
+    log2_l, log2_period = settings.log2_l, schedule_log2_period(m, settings)
+    if not LOG2_L_RANGE[0] <= log2_l <= LOG2_L_RANGE[1]:
+        return f"LOG2_L {log2_l} is outside {LOG2_L_RANGE[0]} to {LOG2_L_RANGE[1]}"
+    if not LOG2_PERIOD_LOW <= log2_period <= log2_l - clog2(m):
+        return f"LOG2_PERIOD {log2_period} is outside {LOG2_PERIOD_LOW} to LOG2_L - clog2(M) = {log2_l - clog2(m)}"
+    if not settings.skip_cut or not settings.intervention:
+        return None
+    steps = 0 if settings.alternate_periods else settings.rate_count - 1
+    if log2_period - steps >= TAPER_LOG2_PERIOD:
+        return None
+    name = f"PERIOD/{1 << steps}" if steps else "PERIOD"
+    return (f"{name} is 2^{log2_period - steps} at LOG2_PERIOD {log2_period}, below the taper's shortest skip "
+            f"period 2^{TAPER_LOG2_PERIOD}")
+
+
 class SkipSchedule:
     """Windows from frame 64, L + 256 frames apart; skip period PERIOD, PERIOD/2, PERIOD/4 by window."""
 
     def __init__(self, m, settings):
+        fault = schedule_fault(m, settings)
+        if fault:
+            raise ValueError(fault)
         self.m = m
         self.length = 1 << settings.log2_l
         self.span = self.length + WINDOW_GAP
-        self.log2_period = settings.log2_l - clog2(m) if settings.log2_period is None else settings.log2_period
+        self.log2_period = schedule_log2_period(m, settings)
         self.phase = settings.phase
         self.enabled = settings.intervention
         self.dither = settings.phase_dither
@@ -498,8 +530,6 @@ class SkipSchedule:
         self.alternate = settings.alternate_periods
         self.gap_skips = settings.gap_skips if self.aligned else "grid"
         self.counts = []
-        if settings.skip_cut and self.enabled and self.log2_period - self.rates + 1 < TAPER_LOG2_PERIOD:
-            raise ValueError(f"LOG2_PERIOD {self.log2_period} is below {TAPER_LOG2_PERIOD} with the taper on")
 
     def window_start(self, window):
         return FIRST_WINDOW_FRAME + window * self.span

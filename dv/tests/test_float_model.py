@@ -285,6 +285,34 @@ def test_schedule():
           + " and ".join(detail))
 
 
+def test_schedule_fault():
+    taper = {"skip_cut": 8}
+    aligned = {"skip_cut": 32, "rate_count": 1, "alternate_periods": True}
+    cases = ((16, 10, 6, {}, None),
+             (16, 10, 5, {}, None),
+             (16, 10, 2, {}, None),
+             (16, 10, 7, {}, "LOG2_PERIOD 7 is outside 2 to LOG2_L - clog2(M) = 6"),
+             (8, 9, 2, {}, "LOG2_L 9 is outside 10 to 16"),
+             (4, 10, 8, taper, None),
+             (16, 10, 6, taper, "PERIOD/4 is 2^4 at LOG2_PERIOD 6, below the taper's shortest skip period 2^6"),
+             (16, 10, 5, dict(taper, intervention=False), None),
+             (16, 10, 6, aligned, None),
+             (16, 10, 5, aligned, "PERIOD is 2^5 at LOG2_PERIOD 5, below the taper's shortest skip period 2^6"))
+    failed = []
+    for m, log2_l, log2_period, fields, expected in cases:
+        settings = fm.LoopSettings(log2_l=log2_l, log2_period=log2_period, **fields)
+        fault = fm.schedule_fault(m, settings)
+        try:
+            fm.SkipSchedule(m, settings)
+            raised = None
+        except ValueError as error:
+            raised = str(error)
+        if fault != expected or raised != expected:
+            failed.append(f"M={m} LOG2_L {log2_l} LOG2_PERIOD {log2_period} {fields}: {fault!r}, raised {raised!r}")
+    check("schedule_fault", not failed, "; ".join(failed) or f"{len(cases)} settings, field ranges and the taper's "
+          "shortest period at three rates and alternating, the schedule refuses exactly the faulty ones")
+
+
 def test_loop_arithmetic():
     loop = fm.run_loop(8, 12, Tone(0.2933, amplitude=0.891, phase=0.2), 30, seed=4, log2_l=10, measure_every=30)
     records = loop.records
@@ -610,7 +638,8 @@ def main():
     arguments = parser.parse_args()
     model_tests = [test_pseudo_inverse, test_ideal_filters, test_third_order_residual, test_mitchell,
                    test_quantization_sndr, test_noise_sndr,
-                   test_window, test_skew_degradation, test_genie, test_schedule, test_loop_arithmetic,
+                   test_window, test_skew_degradation, test_genie, test_schedule, test_schedule_fault,
+                   test_loop_arithmetic,
                    test_shared_gear, test_clip_count, test_agreement_hold, test_miss_count, test_ref_fraction,
                    test_climb_rule, test_saturation_run, test_starved_rate, test_loop_sine, test_loop_stationary,
                    test_loop_burst, test_loop_stationary_offset, test_spur_coincident]
