@@ -521,9 +521,18 @@ The table below lists the findings on the plan of the decision.
 (nine tones, parts 1 and 2), noise at M = 8 and 16 (part 1), the AM carriers at every L, every bad input at L = 2^10
 with both full C2 sweeps, every bad input but C2 at L = 2^13 with nine C2 tones at M = 16, and E1 alone at L = 2^16.
 A bad-input cell is met when offsets and gains stay within 1 LSB, the skews within their converged spread, the probe
-spur within 1 dB, and the probe SNDR comes back within 40 windows. The table below summarizes it. The sine figures
-are after 100 windows at L = 2^13, the spur figure is the AM-carrier skew spur at L = 2^13 below the uncorrected one,
-and the last two columns count bad-input cells of 240.
+spur within 1 dB, and the probe SNDR comes back within 40 windows.
+
+A size and period that a candidate cannot be configured for is not run, and the table marks it not applicable with
+the reason. The specification accepts every LOG2_PERIOD from 2 to LOG2_L - clog2(M) and has no taper, so today's
+design runs every cell. A taper needs a skip period of at least 64 frames at the shortest period of its cycle, and at
+PERIOD itself under the alternating periods of Section 9.5. At L = 2^10 the 8-frame taper at three periods therefore
+runs no bad input at M = 16 and 8 and no C2 tone at PERIOD/2 at M = 4, and the revised and parity-floor candidates
+run no C2 tone at PERIOD/2 at M = 16, 141 runs in all. The counts in the table below predate this reporting and have
+not been taken again.
+
+The table below summarizes the run. The sine figures are after 100 windows at L = 2^13, the spur figure is the
+AM-carrier skew spur at L = 2^13 below the uncorrected one, and the last two columns count bad-input cells of 240.
 
 ==================================  ===========  ===========  ========  =========  ======  ==============
 Candidate                           Mean M8/M16  Low M8/M16   Settling  AM spur    Met     Offset, gain
@@ -558,9 +567,9 @@ by 15.5 LSB against 0.16 LSB today), and on weak aligned tones in noise (S3). It
 filters nor in the transaction model. The last row of the table above is this variant on the same subset. It meets
 every sine settling within 40 windows and keeps offsets and gains within 1 LSB in 180 of 240 cells, but C2 tones at M =
 16 still move the skews by up to 1.0e-2 Ts at L = 2^13 and 8.4e-2 Ts at L = 2^10, the tone stationary at the period
-still moves offsets by 7 to 48 LSB at M = 2, and the 17 cells of C2 at PERIOD/2 at M = 16 and L = 2^10 count as missed
-because that period is below the taper's legal range. Its review (Section 9.4) found seven High faults on inputs that
-the table does not hold.
+still moves offsets by 7 to 48 LSB at M = 2, and the 17 C2 tones at PERIOD/2 at M = 16 and L = 2^10 count as missed,
+where the table now reports them as not applicable. Its review (Section 9.4) found seven High faults on inputs that the
+table does not hold.
 
 The three-period cycle and its agreement check therefore stay in the RTL and the specification, with the misses
 listed in the README. A change of schedule is built only after its figures meet the table and a fresh review of the

@@ -263,9 +263,16 @@ def run(job):
 # ============================================================================
 
 def job_key(job):
-    kept = {name: value for name, value in job.items() if name not in ("loop", "candidate", "cache", "key")}
+    kept = {name: value for name, value in job.items()
+            if name not in ("loop", "candidate", "cache", "key", "fault")}
     text = json.dumps(kept, sort_keys=True)
     return hashlib.sha1(text.encode()).hexdigest()[:16]
+
+
+def fault_of(job):
+    """Why the candidate cannot be configured for the job's size and period, or None."""
+    fields = dict(job["fields"], **({"intervention": job["intervention"]} if "intervention" in job else {}))
+    return fm.schedule_fault(job["m"], settings(fields, job.get("log2_l", GOOD_LOG2_L), job.get("log2_period")))
 
 
 def bad_rows(m, log2_l, long_rows):
@@ -314,6 +321,9 @@ def plan(candidates, args):
             (job["kind"] != "bad" or not args.rows or job["row"].startswith(tuple(args.rows)))]
     for job in jobs:
         job["key"] = job_key(job)
+        fault = fault_of(job)
+        if fault:
+            job["fault"] = fault
     return jobs
 
 
@@ -326,13 +336,16 @@ def weight(job):
 
 
 def execute(jobs, cache, workers, cached):
+    planned = len(jobs)
+    jobs = [job for job in jobs if "fault" not in job]
     missing = [] if cached else [job for job in jobs if not (cache / f"{job['key']}.json").exists()]
     groups = {}
     for job in missing:
         if job["kind"] == "bad":
             group = (job["candidate"], job["m"], job["log2_l"], job["log2_period"])
             groups.setdefault(group, []).append(job)
-    print(f"{len(jobs)} jobs, {len(missing)} to run, {len(groups)} converged starts", flush=True)
+    print(f"{planned} jobs, {planned - len(jobs)} not applicable, {len(missing)} to run, {len(groups)} converged "
+          f"starts", flush=True)
     began = time.time()
     with Pool(workers) as pool:
         starts = [{"fields": members[0]["fields"], "m": group[1], "log2_l": group[2], "log2_period": group[3],
@@ -392,7 +405,8 @@ def bad_misses(result, row):
 
 LEGEND = ("Bad-input cells: ok, or the criteria missed, o offset move over 1 LSB, g gain move over 1 LSB, s skew move\n"
           "over the converged spread, p probe spur up by more than 1 dB, c probe SNDR not back within 40 windows\n"
-          "(cx: a loop never applied again); n/17 counts the C2 tones that miss.\n")
+          "(cx: a loop never applied again); n/17 counts the C2 tones that miss; n/a marks a size and period that\n"
+          "the candidate cannot be configured for, not run and given with its reason.\n")
 
 DETAIL_HEADER = (f"{'candidate':22} {'size':11} {'LP':>2} {'input':16} {'offset':>7} {'gain':>7} {'skew mv':>8} "
                  f"{'skew err':>8} {'spread':>8} {'spur 0':>7} {'spur 1':>7} {'SNDR 0':>6} {'SNDR 1':>6} {'held':>4} "
@@ -485,6 +499,20 @@ def verdict_row(job):
 
 def candidate_lines(name, jobs, results, verdicts, detail):
     lines = [f"{name}: {json.dumps(jobs[0]['fields'])}"]
+
+    # settings the candidate cannot be configured for
+    unfit = [job for job in jobs if "fault" in job]
+    faults = {}
+    for job in unfit:
+        jobs.remove(job)
+        rows = faults.setdefault((size_name(job["m"], job.get("log2_l", GOOD_LOG2_L)), job["fault"]), {})
+        rows[verdict_row(job)] = rows.get(verdict_row(job), 0) + 1
+    for (size, fault), rows in faults.items():
+        lines.append(f"  not applicable at {size}: {fault}, {sum(rows.values())} runs not run "
+                     f"({', '.join(rows)})")
+        for row in rows:
+            verdicts.setdefault((name, row), []).append((NOT_APPLICABLE, size, fault))
+
     absent = {}
     for job in [job for job in jobs if job["key"] not in results]:
         jobs.remove(job)
@@ -512,8 +540,10 @@ def candidate_lines(name, jobs, results, verdicts, detail):
             (down >= AM_DOWN or not job["intervention"], f"L=2^{job['log2_l']} {down:.1f} dB"))
 
     bad = [job for job in jobs if job["kind"] == "bad"]
-    sizes = sorted({(job["m"], job["log2_l"]) for job in bad}, key=lambda size: (size[1], size[0]))
-    groups = list(dict.fromkeys(row_group(job) for job in sorted(bad, key=lambda job: -job["m"])))
+    planned = bad + [job for job in unfit if job["kind"] == "bad"]
+    unfit_cells = {(row_group(job), job["m"], job["log2_l"]) for job in unfit if job["kind"] == "bad"}
+    sizes = sorted({(job["m"], job["log2_l"]) for job in planned}, key=lambda size: (size[1], size[0]))
+    groups = list(dict.fromkeys(row_group(job) for job in sorted(planned, key=lambda job: -job["m"])))
     cells = {}
     for job in bad:
         result = results[job["key"]]
@@ -535,7 +565,7 @@ def candidate_lines(name, jobs, results, verdicts, detail):
         for m, log2_l in sizes:
             runs = cells.get((group, m, log2_l))
             if runs is None:
-                text.append(f"{'-':>{width}}")
+                text.append(f"{'n/a' if (group, m, log2_l) in unfit_cells else '-':>{width}}")
                 continue
             failed = [misses for misses in runs if misses]
             letters = "".join(sorted({miss[0] for misses in failed for miss in misses}, key="ogspc".index))
@@ -559,6 +589,7 @@ def worst_of(failed):
     return [worst[letter][1] for letter in "ogspc" if letter in worst]
 
 
+NOT_APPLICABLE = "not applicable"
 FIXED_ROWS = ("sine mean SNDR >= 64.5 dB", "sine lowest SNDR", "sine settling <= 40", "noise settling <= 400",
               "AM carriers, intervention on", "AM carriers, intervention off")
 FIGURE_ROWS = ("sine mean SNDR >= 64.5 dB", "sine lowest SNDR", "AM carriers, intervention off")
@@ -573,6 +604,8 @@ def rst_table(candidates, verdicts):
         lines.append(f"   * - {row}")
         for name in candidates:
             entries = verdicts.get((name, row), [])
+            unfit = [f"{entry[1]} ({entry[2]})" for entry in entries if isinstance(entry[0], str)]
+            entries = [entry for entry in entries if not isinstance(entry[0], str)]
             absent = [entry[1] for entry in entries if entry[0] is None]
             misses = [entry for entry in entries if entry[0] is False]
             if row in FIGURE_ROWS:
@@ -587,7 +620,8 @@ def rst_table(candidates, verdicts):
             else:
                 cell = "missed " + "; ".join(entry[1] for entry in misses) if misses else \
                     ("met" if len(absent) < len(entries) else "")
-            lines.append("     - " + ("; ".join(filter(None, [cell] + absent)) or "not run"))
+            unfit = [f"{NOT_APPLICABLE} at {', '.join(unfit)}"] if unfit else []
+            lines.append("     - " + ("; ".join(filter(None, [cell] + unfit + absent)) or "not run"))
     return lines
 
 

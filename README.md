@@ -79,8 +79,9 @@ the transaction model at every configuration), `make mutants` (the planted fault
 full length, `targets-model` on the transaction model with the floating-point model beside it and `targets-rtl` on
 the RTL), `make targets-float`, `make synth`, `make pnr`,
 `make netlist`, `make netlist-rtl`, `make unit-cells`, `make filters`, `make decision` (the decision table of
-the skip schedule in the floating-point model) and `make decision-aligned` (the same table with the reviewers' rows
-of design review Sections 9.3 and 9.4 added) run outside CI. Python 3 with NumPy and
+the skip schedule in the floating-point model, which lists a setting that a candidate cannot be configured for as not
+applicable, with its reason) and `make decision-aligned` (the same table with the reviewers' rows of design review
+Sections 9.3 and 9.4 added) run outside CI. Python 3 with NumPy and
 SciPy is needed. `.ci/run` installs both into a virtual environment in `build/venv` and puts it first on the path, so
 it also runs where the system Python refuses installs into its own packages. The configurations built are (M, N) =
 (16, 12), (8, 12), (4, 12), (2, 12), (16, 10), (16, 14) and (2, 14), each with THIRD_ORDER at its default.
