@@ -106,7 +106,8 @@ Case                      Purpose
                           no snapshot while they grow, a snapshot again within the snapshot guard and one good run,
                           and the skews following the drift
 ``loop_rollback_load``    The same growth and rollback, FREEZE during the snapshot guard and a host load under FREEZE
-                          that ends it, so the first good run after the load takes a snapshot
+                          that ends it, and a snapshot in the first good run after the load, judged from DIAG_RESIDUE
+                          with either sign of the unread direction product
 ``loop_starved_rate``     Silence in every window, then in every window of one rate, so that rate is left out after
                           HOLD_LIMIT misses and the loops converge on the other two, every loop held at HOLD_LIMIT 0,
                           then another rate starved with a valid entry and a skew step that the loops follow
@@ -165,9 +166,7 @@ the reason for each, so ``make test`` reports them as known issues and does not 
 ``loop_growth_climb`` fails at (4, 12), (8, 12), (16, 12), (16, 10), (16, 14) and (2, 14) on the model and the RTL
 alike, because the growth orders no rollback there and, once the skews are far past the store's range, good runs take
 snapshots from within it. ``loop_rates`` fails at (2, 14), whose part has small skews that the loop has mostly
-corrected by the window that the case reads. ``loop_rollback_load`` fails at (16, 14), where one applied window
-after the load is not good, so its snapshot comes one applied window later than the case allows. No other top-level
-case is listed.
+corrected by the window that the case reads. No other top-level case is listed.
 
 4 Unit tests and proofs
 =======================

@@ -12,6 +12,7 @@ import numpy as np
 
 from skw_model import FIRST_PRESENTED, Model, Readback, parse_scenario
 from skw_model_arith import to_signed
+from skw_model_loop import REF_FRAC
 from skw_model_metrics import blackman_harris, tone_metrics
 from skw_model_regs import ARRAYS, THIRD_ORDER_ARRAYS, decode
 
@@ -23,6 +24,7 @@ except ImportError:
 
 LATENCY_LIMIT = 40
 SHOWN_CASES   = 4
+SATURATE      = 1 << 7
 
 # Latency of each built configuration, the specification's table of Section 7.2. This table is the one place
 # that sets it: the model-only check, the long runs and the netlist reset check read it, and a logged stream
@@ -775,19 +777,26 @@ class Expectations:
             text += ", snapshot not restored in " + ", ".join(wrong)
         return rollbacks >= entry["min_rollbacks"] and not wrong, text
 
-    def judge_resnapshot(self, entry):
-        # windows as spans between swap clocks; the window whose ROLLBACK_CNT read rose last before the snapshot, or
-        # the window start, starts the count, and the first later window whose SNAP_SKEW set differs from that
-        # window's took the snapshot. A window whose DIAG_CAUSE shows no reject cause and no skew hold applied its
-        # skew update.
-        swaps = list(entry["swaps"]) + [2**62]
+    def window_reads(self, swaps, names):
+        # windows as spans between swap clocks, each with the last read of every named register in it, or None
+        swaps = list(swaps) + [2**62]
         windows = []
         for first, last in zip(swaps[:-1], swaps[1:]):
-            counts = [value for _, _, value in self.reads("ROLLBACK_CNT", first, last - 1)]
-            causes = [value for _, _, value in self.reads("DIAG_CAUSE", first, last - 1)]
+            window = {}
+            for name in names:
+                values = [value for _, _, value in self.reads(name, first, last - 1)]
+                window[name] = values[-1] if values else None
             snapshots = self.sets("SNAP_SKEW", first, last - 1)
-            windows.append((counts[-1] if counts else None, causes[-1] if causes else None,
-                            snapshots[-1][1] if snapshots else None))
+            window["SNAP_SKEW"] = snapshots[-1][1] if snapshots else None
+            windows.append(window)
+        return windows
+
+    def judge_resnapshot(self, entry):
+        # the window whose ROLLBACK_CNT read rose last before the snapshot, or the window start, starts the count,
+        # and the first later window whose SNAP_SKEW set differs from that window's took the snapshot. A window whose
+        # DIAG_CAUSE shows no reject cause and no skew hold applied its skew update.
+        windows = [(window["ROLLBACK_CNT"], window["DIAG_CAUSE"], window["SNAP_SKEW"])
+                   for window in self.window_reads(entry["swaps"], ("ROLLBACK_CNT", "DIAG_CAUSE"))]
         if any(None in window for window in windows):
             return False, "a window without its ROLLBACK_CNT, DIAG_CAUSE or SNAP_SKEW reads"
         start = held = None
@@ -810,6 +819,64 @@ class Expectations:
         if start is None:
             return False, "no rollback"
         return False, f"count from window {start}, no snapshot in the {applied} applied windows after it"
+
+    @staticmethod
+    def residue_outcomes(entry, reference, good, residue):
+        # every (REF, good run) that the residue watch can leave after an applied window with the snapshot guard
+        # off, since the sign of the direction product is not read out
+        scaled = residue << REF_FRAC
+        rounding = (1 << entry["ref_shift"]) - 1 if scaled > reference else 0
+        followed = reference + ((scaled - reference + rounding) >> entry["ref_shift"])
+        if scaled > reference << entry["growth_shift"]:
+            return {(followed, 0), (scaled, 0)}
+        good_next = good + 1 if scaled <= reference << 1 else 0
+        if scaled > reference + (reference >> 3):
+            return {(followed, good_next), (followed, 0)}
+        return {(followed, good_next)}
+
+    def judge_load_snapshot(self, entry):
+        # A carried-out load in window start makes REF invalid, clears the good run and ends the snapshot guard.
+        # Applied windows are then followed from their DIAG_RESIDUE with every outcome that the unread direction
+        # product allows. The snapshot must come in a window where some outcome completes a good run, and no later
+        # than the window where every outcome has.
+        names = ("ROLLBACK_CNT", "DIAG_CAUSE", "DIAG_RESIDUE", "STATUS")
+        windows = self.window_reads(entry["swaps"], names)
+        start = entry["start"]
+        held = windows[start]["SNAP_SKEW"]
+        states = None
+        applied = 0
+        for number in range(start + 1, len(windows)):
+            window = windows[number]
+            if any(value is None for value in window.values()) or held is None:
+                return False, f"window {number} or {start} without its {', '.join(names)} or SNAP_SKEW reads"
+            if window["ROLLBACK_CNT"] != windows[start]["ROLLBACK_CNT"]:
+                return False, f"a rollback in window {number}, which the residue watch here does not follow"
+            if window["STATUS"] & SATURATE:
+                return False, f"a saturated update by window {number}, which the residue watch here does not follow"
+            taken = window["SNAP_SKEW"] != held
+            if window["DIAG_CAUSE"] & 0x7F:
+                if taken:
+                    return False, f"snapshot in window {number}, which applied no skew update"
+                continue
+            applied += 1
+            residue = window["DIAG_RESIDUE"]
+            if states is None:
+                states = {(residue << REF_FRAC, 0)}
+                if taken:
+                    return False, f"snapshot in window {number}, the first applied window, which only sets REF"
+                continue
+            outcomes = [state for reference, good in states
+                        for state in self.residue_outcomes(entry, reference, good, residue)]
+            done = [good >= entry["snap_run"] for _, good in outcomes]
+            text = (f"load in window {start}, snapshot in window {number} after {applied} applied windows, where the "
+                    f"read residues {'allow a' if any(done) else 'allow no'} completed good run")
+            if taken:
+                return any(done), text
+            if all(done):
+                return False, (f"load in window {start}, every outcome completes a good run in window {number} "
+                               f"after {applied} applied windows, and no snapshot came")
+            states = {state for state, complete in zip(outcomes, done) if not complete}
+        return False, f"load in window {start}, no snapshot in the {applied} applied windows after it"
 
     def judge_sndr(self, entry):
         figure = self.checker.sndr.get(entry["measure"])

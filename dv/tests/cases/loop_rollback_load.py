@@ -9,25 +9,31 @@ import numpy as np
 from stimulus import (STATUS_BITS, STORE_FRACTION, Scenario, SkewDrift, Tone, coherent_frequency, loop_clocks,
                       project_skews)
 
-WINDOWS  = 56
-DRIFT    = 10
-SIZE     = 0.0005
-GROWTH   = 1.2
-STOP     = 27
-FROZEN   = 39
-LOAD     = 42
-SNAP_RUN = 4
-SNAPSHOT = 1 << STATUS_BITS["SNAPSHOT"]
-ROLLBACK = 1 << STATUS_BITS["ROLLBACK"]
-LOADED   = 1 << STATUS_BITS["LOAD_DONE"]
+WINDOWS      = 56
+DRIFT        = 10
+SIZE         = 0.0005
+GROWTH       = 1.2
+STOP         = 27
+FROZEN       = 39
+LOAD         = 42
+SNAP_RUN     = 4
+REF_SHIFT    = 2
+GROWTH_SHIFT = 2
+SNAPSHOT     = 1 << STATUS_BITS["SNAPSHOT"]
+ROLLBACK     = 1 << STATUS_BITS["ROLLBACK"]
+LOADED       = 1 << STATUS_BITS["LOAD_DONE"]
 
 # The growth of loop_rollback_drift orders a rollback by window 35 at every configuration and stops at step STOP, in
 # window DRIFT + STOP. The snapshot guard is then on, and REF stays far above twice the held residue while the loop
 # catches up with skews 0.07 Ts away. FREEZE holds windows FROZEN to LOAD, where nothing may move and no snapshot or
 # rollback may come. The host load in window LOAD is carried out under FREEZE with the skews that the input has
-# reached, so it ends the guard and clears the held residue. The next good run then takes a snapshot of the loaded
-# values: the agreement history refills in two windows, the first applied window sets REF, and SNAP_RUN good windows
-# follow. A guard still on with the cleared residue would hold the snapshot for 8 << REF_SHIFT applied windows.
+# reached, so it ends the guard and clears the held residue. The agreement history refills in two windows, the first
+# applied window sets REF, and the first good run of SNAP_RUN windows after it takes the snapshot. Whether a window
+# is good depends on its residue against REF and on the sign of its direction product, which no register shows. At
+# the noise floor the residue of one rate can lie more than REF/8 above that of the window that set REF, which is a
+# climb window when the direction is positive, so the snapshot is judged against the good runs that the read
+# residues allow rather than a fixed count. A guard still on with the cleared residue would allow no good window for
+# 8 << REF_SHIFT applied windows, far past the end of the case.
 
 
 def build(m, n, seed):
@@ -60,7 +66,7 @@ def build(m, n, seed):
     staged = [value + int(extra) for value, extra in zip(truth, offset)]
     scenario.host_load(clock=scenario.frame_clock(plan[LOAD]["start"] + 64), skew=staged)
     scenario.write("CTRL", clock=scenario.frame_clock(plan[LOAD]["start"] + 100), FREEZE=0)
-    scenario.clear_status("SNAPSHOT")
+    scenario.clear_status("SNAPSHOT", "SATURATE")
     for window in plan[LOAD:]:
         scenario.read_window(window, names=names, status=status)
 
@@ -88,8 +94,9 @@ def build(m, n, seed):
                                  what="projected staged skews", **loaded)
     scenario.expect_property("field", "load done", register="STATUS", mask=LOADED | ROLLBACK,
                              value=LOADED | ROLLBACK, **loaded)
-    scenario.expect_property("resnapshot", "snapshot in the first good run after the load",
-                             swaps=list(swap.values()), start=LOAD, applied=1 + SNAP_RUN)
+    scenario.expect_property("load_snapshot", "snapshot in the first good run after the load",
+                             swaps=list(swap.values()), start=LOAD, ref_shift=REF_SHIFT, growth_shift=GROWTH_SHIFT,
+                             snap_run=SNAP_RUN)
     scenario.expect_property("field", "snapshot taken after the load", register="STATUS", mask=SNAPSHOT,
                              value=SNAPSHOT, **{"from": swap[WINDOWS - 1]})
     scenario.expect_property("sum", "skew sum zero", register="ACT_SKEW", value=0)

@@ -380,9 +380,6 @@ reported without failing the run.
 - A sub-ADC whose own offset or gain error lies further from the mean than the half range that a load leaves drives
   its entry to the edge of the store. Every later update of that store is then held whole for as long as the entry
   wants to move outward, and SAT_CNT counts every such window (`make test`, `store_limits`).
-- `loop_rollback_load` fails at (16, 14), where one applied window after the host load is not a good window, so the
-  first snapshot after the load comes after 6 applied windows against the case's 1 + SNAP_RUN = 5 (`make test`). The
-  load still ends the snapshot guard, as that snapshot shows.
 - `loop_rates` fails at (2, 14), where the part drawn has small skews and the loop has closed most of their error by
   the second window, so the skews end at 0.107 of the rms error read then against 0.1 (`make test`). Without the
   third-order term the RTL ends the same way, so the case's premise, not the term, sets the figure.
