@@ -10,6 +10,7 @@ rtl/skw_csa_tree.sv
 rtl/skw_csa_fir.sv
 rtl/skw_csa_mult.sv
 rtl/skw_carry_add.sv
+rtl/skw_fir_sum.sv
 rtl/skw_frame_delay.sv
 rtl/skw_sample_window.sv
 rtl/skw_product_subtract.sv

@@ -345,10 +345,6 @@ module skw_coarse_corr
       // verilog_format: on
 
       logic [GIN_TAPS-1:0][Y_W-1:0] inner_terms;
-      logic [ INNER_W-1:0]          inner_sum;
-      logic [ INNER_W-1:0]          inner_carry;
-      logic [ INNER_W-1:0]          inner_add_sum;
-      logic [ INNER_W-1:0]          inner_add_carry;
       logic [ INNER_W-1:0]          inner_q;
       logic [  TAU1_W-1:0]          stream_tau1;
       logic [STREAM_W-1:0]          stream_sum_q;
@@ -361,40 +357,16 @@ module skw_coarse_corr
         assign inner_terms[k] = view[NEWEST-k];
       end
 
-      skw_csa_fir #(
-          .TERMS (GIN_TAPS),
-          .TERM_W(Y_W),
-          .OUT_W (INNER_W),
-          .COEF  (INNER_COEFS[GIN_TAPS-1:0])
+      skw_fir_sum #(
+          .TERMS     (GIN_TAPS),
+          .TERM_W    (Y_W),
+          .OUT_W     (INNER_W),
+          .COEF      (INNER_COEFS[GIN_TAPS-1:0]),
+          .SPLIT     (INNER_SPLIT),
+          .ADD_STAGES(INNER_ADD)
       ) u_inner (
-          .terms_i(inner_terms),
-          .sum_o  (inner_sum),
-          .carry_o(inner_carry)
-      );
-
-      if (INNER_SPLIT) begin : g_split
-        logic [INNER_W-1:0] inner_sum_q;
-        logic [INNER_W-1:0] inner_carry_q;
-
-        always_ff @(posedge clk_i) begin
-          inner_sum_q   <= inner_sum;
-          inner_carry_q <= inner_carry;
-        end
-
-        assign inner_add_sum   = inner_sum_q;
-        assign inner_add_carry = inner_carry_q;
-      end else begin : g_direct
-        assign inner_add_sum   = inner_sum;
-        assign inner_add_carry = inner_carry;
-      end
-
-      skw_carry_add #(
-          .WIDTH (INNER_W),
-          .STAGES(INNER_ADD)
-      ) u_inner_add (
           .clk_i  (clk_i),
-          .sum_i  (inner_add_sum),
-          .carry_i(inner_add_carry),
+          .terms_i(inner_terms),
           .total_q(inner_q)
       );
 
@@ -454,50 +426,22 @@ module skw_coarse_corr
 
     for (genvar p = 0; p < M; p++) begin : g_outer
       logic [GOUT_TAPS-1:0][STREAM_W-1:0] outer_terms;
-      logic [  OUTER_W-1:0]               outer_sum;
-      logic [  OUTER_W-1:0]               outer_carry;
-      logic [  OUTER_W-1:0]               outer_add_sum;
-      logic [  OUTER_W-1:0]               outer_add_carry;
       logic [  OUTER_W-1:0]               outer_ready_q;
 
       for (genvar k = 0; k < GOUT_TAPS; k++) begin : g_term
         assign outer_terms[k] = stream_line[p+2*GO-k];
       end
 
-      skw_csa_fir #(
-          .TERMS (GOUT_TAPS),
-          .TERM_W(STREAM_W),
-          .OUT_W (OUTER_W),
-          .COEF  (OUTER_COEFS[GOUT_TAPS-1:0])
+      skw_fir_sum #(
+          .TERMS     (GOUT_TAPS),
+          .TERM_W    (STREAM_W),
+          .OUT_W     (OUTER_W),
+          .COEF      (OUTER_COEFS[GOUT_TAPS-1:0]),
+          .SPLIT     (OUTER_SPLIT),
+          .ADD_STAGES(OUTER_ADD)
       ) u_outer (
-          .terms_i(outer_terms),
-          .sum_o  (outer_sum),
-          .carry_o(outer_carry)
-      );
-
-      if (OUTER_SPLIT) begin : g_split
-        logic [OUTER_W-1:0] outer_sum_q;
-        logic [OUTER_W-1:0] outer_carry_q;
-
-        always_ff @(posedge clk_i) begin
-          outer_sum_q   <= outer_sum;
-          outer_carry_q <= outer_carry;
-        end
-
-        assign outer_add_sum   = outer_sum_q;
-        assign outer_add_carry = outer_carry_q;
-      end else begin : g_direct
-        assign outer_add_sum   = outer_sum;
-        assign outer_add_carry = outer_carry;
-      end
-
-      skw_carry_add #(
-          .WIDTH (OUTER_W),
-          .STAGES(OUTER_ADD)
-      ) u_outer_add (
           .clk_i  (clk_i),
-          .sum_i  (outer_add_sum),
-          .carry_i(outer_add_carry),
+          .terms_i(outer_terms),
           .total_q(outer_ready_q)
       );
 
@@ -521,8 +465,6 @@ module skw_coarse_corr
   // ==========================================================================
   for (genvar p = 0; p < M; p++) begin : g_position
     logic [HALF-1:0][PAIR_W-1:0] pair_q;
-    logic [ C_W-1:0]             deriv_sum;
-    logic [ C_W-1:0]             deriv_carry;
     logic [ C_W-1:0]             deriv_q;
     logic [ C_W-1:0]             deriv_late;
     logic [YC_W-1:0]             product_sum_q;
@@ -537,43 +479,16 @@ module skw_coarse_corr
     end
 
     // differentiator
-    skw_csa_fir #(
-        .TERMS (HALF),
-        .TERM_W(PAIR_W),
-        .OUT_W (C_W),
-        .COEF  (pair_coefs())
+    skw_fir_sum #(
+        .TERMS     (HALF),
+        .TERM_W    (PAIR_W),
+        .OUT_W     (C_W),
+        .COEF      (pair_coefs()),
+        .SPLIT     (SPLIT),
+        .ADD_STAGES(ADD_STAGES)
     ) u_deriv (
-        .terms_i(pair_q),
-        .sum_o  (deriv_sum),
-        .carry_o(deriv_carry)
-    );
-
-    logic [C_W-1:0] deriv_add_sum;
-    logic [C_W-1:0] deriv_add_carry;
-
-    if (SPLIT) begin : g_split
-      logic [C_W-1:0] deriv_sum_q;
-      logic [C_W-1:0] deriv_carry_q;
-
-      always_ff @(posedge clk_i) begin
-        deriv_sum_q   <= deriv_sum;
-        deriv_carry_q <= deriv_carry;
-      end
-
-      assign deriv_add_sum   = deriv_sum_q;
-      assign deriv_add_carry = deriv_carry_q;
-    end else begin : g_direct
-      assign deriv_add_sum   = deriv_sum;
-      assign deriv_add_carry = deriv_carry;
-    end
-
-    skw_carry_add #(
-        .WIDTH (C_W),
-        .STAGES(ADD_STAGES)
-    ) u_deriv_add (
         .clk_i  (clk_i),
-        .sum_i  (deriv_add_sum),
-        .carry_i(deriv_add_carry),
+        .terms_i(pair_q),
         .total_q(deriv_q)
     );
 
@@ -609,10 +524,6 @@ module skw_coarse_corr
 
     if (THIRD_ORDER) begin : g_second_order
       logic [        C2:0][PAIR_W-1:0] second_pair_q;
-      logic [SECOND_W-1:0]             second_sum;
-      logic [SECOND_W-1:0]             second_carry;
-      logic [SECOND_W-1:0]             second_add_sum;
-      logic [SECOND_W-1:0]             second_add_carry;
       logic [SECOND_W-1:0]             second_q;
       logic [SECOND_W-1:0]             second_late;
       logic [    YC_W-1:0]             second_sum_q;
@@ -635,40 +546,16 @@ module skw_coarse_corr
       end
 
       // second derivative
-      skw_csa_fir #(
-          .TERMS (C2 + 1),
-          .TERM_W(PAIR_W),
-          .OUT_W (SECOND_W),
-          .COEF  (SECOND_COEFS[C2:0])
+      skw_fir_sum #(
+          .TERMS     (C2 + 1),
+          .TERM_W    (PAIR_W),
+          .OUT_W     (SECOND_W),
+          .COEF      (SECOND_COEFS[C2:0]),
+          .SPLIT     (SPLIT),
+          .ADD_STAGES(ADD_STAGES)
       ) u_second (
-          .terms_i(second_pair_q),
-          .sum_o  (second_sum),
-          .carry_o(second_carry)
-      );
-
-      if (SPLIT) begin : g_split
-        logic [SECOND_W-1:0] second_sum_split_q;
-        logic [SECOND_W-1:0] second_carry_split_q;
-
-        always_ff @(posedge clk_i) begin
-          second_sum_split_q   <= second_sum;
-          second_carry_split_q <= second_carry;
-        end
-
-        assign second_add_sum   = second_sum_split_q;
-        assign second_add_carry = second_carry_split_q;
-      end else begin : g_direct
-        assign second_add_sum   = second_sum;
-        assign second_add_carry = second_carry;
-      end
-
-      skw_carry_add #(
-          .WIDTH (SECOND_W),
-          .STAGES(ADD_STAGES)
-      ) u_second_add (
           .clk_i  (clk_i),
-          .sum_i  (second_add_sum),
-          .carry_i(second_add_carry),
+          .terms_i(second_pair_q),
           .total_q(second_q)
       );
 

@@ -269,10 +269,6 @@ module skw_fine_corr
   for (genvar p = 0; p < M; p++) begin : g_position
     logic [  H1-1:0][PAIR_W-1:0] first_pair_q;
     logic [    H2:0][PAIR_W-1:0] second_pair_q;
-    logic [D1_W-1:0]             first_sum;
-    logic [D1_W-1:0]             first_carry;
-    logic [D2_W-1:0]             second_sum;
-    logic [D2_W-1:0]             second_carry;
     logic [D1_W-1:0]             first_deriv_q;
     logic [D2_W-1:0]             second_deriv_q;
     logic [XF_W-1:0]             first_sum_q;
@@ -304,74 +300,29 @@ module skw_fine_corr
     end
 
     // derivative filters
-    skw_csa_fir #(
-        .TERMS (H1),
-        .TERM_W(PAIR_W),
-        .OUT_W (D1_W),
-        .COEF  (first_coefs())
+    skw_fir_sum #(
+        .TERMS     (H1),
+        .TERM_W    (PAIR_W),
+        .OUT_W     (D1_W),
+        .COEF      (first_coefs()),
+        .SPLIT     (SPLIT),
+        .ADD_STAGES(ADD_STAGES)
     ) u_first (
-        .terms_i(first_pair_q),
-        .sum_o  (first_sum),
-        .carry_o(first_carry)
-    );
-
-    skw_csa_fir #(
-        .TERMS (H2 + 1),
-        .TERM_W(PAIR_W),
-        .OUT_W (D2_W),
-        .COEF  (second_coefs())
-    ) u_second (
-        .terms_i(second_pair_q),
-        .sum_o  (second_sum),
-        .carry_o(second_carry)
-    );
-
-    logic [D1_W-1:0] first_add_sum;
-    logic [D1_W-1:0] first_add_carry;
-    logic [D2_W-1:0] second_add_sum;
-    logic [D2_W-1:0] second_add_carry;
-
-    if (SPLIT) begin : g_split
-      logic [D1_W-1:0] first_sum_split_q;
-      logic [D1_W-1:0] first_carry_split_q;
-      logic [D2_W-1:0] second_sum_split_q;
-      logic [D2_W-1:0] second_carry_split_q;
-
-      always_ff @(posedge clk_i) begin
-        first_sum_split_q    <= first_sum;
-        first_carry_split_q  <= first_carry;
-        second_sum_split_q   <= second_sum;
-        second_carry_split_q <= second_carry;
-      end
-
-      assign first_add_sum    = first_sum_split_q;
-      assign first_add_carry  = first_carry_split_q;
-      assign second_add_sum   = second_sum_split_q;
-      assign second_add_carry = second_carry_split_q;
-    end else begin : g_direct
-      assign first_add_sum    = first_sum;
-      assign first_add_carry  = first_carry;
-      assign second_add_sum   = second_sum;
-      assign second_add_carry = second_carry;
-    end
-
-    skw_carry_add #(
-        .WIDTH (D1_W),
-        .STAGES(ADD_STAGES)
-    ) u_first_add (
         .clk_i  (clk_i),
-        .sum_i  (first_add_sum),
-        .carry_i(first_add_carry),
+        .terms_i(first_pair_q),
         .total_q(first_deriv_q)
     );
 
-    skw_carry_add #(
-        .WIDTH (D2_W),
-        .STAGES(ADD_STAGES)
-    ) u_second_add (
+    skw_fir_sum #(
+        .TERMS     (H2 + 1),
+        .TERM_W    (PAIR_W),
+        .OUT_W     (D2_W),
+        .COEF      (second_coefs()),
+        .SPLIT     (SPLIT),
+        .ADD_STAGES(ADD_STAGES)
+    ) u_second (
         .clk_i  (clk_i),
-        .sum_i  (second_add_sum),
-        .carry_i(second_add_carry),
+        .terms_i(second_pair_q),
         .total_q(second_deriv_q)
     );
 
@@ -408,10 +359,6 @@ module skw_fine_corr
 
     if (THIRD_ORDER) begin : g_third_order
       logic [  H3-1:0][PAIR_W-1:0] third_pair_q;
-      logic [D3_W-1:0]             third_sum;
-      logic [D3_W-1:0]             third_carry;
-      logic [D3_W-1:0]             third_add_sum;
-      logic [D3_W-1:0]             third_add_carry;
       logic [D3_W-1:0]             third_deriv_q;
       logic [XF_W-1:0]             third_sum_q;
       logic [XF_W-1:0]             third_carry_q;
@@ -425,40 +372,16 @@ module skw_fine_corr
         end
       end
 
-      skw_csa_fir #(
-          .TERMS (H3),
-          .TERM_W(PAIR_W),
-          .OUT_W (D3_W),
-          .COEF  (third_coefs())
+      skw_fir_sum #(
+          .TERMS     (H3),
+          .TERM_W    (PAIR_W),
+          .OUT_W     (D3_W),
+          .COEF      (third_coefs()),
+          .SPLIT     (SPLIT),
+          .ADD_STAGES(ADD_STAGES)
       ) u_third (
-          .terms_i(third_pair_q),
-          .sum_o  (third_sum),
-          .carry_o(third_carry)
-      );
-
-      if (SPLIT) begin : g_split
-        logic [D3_W-1:0] third_sum_split_q;
-        logic [D3_W-1:0] third_carry_split_q;
-
-        always_ff @(posedge clk_i) begin
-          third_sum_split_q   <= third_sum;
-          third_carry_split_q <= third_carry;
-        end
-
-        assign third_add_sum   = third_sum_split_q;
-        assign third_add_carry = third_carry_split_q;
-      end else begin : g_direct
-        assign third_add_sum   = third_sum;
-        assign third_add_carry = third_carry;
-      end
-
-      skw_carry_add #(
-          .WIDTH (D3_W),
-          .STAGES(ADD_STAGES)
-      ) u_third_add (
           .clk_i  (clk_i),
-          .sum_i  (third_add_sum),
-          .carry_i(third_add_carry),
+          .terms_i(third_pair_q),
           .total_q(third_deriv_q)
       );
 

@@ -21,6 +21,7 @@ sources=(
   rtl/skw_csa_mult.sv
   rtl/skw_carry_add.sv
   rtl/skw_csa_fir.sv
+  rtl/skw_fir_sum.sv
   rtl/skw_rotate.sv
   rtl/skw_coef_rotate.sv
   rtl/skw_frame_delay.sv
