@@ -6,7 +6,7 @@
 # Takes every row whose reason starts with "Equivalent, proved", and proves
 # the unit of the copy that run_mutants.sh left in WORKDIR/ID equivalent to
 # the unit of this tree, flattened, at the configuration of the row's test or
-# at the one that the reason's first sentence names ("at (M, N)"), with
+# at the one that the reason names after the script ("by SCRIPT at (M, N)"), with
 # Yosys's equivalence checker (equiv_make, equiv_simple, equiv_induct).
 set -u
 
@@ -24,7 +24,7 @@ while IFS=$'\t' read -r id unit class file line old new test_name reason; do
   # the configuration of the row's test, or the one that the reason names
   config=4_12
   [[ "$test_name" == *@* ]] && config=${test_name#*@}
-  if [[ "$reason" =~ ^Equivalent,\ proved[^.]*\ at\ \(([0-9]+),\ ([0-9]+)\) ]]; then
+  if [[ "$reason" =~ ^Equivalent,\ proved\ by\ [^\ ]+\ at\ \(([0-9]+),\ ([0-9]+)\) ]]; then
     config=${BASH_REMATCH[1]}_${BASH_REMATCH[2]}
   fi
   m=${config%_*}

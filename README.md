@@ -23,7 +23,7 @@ on ASAP7, with an APB4 slave on the same clock for configuration.
 
 Release 1.0 had every feature of the requirements, built and tested at six configurations. Since then the block has
 gained the first item of the requirements' later work, the third-order Taylor term for 14-bit parts, built by default
-at N = 14 and absent from the 10- and 12-bit builds, whose logic it leaves unchanged. (2, 14) has joined the built
+at N = 14 and absent from the 10- and 12-bit builds, where every test gives the same result as before. (2, 14) has joined the built
 configurations, so the design is built and tested at the seven named under Running. The supervisor now also keeps the
 snapshot from before a growth that goes on through every later rollback, at every configuration.
 
