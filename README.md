@@ -168,8 +168,9 @@ sinusoid and noise run in the floating-point model with ideal filters and report
 are the design's, because the RTL is bit-exact with the model. `make targets-rtl` runs a subset on the RTL with every
 beat, read and skip request compared bit for bit with the transaction model: the same two parts with tones at 0.1467,
 0.2444, 0.3422 and 0.44 fs, low-passed noise for 600 windows, the AM carriers and the silent and clipped windows.
-Both were run on the design as it stands, `make targets-model` in 17 minutes and `make targets-rtl` in 22 minutes,
-each with three jobs, and every RTL run was bit-exact with the model. A mean is taken over the runs in dB, and the
+Both were run with the snapshot guard and the third-order term, before the filter sums of the correction units were
+written as one module (`skw_fir_sum`), `make targets-model` in 12 minutes and `make targets-rtl` in 30 minutes, each
+with two jobs, and every RTL run was bit-exact with the model. A mean is taken over the runs in dB, and the
 lowest run of each mean is given beside it.
 
 | Target | Required | Transaction model (`make targets-model`) | Lowest tone, transaction model | Floating-point model, beside it | RTL subset (`make targets-rtl`) |
@@ -201,47 +202,52 @@ and 50 clipped windows (`loop_still_long`). The pipeline latency is 21 to 35 clo
 through skips (`make test`, table above).
 
 `make coverage` merges the line and user coverage of every top-level case at every configuration and of the register
-unit test. In its last run, on the design as it stands, it reported 99.8% of lines (1630 of 1634) and 99.8% of branch
+unit test. In its last run, on the design as it stands, it reported 99.8% of lines (1619 of 1623) and 99.8% of branch
 arms (566 of 567) of `rtl/` after the listed exclusions, against 90%, and all 102 cover points of the test plan hit.
 The lines left are two delay loops of the coarse unit that no built configuration gives more than one stage and the
 limit of the supervisor's REF level to 32 bits, which no case reaches and the supervisor proof of `make formal` covers.
 The method and the exclusions are in the verification plan, Section 6.
 
-In the last run of `make ci` on the design as it stands, from a clean clone with an empty HOME in 21 minutes,
-`make test` passed 303 result lines and reported the 60 failures listed in `dv/tests/known_issues.txt` as known
+In the last run of `make ci` on the design as it stands, from a clean clone with an empty HOME in 22 minutes,
+`make test` passed 304 result lines and reported the 59 failures listed in `dv/tests/known_issues.txt` as known
 issues, `make mutants` killed 36 of the 41 planted faults, two survivors (M02 and M50) are waived as equivalent with
-their reasons and three (M44, M47 and M48) are proved equivalent by `make mutants-equiv`, and every proof of
-`make formal` passed.
+their reasons and three (M44, M47 and M48) are proved equivalent by `make mutants-equiv` (M44 at (2, 14), M47 and M48
+at (16, 14)), and every proof of `make formal` passed.
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
-gives its figures at 1876 ps on the RTL of this release, before placement and with ideal clocks. Setup is taken at the
-slow corner and hold at the fast corner. No path runs from an input port to an output port.
+gives its figures at 1876 ps, before placement and with ideal clocks. The (16, 14) row is from the RTL as it stands,
+with the third-order term. The (2, 12) and (16, 12) rows are from the RTL of release 1.0 and were not taken again.
+Since then the supervisor has gained the snapshot guard at every configuration (its layout below is from the RTL as
+it stands), and the coarse, fine, store and register units have gained the third-order term, which is not built at
+N = 12. Setup is taken at the slow corner and hold at the fast corner. No path runs from an input port to an output
+port.
 
 | (M, N) | Cells | Setup, register to register | Setup, input to register | Setup, register to output | Hold |
 | --- | --- | --- | --- | --- | --- |
 | (2, 12) | 90,988 | +730 ps | +964 ps | +1330 ps | +10 ps |
 | (16, 12) | 497,973 | +607 ps | +899 ps | +1388 ps | +10 ps |
-| (16, 14) | 585,701 | +327 ps | +875 ps | +1388 ps | +10 ps |
+| (16, 14) | 775,694 | +484 ps | +888 ps | +1388 ps | +10 ps |
 
 The worst end points at (2, 12) and (16, 12) are the normalized gain update and the low parts of the offset and gain
 sums, and at (16, 14) the low parts of the correlator accumulators. The table below gives the cells of each unit in
-the same runs.
+the same runs. The third-order term more than doubles the coarse unit at (16, 14), which had 109,162 cells in release
+1.0, and grows the fine unit by a fifth from 247,437 cells, so the block grows from 585,701 to 775,694 cells.
 
 | Unit | (2, 12) | (16, 12) | (16, 14) |
 | --- | --- | --- | --- |
 | `skw_capture` | 572 | 4,719 | 5,411 |
 | `skw_sched` | 1,883 | 1,952 | 1,952 |
-| `skw_og_cal` | 12,490 | 70,157 | 79,078 |
-| `skw_coarse_corr` | 13,190 | 100,891 | 109,162 |
-| `skw_fine_corr` | 26,099 | 183,074 | 247,437 |
-| `skw_output` | 270 | 1,781 | 2,082 |
-| `skw_corr_bank` | 5,504 | 31,927 | 35,683 |
-| `skw_solver` | 8,895 | 23,560 | 25,709 |
-| `skw_supervisor` | 8,154 | 8,158 | 8,281 |
-| `skw_coef_store` | 7,541 | 44,169 | 43,323 |
-| `skw_coef_banks` | 1,524 | 12,118 | 12,118 |
-| `skw_regfile` | 4,852 | 15,397 | 15,427 |
+| `skw_og_cal` | 12,490 | 70,157 | 79,109 |
+| `skw_coarse_corr` | 13,190 | 100,891 | 241,629 |
+| `skw_fine_corr` | 26,099 | 183,074 | 298,192 |
+| `skw_output` | 270 | 1,781 | 2,047 |
+| `skw_corr_bank` | 5,504 | 31,927 | 36,048 |
+| `skw_solver` | 8,895 | 23,560 | 25,284 |
+| `skw_supervisor` | 8,154 | 8,158 | 8,887 |
+| `skw_coef_store` | 7,541 | 44,169 | 45,999 |
+| `skw_coef_banks` | 1,524 | 12,118 | 14,485 |
+| `skw_regfile` | 4,852 | 15,397 | 16,613 |
 
 Every synthesized configuration exceeds the 40,000 cells up to which the whole block is laid out, so `make pnr` places
 and routes the units one at a time at (2, 12), from one flow configuration and SDC in `syn/pnr/`, with separate minimum
@@ -283,7 +289,8 @@ release and the netlist of the (2, 12) run above, the netlist left reset with ev
 `latency_skips` in all 2,705 beats, 961 skips and 9 APB accesses, in 6 minutes. These (2, 12) runs were made on
 the RTL of release 1.0, before the snapshot guard.
 
-On the current RTL, `make netlist NETLIST_CONFIG=2_14` synthesized (2, 14) with the third-order term in 21 minutes.
+On the RTL with the third-order term and the snapshot guard, before the filter sums were written as `skw_fir_sum`,
+`make netlist NETLIST_CONFIG=2_14` synthesized (2, 14) in 21 minutes.
 The netlist left reset with every control output known within 232 clocks, and `latency_skips` matched the transaction
 model in every beat, skip and APB access. `host_load` matched in all 2,423 beats, but its STATUS read after the first
 decision returned WIN_REJECT unknown, which fails the run (see the known issues). The same testbench on the elaborated
@@ -330,8 +337,11 @@ reported without failing the run.
   cycle per window at a skip period, creeping by 0.05 cycle per window near fs/M, or exactly at fs/M, k*fs/M, fs/(2M) or
   k*fs/(2M) move the skews from at most 8.0e-5 Ts rms to between 2.4e-4 and 8.0e-2 Ts and raise a sinusoid's
   interleaving spurs by 4 to 63 dB (`make test`, `loop_tone_period`, `loop_tone_half`, `loop_tone_creep`,
-  `loop_tone_bins` and `loop_tone_midbins` at every configuration). In 10 of these 30 runs the spurs end above their
-  uncalibrated level, at worst -21.9 dBc against -44.7 dBc on the creeping tone at (16, 14). The half-drifting and
+  `loop_tone_bins` and `loop_tone_midbins` at every configuration but (2, 14)). In 10 of these 30 runs the spurs end
+  above their uncalibrated level, at worst -21.9 dBc against -44.7 dBc on the creeping tone at (16, 14). At (2, 14)
+  the same five cases widen the rms spread of the skews from 163 store LSB to between 253 and 880,312, raise the
+  spurs by up to 70 dB and leave them above their uncalibrated level in four of the five, at worst -19.8 dBc against
+  -54.5 dBc on the half-drifting tone. The half-drifting and
   creeping tones also move offsets or gains by up to 48 LSB at (16, 14). After each kind of these tones, at one to four
   configurations, the raised gear lets the loop close only 51 to 74% of a 0.002 Ts skew step in 11 windows against 75%.
   At (16, 12), (16, 10) and (16, 14) the window in which a tone at fs/16 joins the sinusoid moves the skews beyond their
@@ -343,8 +353,9 @@ reported without failing the run.
   size and L, and no studied candidate removes them all (design review, Section 9).
 - `loop_noise_spread` fails at every configuration. At L = 2^10 a tone leaves the gear at zero, and the first
   wideband window throws the skews by the estimator noise at a step of 1/2, from a converged rms spread of 1.9e-4 to
-  6.5e-4 Ts to 5.8e-3 to 1.05e-2 Ts (`make test`). At (8, 12) and (2, 12) the spread at the end of the noise is larger
-  than the input's own skews with no correction. In study runs of the floating-point model, which no make target
+  6.5e-4 Ts to 5.8e-3 to 1.05e-2 Ts at the six configurations of release 1.0 and from 502 to 135,977 store LSB at
+  (2, 14) (`make test`). At (8, 12), (2, 12) and (2, 14) the spread at the end of the noise is larger than the input's
+  own skews with no correction. In study runs of the floating-point model, which no make target
   repeats, the throw is 1.2e-3 to 3.1e-3 Ts at L = 2^13 and 2^10, a direction-product gear removes it (4.5e-5 to
   3.6e-4 Ts) but costs 3 to 9 dB at the band edge, and a gear raised at a residue jump fired in one of four changes,
   because the noise residue is often under four times REF.
