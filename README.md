@@ -403,5 +403,6 @@ reported without failing the run.
   passes and the logs are identical, so this is X pessimism of the gate-level simulation, not a dependence of the
   design on its initial state. The logic is that of release 1.0, whose (2, 12) netlist passed. A reset on those flops
   would remove it but would change the 10- and 12-bit netlists, so it is not made.
-- The block is laid out only unit by unit at (2, 12) (`make pnr`). The whole block has not been laid out at any
-  configuration, and KLayout DRC and LVS have not been run on the unit layouts.
+- The block is laid out only unit by unit, every unit at (2, 12) and the five units that the third-order term changes
+  at (2, 14) (`make pnr`). The whole block has not been laid out at any configuration, no unit has been laid out at
+  M = 16, and KLayout DRC and LVS have not been run on the unit layouts.
