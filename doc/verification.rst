@@ -491,9 +491,11 @@ passes the reset check and both default cases, in 2.3 minutes on one core.
 ``dv/mutants/mutants.tsv``, whose header states that they are deliberate test bugs. Each row gives the unit, the class
 of the line, the file and line number, the old and the new text, the unit testbench that must catch the fault and,
 where one is granted, a waiver reason. ``scripts/run_mutants.sh`` applies each row to a copy of the repository, never
-to the design in place, checks that the copy elaborates in Verilator at (4, 12), and runs the row's unit testbench on
-it at (4, 12) or at the configuration that the row names. A row is killed when its test fails. A survivor without a
-waiver fails the run, and so does a row whose copy does not build, whose line cannot be found or whose test runs past
+to the design in place, checks that the copy elaborates in Verilator at the configuration of the row's test ((4, 12)
+unless the row names one), and runs the row's unit testbench on it there. A row is killed when its test fails. A
+testbench that does not build on the copy, for example on a Verilator width or range warning that the unit builds
+treat as an error, ends its run script with status 3 and is reported as a build error, not a kill. A survivor without
+a waiver fails the run, and so does a row whose copy does not build, whose line cannot be found or whose test runs past
 15 minutes. A row whose line has moved is found again by its text when that text occurs once in its file.
 
 ``scripts/draw_mutants.sh`` draws the lines of one unit's files with ``shuf`` on a fixed random source per unit and
@@ -504,9 +506,13 @@ line, and any other a data line. Each class is drawn to its own count. Rows are 
 ``DRAW_SINCE`` set takes only the lines added since that revision. A row leaves the table only when its copy does not
 build or its line is gone.
 
-The table holds 41 rows, 19 on control lines and 22 on data lines. The seven rows M44 to M51 were drawn with
+The table holds 42 rows, 19 on control lines and 23 on data lines. The rows M44 to M51 were drawn with
 ``DRAW_SINCE`` on the lines of the third-order term in the coarse, fine and store units, and M43 and M46 of that draw
-left the table because their copies stop at an elaboration check. Two rows are waived as equivalent with their
+left the table because their copies stop at an elaboration check. M45 left it because the testbench does not build
+on its copy. The draw passes over elaboration checks, lines of parameters and literals alone (other than the
+parameters of an instance) and lines that already carry a row, and a second draw on the same lines gave M53 in the
+coarse unit and M55 in the fine unit, both killed. M52 and M54 of that draw left the table because the testbench does
+not build on their copies. Two rows are waived as equivalent with their
 reasons, M02 and M50, and three, M44, M47 and M48, change only elaboration constants and are proved equivalent by
 ``make mutants-equiv`` (``scripts/equiv_mutants.sh``), which shows with Yosys's equivalence checker that the unit of
 the copy equals the unit of the design, flattened, at the configuration of the row's test or at the one its reason
@@ -521,7 +527,7 @@ Unit             Control  Data  Unit testbench
 ``sched``        2        1     Capture
 ``og_cal``       1        2     Datapath
 ``coarse_corr``  0        4     Datapath, at (2, 14) for the third-order rows
-``fine_corr``    0        3     Datapath at (16, 14)
+``fine_corr``    0        4     Datapath, at (16, 14) or (2, 14) for the third-order rows
 ``output``       2        1     Datapath
 ``coef_store``   2        4     Registers, at (2, 14) for two third-order rows
 ``regfile``      2        1     Registers

@@ -62,7 +62,13 @@ candidates() {
       [[ "$text" =~ ^[[:space:]]*(//|module|import|parameter|localparam|input|output|typedef|function|endfunction|\`) ]] && continue
       # elaboration-time width checks and loop bounds change no hardware or
       # only index past an array end
-      [[ "$text" =~ (longint\'|\$fatal|\$error|_BOUND|_bound|for\ \() ]] && continue
+      [[ "$text" =~ (longint\'|\$fatal|\$error|_BOUND|_bound|for\ \(|:\ g_[a-z_]*error) ]] && continue
+      # a line of parameters and literals alone is part of an elaboration
+      # constant, unless it sets a parameter of an instance
+      [[ "$text" =~ ^[[:space:]]*\. ]] || grep -qP '\b(?![A-Z0-9_]+\b)[A-Za-z_]\w*' <<< "$(sed -E "s/'[0-9]*[bdh][0-9a-fA-F_]+|'[01]//g" <<< "$text")" || continue
+      # a line that already carries a row of the table is not drawn twice
+      grep -qxF "$(sed -E 's/^[[:space:]]+//' <<< "$text")" <(awk -F'\t' -v file="$file" '$4 == file {print $6}' "$table") \
+        && continue
       mutate "$text" > /dev/null || continue
       if grep -qE "$control_words" <<< "$text"; then kind=control; else kind=data; fi
       [ "$kind" = "$class" ] && echo "$file:$line"

@@ -4,8 +4,9 @@
 # ============================================================================
 # Usage: run_mutants.sh TABLE WORKDIR
 # A mutant is killed when its test fails, the testbench's cycle watchdog
-# included. A copy that does not build or whose line has changed is reported
-# as such and counts neither way. Rows with a waiver reason in column 9 may
+# included. A copy that does not build, in the lint check below or in the
+# testbench build (exit status 3 of a unit run.sh), or whose line has changed
+# is reported as such and counts neither way. Rows with a waiver reason in column 9 may
 # survive.
 set -u
 
@@ -66,6 +67,8 @@ PY
   esac
   if [ "$status" -eq 124 ]; then
     echo "$id TIMEOUT $file:$line"
+  elif [ "$status" -eq 3 ]; then
+    echo "$id BUILD-ERROR $file:$line (testbench)"
   elif [ "$status" -ne 0 ]; then
     echo "$id KILLED $file:$line"
   else

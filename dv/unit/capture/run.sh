@@ -23,7 +23,7 @@ if ! verilator --binary --timing --assert --x-initial unique --x-assign unique \
   -F "$here/capture.f" >"$work/build.log" 2>&1; then
   grep -v '^ ' "$work/build.log" | grep -i 'error' | head -20
   echo "capture: 0 passed, 1 failed"
-  exit 1
+  exit 3 # build failure, not a failed test
 fi
 
 # Run

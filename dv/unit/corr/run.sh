@@ -33,7 +33,7 @@ if ! verilator --binary --timing --assert --x-initial unique --x-assign unique -
   -F "$here/corr.f" >"$work/build.log" 2>&1; then
   grep -v '^ ' "$work/build.log" | grep -i 'error' | head -20
   echo "FAIL corr: build"
-  exit 1
+  exit 3 # build failure, not a failed test
 fi
 
 # Run

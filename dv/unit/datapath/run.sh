@@ -51,7 +51,7 @@ if ! verilator --binary --timing --assert --timescale 1ns/1ps --x-initial unique
     "${sources[@]}" > "$build/build.log" 2>&1; then
   tail -40 "$build/build.log"
   echo "datapath: 0 passed, 1 failed"
-  exit 1
+  exit 3 # build failure, not a failed test
 fi
 
 # A failed assertion stops the simulation before the testbench prints its count

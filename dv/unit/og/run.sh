@@ -54,7 +54,7 @@ if ! verilator --binary --timing --assert --x-initial unique --x-assign unique \
     "${sources[@]}" > "$build/build.log" 2>&1; then
   grep -v '^ ' "$build/build.log" | grep -i 'error' | head -20
   echo "FAIL og: testbench did not build"
-  exit 1
+  exit 3 # build failure, not a failed test
 fi
 
 # Run

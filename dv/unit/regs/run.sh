@@ -46,7 +46,7 @@ if ! verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps -
     "${overrides[@]}" -Mdir "$build/obj" -o Vskw_regs_tb "${sources[@]}" > "$build/build.log" 2>&1; then
   tail -40 "$build/build.log"
   echo "regs: build failed"
-  exit 1
+  exit 3 # build failure, not a failed test
 fi
 
 rm -f "$build/coverage.dat"

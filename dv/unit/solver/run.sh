@@ -46,7 +46,7 @@ if ! verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps -
   tail -40 "$build/build.log"
   echo "solver: 0 passed, 1 failed"
   echo "FAIL build"
-  exit 1
+  exit 3 # build failure, not a failed test
 fi
 
 # Run

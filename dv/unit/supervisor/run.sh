@@ -39,7 +39,7 @@ if ! verilator --binary --timing --assert -Wall -Wno-fatal --timescale 1ns/1ps -
     -Mdir "$build/obj" -o Vskw_supervisor_tb "${sources[@]}" > "$build/build.log" 2>&1; then
   tail -40 "$build/build.log"
   echo "FAIL supervisor: build"
-  exit 1
+  exit 3 # build failure, not a failed test
 fi
 
 timeout 300 "$build/obj/Vskw_supervisor_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" \
