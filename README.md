@@ -250,7 +250,7 @@ the same runs. The third-order term more than doubles the coarse unit at (16, 14
 | `skw_regfile` | 4,852 | 15,397 | 16,613 |
 
 Every synthesized configuration exceeds the 40,000 cells up to which the whole block is laid out, so `make pnr` places
-and routes the units one at a time at (2, 12), from one flow configuration and SDC in `syn/pnr/`, with separate minimum
+and routes the units one at a time, at (2, 12) unless `PNR_CONFIG` names another, from one flow configuration and SDC in `syn/pnr/`, with separate minimum
 (20 ps) and maximum (375 ps) delays on every port at the 1876 ps clock. The settings that synthesis and layout share
 (front end, corners and libraries) are kept in `syn/flow.mk`, which both flow configurations include. The port delays
 are referenced to a virtual clock of the same period with a source latency of 100 ps, because in the assembled block the
@@ -258,11 +258,13 @@ flops on the far side of every port sit on the same clock tree as the unit's own
 driven in the block by the last flop of the reset synchronizer, so it takes the delays of a data port, and recovery and
 removal are checked on every asynchronous reset pin at both corners. A unit passes only when every net is routed, the
 router reports no DRC, and every setup, hold, recovery and removal check at both corners has no negative slack, with
-every asynchronous reset pin that is not tied off checked. Every unit of this release passes. After routing, the clock
-insertion delay of the units is 80 to 211 ps at the slow corner and 37 to 123 ps at the fast corner. The table below
-gives each unit after routing, with setup at the slow corner, hold at the fast corner, and recovery and removal at the
-worse of the two corners. Every unit also meets setup at the fast corner and hold at the slow corner (+6 ps at least),
-and the router's antenna check finds no violation.
+every asynchronous reset pin that is not tied off checked. Every unit passes at (2, 12). The table below gives each
+unit after routing at (2, 12), with setup at the slow corner, hold at the fast corner, and recovery and removal at the
+worse of the two corners. The rows are from the RTL of release 1.0, whose clock insertion delay after routing was 80 to
+211 ps at the slow corner and 37 to 123 ps at the fast corner, except the supervisor's row, which is from the RTL as it
+stands (release 1.0 gave 9,126 cells and +633 ps). The other units at (2, 12) were not laid out again. Every unit also
+meets setup at the fast corner and hold at the slow corner (+6 ps at least), and the router's antenna check finds no
+violation.
 
 | Unit | Cells | Unrouted nets | Router DRC | Setup | Hold | Recovery | Removal |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -274,10 +276,24 @@ and the router's antenna check finds no violation.
 | `skw_regfile` | 5,959 | 0 | 0 | +708 ps | +37 ps | +1038 ps | +26 ps |
 | `skw_coef_store` | 8,062 | 0 | 0 | +551 ps | +36 ps | +1049 ps | +25 ps |
 | `skw_solver` | 8,598 | 0 | 0 | +585 ps | +36 ps | +1254 ps | +24 ps |
-| `skw_supervisor` | 9,126 | 0 | 0 | +633 ps | +39 ps | +1045 ps | +50 ps |
+| `skw_supervisor` | 9,633 | 0 | 0 | +603 ps | +41 ps | +1065 ps | +17 ps |
 | `skw_og_cal` | 12,376 | 0 | 0 | +566 ps | +27 ps | +1399 ps | +53 ps |
 | `skw_coarse_corr` | 13,703 | 0 | 0 | +709 ps | +24 ps | +1297 ps | +42 ps |
 | `skw_fine_corr` | 26,526 | 0 | 0 | +481 ps | +24 ps | +1284 ps | +50 ps |
+
+`make pnr PNR_CONFIG=2_14` lays out the five units that the third-order term changes, on the RTL as it stands, with the
+same flow configuration and SDC. Every one passes. The table below gives them in the same form. After routing, the
+clock insertion delay is 116 to 278 ps at the slow corner and 60 to 162 ps at the fast corner. Every unit also meets
+setup at the fast corner and hold at the slow corner (+11 ps at least), and the router's antenna check finds no
+violation.
+
+| Unit | Cells | Unrouted nets | Router DRC | Setup | Hold | Recovery | Removal |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `skw_coef_banks` | 2,682 | 0 | 0 | +943 ps | +39 ps | +1163 ps | +21 ps |
+| `skw_regfile` | 6,171 | 0 | 0 | +694 ps | +37 ps | +1142 ps | +4 ps |
+| `skw_coef_store` | 11,500 | 0 | 0 | +430 ps | +32 ps | +1061 ps | +41 ps |
+| `skw_coarse_corr` | 29,023 | 0 | 0 | +582 ps | +25 ps | +1139 ps | +62 ps |
+| `skw_fine_corr` | 42,136 | 0 | 0 | +421 ps | +20 ps | +1037 ps | +77 ps |
 
 `make netlist` synthesizes (2, 12) with the stock flow's synthesis step, or takes the netlist that `make synth` left,
 and simulates it in Icarus Verilog with the ASAP7 cell models. The netlist is reset from unknown state, and then each
