@@ -23,9 +23,9 @@ on ASAP7, with an APB4 slave on the same clock for configuration.
 
 Release 1.0 had every feature of the requirements, built and tested at six configurations. Since then the block has
 gained the first item of the requirements' later work, the third-order Taylor term for 14-bit parts, built by default
-at N = 14 and absent from the 10- and 12-bit builds, where every test gives the same result as before. (2, 14) has joined the built
-configurations, so the design is built and tested at the seven named under Running. The supervisor now also keeps the
-snapshot from before a growth that goes on through every later rollback, at every configuration.
+at N = 14 and absent from the 10- and 12-bit builds, where every test gives the same result as before. (2, 14) has
+joined the built configurations, so the design is built and tested at the seven named under Running. The supervisor
+now also keeps the snapshot from before a growth that goes on through every later rollback, at every configuration.
 
 Every beat, register read and skip request of every test is bit-exact with the transaction model, and no test shows a
 hung stream or bus. Every figure below names the make target that measured it, on the RTL as it stands unless the
@@ -72,20 +72,19 @@ The table below lists the folders of the repository.
 
 ## Running
 
-The test command is `make -j"$(nproc)" ci`. It runs `make lint` (Verilator `-Wall` and slang at every
-configuration), `make elab` (Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net),
-`make formal` (the SymbiYosys proofs), `make test` (Python checks, unit testbenches and the top-level cases against
-the transaction model at every configuration), `make mutants` (the planted faults of `dv/mutants/mutants.tsv`) and
-`make coverage` (line, branch and cover-point coverage of the top-level cases). `make targets` (the loop targets at
-full length, `targets-model` on the transaction model with the floating-point model beside it and `targets-rtl` on
-the RTL), `make targets-float`, `make synth`, `make pnr`,
-`make netlist`, `make netlist-rtl`, `make unit-cells`, `make filters`, `make decision` (the decision table of
-the skip schedule in the floating-point model, which lists a setting that a candidate cannot be configured for as not
-applicable, with its reason) and `make decision-aligned` (the same table with the rows of design review Sections 9.3
-and 9.4 added) run outside CI. Python 3 with NumPy and
-SciPy is needed. `.ci/run` installs both into a virtual environment in `build/venv` and puts it first on the path, so
-it also runs where the system Python refuses installs into its own packages. The configurations built are (M, N) =
-(16, 12), (8, 12), (4, 12), (2, 12), (16, 10), (16, 14) and (2, 14), each with THIRD_ORDER at its default.
+The test command is `make -j"$(nproc)" ci`. It runs `make lint` (Verilator `-Wall` and slang at every configuration),
+`make elab` (Yosys reads the whole design and finds no latch, loop, undriven or multiply driven net), `make formal`
+(the SymbiYosys proofs), `make test` (Python checks, unit testbenches and the top-level cases against the transaction
+model at every configuration), `make mutants` (the planted faults of `dv/mutants/mutants.tsv`) and `make coverage`
+(line, branch and cover-point coverage of the top-level cases). `make targets` (the loop targets at full length,
+`targets-model` on the transaction model with the floating-point model beside it and `targets-rtl` on the RTL),
+`make targets-float`, `make synth`, `make pnr`, `make netlist`, `make netlist-rtl`, `make unit-cells`, `make filters`,
+`make decision` (the decision table of the skip schedule in the floating-point model, which lists a setting that a
+candidate cannot be configured for as not applicable, with its reason) and `make decision-aligned` (the same table
+with the rows of design review Sections 9.3 and 9.4 added) run outside CI. Python 3 with NumPy and SciPy is needed.
+`.ci/run` installs both into a virtual environment in `build/venv` and puts it first on the path, so it also runs
+where the system Python refuses installs into its own packages. The configurations built are (M, N) = (16, 12),
+(8, 12), (4, 12), (2, 12), (16, 10), (16, 14) and (2, 14), each with THIRD_ORDER at its default.
 
 ## Results
 
@@ -250,21 +249,21 @@ the same runs. The third-order term more than doubles the coarse unit at (16, 14
 | `skw_regfile` | 4,852 | 15,397 | 16,613 |
 
 Every synthesized configuration exceeds the 40,000 cells up to which the whole block is laid out, so `make pnr` places
-and routes the units one at a time, at (2, 12) unless `PNR_CONFIG` names another, from one flow configuration and SDC in `syn/pnr/`, with separate minimum
-(20 ps) and maximum (375 ps) delays on every port at the 1876 ps clock. The settings that synthesis and layout share
-(front end, corners and libraries) are kept in `syn/flow.mk`, which both flow configurations include. The port delays
-are referenced to a virtual clock of the same period with a source latency of 100 ps, because in the assembled block the
-flops on the far side of every port sit on the same clock tree as the unit's own flops. The reset input of a unit is
-driven in the block by the last flop of the reset synchronizer, so it takes the delays of a data port, and recovery and
-removal are checked on every asynchronous reset pin at both corners. A unit passes only when every net is routed, the
-router reports no DRC, and every setup, hold, recovery and removal check at both corners has no negative slack, with
-every asynchronous reset pin that is not tied off checked. Every unit passes at (2, 12). The table below gives each
-unit after routing at (2, 12), with setup at the slow corner, hold at the fast corner, and recovery and removal at the
-worse of the two corners. The rows are from the RTL of release 1.0, whose clock insertion delay after routing was 80 to
-211 ps at the slow corner and 37 to 123 ps at the fast corner, except the supervisor's row, which is from the RTL as it
-stands (release 1.0 gave 9,126 cells and +633 ps). The other units at (2, 12) were not laid out again. Every unit also
-meets setup at the fast corner and hold at the slow corner (+6 ps at least), and the router's antenna check finds no
-violation.
+and routes the units one at a time, at (2, 12) unless `PNR_CONFIG` names another, from one flow configuration and SDC
+in `syn/pnr/`, with separate minimum (20 ps) and maximum (375 ps) delays on every port at the 1876 ps clock. The
+settings that synthesis and layout share (front end, corners and libraries) are kept in `syn/flow.mk`, which both flow
+configurations include. The port delays are referenced to a virtual clock of the same period with a source latency of
+100 ps, because in the assembled block the flops on the far side of every port sit on the same clock tree as the
+unit's own flops. The reset input of a unit is driven in the block by the last flop of the reset synchronizer, so it
+takes the delays of a data port, and recovery and removal are checked on every asynchronous reset pin at both corners.
+A unit passes only when every net is routed, the router reports no DRC, and every setup, hold, recovery and removal
+check at both corners has no negative slack, with every asynchronous reset pin that is not tied off checked. Every
+unit passes at (2, 12). The table below gives each unit after routing at (2, 12), with setup at the slow corner, hold
+at the fast corner, and recovery and removal at the worse of the two corners. The rows are from the RTL of release
+1.0, whose clock insertion delay after routing was 80 to 211 ps at the slow corner and 37 to 123 ps at the fast
+corner, except the supervisor's row, which is from the RTL as it stands (release 1.0 gave 9,126 cells and +633 ps).
+The other units at (2, 12) were not laid out again. Every unit also meets setup at the fast corner and hold at the
+slow corner (+6 ps at least), and the router's antenna check finds no violation.
 
 | Unit | Cells | Unrouted nets | Router DRC | Setup | Hold | Recovery | Removal |
 | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -306,11 +305,11 @@ release and the netlist of the (2, 12) run above, the netlist left reset with ev
 the RTL of release 1.0, before the snapshot guard.
 
 On the RTL with the third-order term and the snapshot guard, before the filter sums were written as `skw_fir_sum`,
-`make netlist NETLIST_CONFIG=2_14` synthesized (2, 14) in 21 minutes.
-The netlist left reset with every control output known within 232 clocks, and `latency_skips` matched the transaction
-model in every beat, skip and APB access. `host_load` matched in all 2,423 beats, but its STATUS read after the first
-decision returned WIN_REJECT unknown, which fails the run (see the known issues). The same testbench on the elaborated
-RTL (`make netlist-rtl NETLIST_CONFIG=2_14`) passes both cases.
+`make netlist NETLIST_CONFIG=2_14` synthesized (2, 14) in 21 minutes. The netlist left reset with every control output
+known within 232 clocks, and `latency_skips` matched the transaction model in every beat, skip and APB access.
+`host_load` matched in all 2,423 beats, but its STATUS read after the first decision returned WIN_REJECT unknown,
+which fails the run (see the known issues). The same testbench on the elaborated RTL
+(`make netlist-rtl NETLIST_CONFIG=2_14`) passes both cases.
 
 ## Known issues
 
