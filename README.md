@@ -158,19 +158,19 @@ With the true coefficients in the floating-point model, a -1 dBFS tone at 0.44 f
 against the mismatch-free part after output rounding, over ten parts (seeds 1 to 10) at every built configuration,
 against the limit of 1.5 dB (`make test`, `py_float_package`).
 
-The loop targets of the requirements are measured at full length (L = 2^13, register reset values) by
-`make targets` in two parts. A part is one draw of the sub-ADC array: skews of standard deviation 0.01 Ts, offset and
-gain errors, and noise that limits the ENOB to 11 bits. `make targets-model` runs the bit-exact transaction model
-alone over the Monte Carlo breadth: two parts with nine tones evenly spread up to 0.44 fs for 100 windows, low-passed
-noise for 800 windows, the three AM carriers at M = 2, and 50 silent and 50 clipped windows. It repeats every
-sinusoid and noise run in the floating-point model with ideal filters and reports that figure beside it. Its figures
-are the design's, because the RTL is bit-exact with the model. `make targets-rtl` runs a subset on the RTL with every
-beat, read and skip request compared bit for bit with the transaction model: the same two parts with tones at 0.1467,
-0.2444, 0.3422 and 0.44 fs, low-passed noise for 600 windows, the AM carriers and the silent and clipped windows.
-Both were run with the snapshot guard and the third-order term, before the filter sums of the correction units were
-written as one module (`skw_fir_sum`), `make targets-model` in 12 minutes and `make targets-rtl` in 30 minutes, each
-with two jobs, and every RTL run was bit-exact with the model. A mean is taken over the runs in dB, and the
-lowest run of each mean is given beside it.
+The loop targets of the requirements are measured at full length (L = 2^13, register reset values) by `make targets`
+in two parts. A part is one draw of the sub-ADC array: skews of standard deviation 0.01 Ts, offset and gain errors,
+and noise that limits the ENOB to 11 bits. `make targets-model` runs the bit-exact transaction model alone over the
+Monte Carlo breadth: two parts with nine tones evenly spread up to 0.44 fs for 100 windows, low-passed noise for 800
+windows, the three AM carriers at M = 2, and 50 silent and 50 clipped windows. It repeats every sinusoid and noise run
+in the floating-point model with ideal filters and reports that figure beside it. Its figures are the design's,
+because the RTL is bit-exact with the model. `make targets-rtl` runs a subset on the RTL with every beat, read and
+skip request compared bit for bit with the transaction model: the same two parts with tones at 0.1467, 0.2444, 0.3422
+and 0.44 fs, low-passed noise for 600 windows, the AM carriers and the silent and clipped windows. Both were run with
+the snapshot guard and the third-order term, before the filter sums of the correction units were written as one module
+(`skw_fir_sum`), `make targets-model` in 12 minutes and `make targets-rtl` in 30 minutes, each with two jobs, and
+every RTL run was bit-exact with the model. A mean is taken over the runs in dB, and the lowest run of each mean is
+given beside it. The table below gives the figures of both parts against the targets.
 
 | Target | Required | Transaction model (`make targets-model`) | Lowest tone, transaction model | Floating-point model, beside it | RTL subset (`make targets-rtl`) |
 | --- | --- | --- | --- | --- | --- |
