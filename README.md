@@ -298,11 +298,10 @@ violation.
 and simulates it in Icarus Verilog with the ASAP7 cell models. The netlist is reset from unknown state, and then each
 top-level case named in `NETLIST_CASES` is replayed into it and compared with the transaction model. The default cases
 are `host_load`, with host-loaded skews and no skips, and `latency_skips`, with skips down to every frame and the
-early-terminated words that follow each skip. The simulation has zero delay. In the last run, on the RTL of this
-release and the netlist of the (2, 12) run above, the netlist left reset with every control output known within
-228 clocks, `host_load` matched the transaction model in all 2,425 beats, 19 APB accesses and the interrupt, and
-`latency_skips` in all 2,705 beats, 961 skips and 9 APB accesses, in 6 minutes. These (2, 12) runs were made on
-the RTL of release 1.0, before the snapshot guard.
+early-terminated words that follow each skip. The simulation has zero delay. In the last run, on the RTL of release
+1.0 before the snapshot guard and the netlist of the (2, 12) run above, the netlist left reset with every control
+output known within 228 clocks, `host_load` matched the transaction model in all 2,425 beats, 19 APB accesses and the
+interrupt, and `latency_skips` in all 2,705 beats, 961 skips and 9 APB accesses, in 6 minutes.
 
 On the RTL with the third-order term and the snapshot guard, before the filter sums were written as `skw_fir_sum`,
 `make netlist NETLIST_CONFIG=2_14` synthesized (2, 14) in 21 minutes. The netlist left reset with every control output
