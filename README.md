@@ -334,9 +334,9 @@ reported without failing the run.
   model, but it is not built because its reviews found faults, among them clean tones that hold the loops for good
   (design review, Sections 9.4 and 9.5).
 - Low-passed noise at M = 16 comes within 1 dB of its final 55.3 dB only after 500 cycles in the floating-point
-  model over 800 windows, against 400. The transaction model over the same 800 windows settles at 350 cycles
-  (`make targets-model`) and the RTL run of 600 windows at 300 (`make targets-rtl`), and M = 8 takes 250 in all three.
-  The skew spread keeps falling after convergence at both sizes.
+  runs of `make targets-model` over 800 windows, against 400. The transaction model over the same 800 windows settles
+  at 350 cycles and the RTL run of 600 windows at 300 (`make targets-rtl`), and M = 8 takes 250 in all three. The
+  skew spread keeps falling after convergence at both sizes.
 - `make targets-float` reports its misses as failed checks (8 of 54). They are the sinusoid settling at M = 8 and 16
   and the noise settling at M = 16 on its own tones and parts, the stationary-tone run at M = 16 and k = 1, and the
   four C2 sweeps (see the bad-input item below).
