@@ -348,31 +348,31 @@ reported without failing the run.
   skips leave an uncancelled part of the 2-omega term that periodic skips line up. With intervention off such tones
   reach the full SNDR.
 - The loops do not hold still on every bad input. After convergence, -20 dBFS tones stationary or drifting by half a
-  cycle per window at a skip period, creeping by 0.05 cycle per window near fs/M, or exactly at fs/M, k*fs/M, fs/(2M) or
-  k*fs/(2M) move the skews from at most 8.0e-5 Ts rms to between 2.4e-4 and 8.0e-2 Ts and raise a sinusoid's
+  cycle per window at a skip period, creeping by 0.05 cycle per window near fs/M, or exactly at fs/M, k*fs/M, fs/(2M)
+  or k*fs/(2M) move the skews from at most 8.0e-5 Ts rms to between 2.4e-4 and 8.0e-2 Ts and raise a sinusoid's
   interleaving spurs by 4 to 63 dB (`make test`, `loop_tone_period`, `loop_tone_half`, `loop_tone_creep`,
   `loop_tone_bins` and `loop_tone_midbins` at every configuration but (2, 14)). In 10 of these 30 runs the spurs end
   above their uncalibrated level, at worst -21.9 dBc against -44.7 dBc on the creeping tone at (16, 14). At (2, 14)
-  the same five cases widen the rms spread of the skews from 163 store LSB to between 253 and 880,312, raise the
-  spurs by up to 70 dB and leave them above their uncalibrated level in four of the five, at worst -19.8 dBc against
-  -54.5 dBc on the half-drifting tone. The half-drifting and
-  creeping tones also move offsets or gains by up to 48 LSB at (16, 14). After each kind of these tones, at one to four
-  configurations, the raised gear lets the loop close only 51 to 74% of a 0.002 Ts skew step in 11 windows against 75%.
-  At (16, 12), (16, 10) and (16, 14) the window in which a tone at fs/16 joins the sinusoid moves the skews beyond their
-  converged spread, by 35 to 64%, and at (16, 10) it also raises the spurs by 3.5 dB (`make test`, `loop_tone_start`).
-  `loop_stationary` fails at every configuration, with offsets moved by 1.1 to 42 LSB on its half-drifting tone, for the
-  same reason. A tone that drifts by a fraction of a cycle per window keeps that fraction at all three skip periods, so
-  the agreement check lets biased windows through. In the floating-point C2 sweep of `make targets-float` offsets move
-  by up to 2.7 LSB at M = 8 and skew errors reach 2.0e-2 Ts at M = 16. The decision table finds the same misses at every
-  size and L, and no studied candidate removes them all (design review, Section 9).
-- `loop_noise_spread` fails at every configuration. At L = 2^10 a tone leaves the gear at zero, and the first
-  wideband window throws the skews by the estimator noise at a step of 1/2, from a converged rms spread of 1.9e-4 to
-  6.5e-4 Ts to 5.8e-3 to 1.05e-2 Ts at the six configurations of release 1.0 and from 502 to 135,977 store LSB at
-  (2, 14) (`make test`). At (8, 12), (2, 12) and (2, 14) the spread at the end of the noise is larger than the input's
-  own skews with no correction. In study runs of the floating-point model, which no make target
-  repeats, the throw is 1.2e-3 to 3.1e-3 Ts at L = 2^13 and 2^10, a direction-product gear removes it (4.5e-5 to
-  3.6e-4 Ts) but costs 3 to 9 dB at the band edge, and a gear raised at a residue jump fired in one of four changes,
-  because the noise residue is often under four times REF.
+  the same five cases widen the rms spread of the skews from 163 store LSB to between 253 and 880,312, raise the spurs
+  by up to 70 dB and leave them above their uncalibrated level in four of the five, at worst -19.8 dBc against
+  -54.5 dBc on the half-drifting tone. The half-drifting and creeping tones also move offsets or gains by up to 48 LSB
+  at (16, 14). After each kind of these tones, at one to four configurations, the raised gear lets the loop close only
+  51 to 74% of a 0.002 Ts skew step in 11 windows against 75%. At (16, 12), (16, 10) and (16, 14) the window in which
+  a tone at fs/16 joins the sinusoid moves the skews beyond their converged spread, by 35 to 64%, and at (16, 10) it
+  also raises the spurs by 3.5 dB (`make test`, `loop_tone_start`). `loop_stationary` fails at every configuration,
+  with offsets moved by 1.1 to 42 LSB on its half-drifting tone, for the same reason. A tone that drifts by a fraction
+  of a cycle per window keeps that fraction at all three skip periods, so the agreement check lets biased windows
+  through. In the floating-point C2 sweep of `make targets-float` offsets move by up to 2.7 LSB at M = 8 and skew
+  errors reach 2.0e-2 Ts at M = 16. The decision table finds the same misses at every size and L, and no studied
+  candidate removes them all (design review, Section 9).
+- `loop_noise_spread` fails at every configuration. At L = 2^10 a tone leaves the gear at zero, and the first wideband
+  window throws the skews by the estimator noise at a step of 1/2, from a converged rms spread of 1.9e-4 to 6.5e-4 Ts
+  to 5.8e-3 to 1.05e-2 Ts at the six configurations of release 1.0 and from 502 to 135,977 store LSB at (2, 14)
+  (`make test`). At (8, 12), (2, 12) and (2, 14) the spread at the end of the noise is larger than the input's own
+  skews with no correction. In study runs of the floating-point model, which no make target repeats, the throw is
+  1.2e-3 to 3.1e-3 Ts at L = 2^13 and 2^10, a direction-product gear removes it (4.5e-5 to 3.6e-4 Ts) but costs
+  3 to 9 dB at the band edge, and a gear raised at a residue jump fired in one of four changes, because the noise
+  residue is often under four times REF.
 - A residue that grows by less than 1 + 2^-(REF_SHIFT+1) per window (1.125 at the reset values) orders no rollback by
   itself and is followed as drift, because it cannot be told from the residue creep of a tone near an interleaving
   spur by the residue and its direction alone (specification, Section 10.2). Growth slower than about 1.03 per window,
@@ -388,10 +388,10 @@ reported without failing the run.
 - Input skews that grow by 1.06 per window, between the growth that climbs and the growth that rises, order no
   rollback at M = 4 to 16. The gear reaches 6, no skew update saturates, and the skews leave the store's range by
   window 105 of the run. By window 128 they reach 0.5 Ts, the residue falls, and good runs take snapshots from within
-  the growth, 0.064 to 0.068 Ts from the one held before (`make test`, `loop_growth_climb`,
-  which passes at (2, 12), where the rise run orders a rollback and the snapshot guard holds the snapshot, and fails
-  at (2, 14) as at M = 4 to 16). The saturation run of the specification (Section 10.2) does not catch this
-  growth, because no update saturates.
+  the growth, 0.064 to 0.068 Ts from the one held before (`make test`, `loop_growth_climb`, which passes at (2, 12),
+  where the rise run orders a rollback and the snapshot guard holds the snapshot, and fails at (2, 14) as at
+  M = 4 to 16). The saturation run of the specification (Section 10.2) does not catch this growth, because no update
+  saturates.
 - When both other rates are starved, a loop adapts on one rate with nothing compared, so the stationary-tone
   protection lapses until another rate measures again (specification, Section 9.7). At M = 2, where an
   early-terminated word keeps only 6 bits, such a word within 64 codes of a rail counts as clipped, and a sine with a
