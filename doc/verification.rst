@@ -62,7 +62,7 @@ with the same rule, and the testbench compares a checksum of every clock's lane 
 =================
 
 Each case below runs at every built configuration under ``make test`` and is compared beat by beat, read by read and
-skip request by skip request with the model. Loop cases use windows of 2^10 frames and decide from 8 to 110 windows,
+skip request by skip request with the model. Loop cases use windows of 2^10 frames and decide from 8 to 140 windows,
 so the window lengths and most window counts of the requirements and the review are scaled down.
 
 ========================  ===========================================================================================
