@@ -455,7 +455,7 @@ in ``NETLIST_CASES`` is replayed. The default cases are ``host_load``, which has
 skews, no skips and no loop adaptation, and ``latency_skips``, whose skips, down to one in every frame, exercise the
 skip request, the rotation and the early-terminated words on the netlist.
 
-The table below gives the results at (2, 12) from the last run, on the RTL of the release, on a shared machine of
+The table below gives the results at (2, 12) from the last run, on the RTL of release 1.0, on a shared machine of
 eight cores, with both default cases.
 
 =================  ==============  ==========================================================================
@@ -481,7 +481,7 @@ The reset check takes the latency it waits for from the checker's table of Secti
 
 ``make netlist-rtl`` runs the same checks on the RTL as Yosys elaborates and writes it, with no synthesis. Its
 flip-flops are behavioural and an unknown value takes the branch that the RTL gives it, so a pass there shows that the
-testbench works and not that the netlist leaves reset with its outputs known. On the RTL of the release at (2, 12) it
+testbench works and not that the netlist leaves reset with its outputs known. On the RTL of release 1.0 at (2, 12) it
 passes the reset check and both default cases, in 2.3 minutes on one core.
 
 8 Planted faults
