@@ -255,9 +255,9 @@ Case               M       Input and length
 ``still``          8, 16   The ``loop_still_long`` case at L = 2^13
 =================  ======  ==========================================================================================
 
-The figures are taken from the logged beats as the floating-point model takes them from its own output. Without a
-log, ``check_long.py`` takes them from the model's output at the specified latency and from its predicted reads. The SNDR of
-a sinusoid run is computed over each window's measured frames with a Blackman-Harris window, and the settling cycle
+The figures are taken from the logged beats as the floating-point model takes them from its own output. Without a log,
+``check_long.py`` takes them from the model's output at the specified latency and from its predicted reads. The SNDR
+of a sinusoid run is computed over each window's measured frames with a Blackman-Harris window, and the settling cycle
 is the first window from which every later window stays within 1 dB of the mean of the last ten. A noise run computes
 the SNDR against the exact input at the mean skew in every fifth window and in the last one, averages it over blocks
 of 50 windows, and settles at the first block from which every block is within 1 dB of the last. The spur figure is
@@ -268,15 +268,15 @@ reads of the window before it.
 
 A run fails when a step crashes, exceeds its time limit or differs from the model, and each run ends in a result line
 as a CI case does. Each target gets a result line of its own (``targets_model_*`` or ``targets_rtl_*``), which fails
-when the target is missed, and ``figures.txt`` gives the figure beside the target. Scenario files of these lengths reach 570 MB, so ``gen_long.py`` writes them one block of clocks at a time
-with the lane words of every clock beside them, and ``check_long.py`` holds the beats in arrays. The scenario
-self-check of ``gen.py`` is not run on them. The testbench's checksum of every clock's lane words and the divider
-model's check of every skip request stand in for it.
+when the target is missed, and ``figures.txt`` gives the figure beside the target. Scenario files of these lengths
+reach 570 MB, so ``gen_long.py`` writes them one block of clocks at a time with the lane words of every clock beside
+them, and ``check_long.py`` holds the beats in arrays. The scenario self-check of ``gen.py`` is not run on them. The
+testbench's checksum of every clock's lane words and the divider model's check of every skip request stand in for it.
 
-Some targets are missed by the design as it stands. Their result lines are listed in ``dv/tests/known_issues.txt`` with the
-reason for each: the sinusoid settling at M = 8 and 16 on the model and on the RTL (``targets_model_sine_settling_*``
-and ``targets_rtl_sine_settling_*``), the mean sinusoid SNDR of the RTL subset at M = 16 (``targets_rtl_sine_mean_16``)
-and the full-length checks of ``make targets-float`` (``targets_float``).
+Some targets are missed by the design as it stands. Their result lines are listed in ``dv/tests/known_issues.txt``
+with the reason for each: the sinusoid settling at M = 8 and 16 on the model and on the RTL
+(``targets_model_sine_settling_*`` and ``targets_rtl_sine_settling_*``), the mean sinusoid SNDR of the RTL subset at
+M = 16 (``targets_rtl_sine_mean_16``) and the full-length checks of ``make targets-float`` (``targets_float``).
 
 ``make decision`` runs the decision table of the skip schedule and its guard in the floating-point model
 (``dv/model/decision_table.py`` with the inputs of ``dv/model/decision_inputs.py``), outside CI. Each candidate is a
@@ -304,12 +304,11 @@ serves both ``make test`` and ``make coverage``. Every case writes its own cover
 Only the files in ``rtl/`` are measured. The testbench and the checkers are built without line coverage. The register
 unit testbench is built with the coverage options of the top level and its data is merged with the top-level data,
 because only it presets the event counters near their saturation. The other unit testbenches are built without
-coverage and add nothing to the figures. Verilator places a point on each
-procedural block, on each arm of an if, else-if or case statement and on each arm of a conditional operator, and every
-point lists the source lines that it covers. A continuous assignment without a conditional operator carries no point,
-so its line is in neither figure. Points of every instance and configuration are merged by their source position, and
-code in a generate branch that no tested configuration elaborates has no point at all. The table below gives how each
-figure is counted.
+coverage and add nothing to the figures. Verilator places a point on each procedural block, on each arm of an if,
+else-if or case statement and on each arm of a conditional operator, and every point lists the source lines that it
+covers. A continuous assignment without a conditional operator carries no point, so its line is in neither figure.
+Points of every instance and configuration are merged by their source position, and code in a generate branch that no
+tested configuration elaborates has no point at all. The table below gives how each figure is counted.
 
 ============  ====================================================  ===============================================
 Figure        Counted unit                                          Hit when
@@ -448,12 +447,12 @@ with TDATA and TUSER known in every beat. A reset in mid-traffic repeats these c
 reset. TDATA and TUSER may be unknown while TVALID is low, and PRDATA outside the completing clock of an access, because
 the specification defines them only there.
 
-The replay reads the scenario file of a top-level case, drives the netlist by the array, divider and APB
-rules of the top-level testbench, compares the same lane checksum in every clock and writes the same log, which
-``check.py`` compares with the transaction model. Scenarios with lane or divider faults are refused. Every case named
-in ``NETLIST_CASES`` is replayed. The default cases are ``host_load``, which has host-loaded
-skews, no skips and no loop adaptation, and ``latency_skips``, whose skips, down to one in every frame, exercise the
-skip request, the rotation and the early-terminated words on the netlist.
+The replay reads the scenario file of a top-level case, drives the netlist by the array, divider and APB rules of the
+top-level testbench, compares the same lane checksum in every clock and writes the same log, which ``check.py``
+compares with the transaction model. Scenarios with lane or divider faults are refused. Every case named in
+``NETLIST_CASES`` is replayed. The default cases are ``host_load``, which has host-loaded skews, no skips and no loop
+adaptation, and ``latency_skips``, whose skips, down to one in every frame, exercise the skip request, the rotation
+and the early-terminated words on the netlist.
 
 The table below gives the results at (2, 12) from the last run, on the RTL of release 1.0, on a shared machine of
 eight cores, with both default cases.
