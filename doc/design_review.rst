@@ -10,14 +10,10 @@ Design review record
 =======
 
 The architecture was reviewed before design work, independently of its writing and from the requirements and the plan
-alone. Each finding below was shown with a concrete failing case, and the plan was changed as stated. A second review
-of the plan added the cases of Section 3, the review of the decisions taken after the main path was built added those
-of Section 4, the review of the rise run added those of Section 5, and the review of the starved-rate, REF, snapshot,
-clip and load rules added those of Section 6, the review of the 17-tap coarse differentiator added those of
-Section 7, the review of the shared filter noise budget added those of Section 8, and the review of the skip schedule
-and guard decision added those of Section 9, the reviews of the third-order Taylor term added those of Section 10,
-and the review of the snapshot guard after a rollback added those of Section 11. The covering test or run is named by its make target and case. A
-finding that no test or run covers says so.
+alone. Each finding below was shown with a concrete failing case, and the plan was changed as stated. The plan was
+then reviewed a second time, and each later change of the architecture was reviewed in the same way, each in a section
+of its own. The covering test or run is named by its make target and case. A finding that no test or run covers says
+so.
 
 2 First review
 ==============
