@@ -564,7 +564,7 @@ filters nor in the transaction model. The last row of the table above is this va
 every sine settling within 40 windows and keeps offsets and gains within 1 LSB in 180 of 240 cells, but C2 tones at M =
 16 still move the skews by up to 1.0e-2 Ts at L = 2^13 and 8.4e-2 Ts at L = 2^10, the tone stationary at the period
 still moves offsets by 7 to 48 LSB at M = 2, and the 17 C2 tones at PERIOD/2 at M = 16 and L = 2^10 count as missed,
-where the table now reports them as not applicable. Its review (Section 9.4) found seven High faults on inputs that the
+where the table now reports them as not applicable. Its review (Section 9.4) found six High faults on inputs that the
 table does not hold.
 
 The three-period cycle and its agreement check therefore stay in the RTL and the specification, with the misses
