@@ -578,7 +578,7 @@ The candidate reviewed was a single skip period, a 32-frame taper of every produ
 and at the middle and ends of every segment, and a split guard that holds all three loops for three windows when the
 difference of the two halves of each segment exceeds a sixteenth of the estimate and the estimate exceeds 64 times a
 frame-alternating sum. The candidate has not been built, so the last column names only rows of the decision table
-in the floating-point model, and otherwise the test that a build would need. The rows of the reviewers' inputs run
+in the floating-point model, and otherwise the test that a build would need. The rows of the review's inputs run
 when the decision table is started with ``--aligned`` (``dv/model/decision_table.py --aligned``), which
 ``make decision`` does not pass. The table below lists the findings and what the model revision above did with each.
 
@@ -913,7 +913,7 @@ passes none of the seven cases, where today's design passes ``loop_tone_start``.
 
 The floating-point model agrees. On the subset of Section 9.2 (``make decision``, the last row of its table) the
 candidate reached band means of 53.6 dB at M = 8 and 49.1 dB at M = 16, with 29 to 40 dB at 0.44 fs, because clean
-tones are held. On the reviewers' rows (stationary tones from both sides of every k*fs/M, two-tone masking, tones
+tones are held. On the review's rows (stationary tones from both sides of every k*fs/M, two-tone masking, tones
 near fs/4 and fs/2 and swept AM carriers at M = 2, weak tones in noise and low-passed noise) it met 37 of 61 runs,
 against 28 for the revised candidate and 13 for today's design, and held the V1 tones still in 19 of 22 cells. No
 setting of GUARD_SHIFT, FLOOR_SHIFT and HOLD_WINDOWS brought the sines to the target while holding the stationary
