@@ -567,8 +567,8 @@ still moves offsets by 7 to 48 LSB at M = 2, and the 17 C2 tones at PERIOD/2 at 
 where the table now reports them as not applicable. Its review (Section 9.4) found six High faults on inputs that the
 table does not hold.
 
-The three-period cycle and its agreement check therefore stay in the RTL and the specification, with the misses
-listed in the README. A change of schedule is built only after its figures meet the table and a fresh review of the
+The three-period cycle and its agreement check therefore stay in the RTL and the specification, with the misses listed
+among the known issues. A change of schedule is built only after its figures meet the table and a fresh review of the
 revised rules finds no fault.
 
 9.3 Review of the candidate
@@ -929,7 +929,7 @@ inside them, but not whether its bias in the plain estimate matters against the 
 catch lined-up tones it also holds clean tones, and at the thresholds that let clean tones converge it passes the bad
 inputs. The three-period cycle and its agreement check therefore stay in the RTL and the specification, because they
 never stall a loop and hold still at least as well as the best candidate that converges, and the band-edge and
-stillness misses stay listed in the README with their best figures.
+stillness misses stay listed among the known issues with their best figures.
 
 10 Review of the third-order Taylor term
 ========================================
