@@ -263,10 +263,10 @@ the cases of its review.
        growth began, and the rollback at window 33 restores that snapshot.
      - Medium
      - None, for the reason of G2. Up to the first rollback the snapshot stays before the growth. After it, the
-       catch-up completes a good run and a snapshot is taken from within the growth, as Section 10.2 now states.
-       Listed among the known issues.
-     - ``make test``: the top case ``loop_growth_snapshot``, growth by 1.13 per window, which fails at every
-       configuration except (2, 12) and is listed among the known issues.
+       catch-up completed a good run and a snapshot was taken from within the growth, until the snapshot guard
+       reviewed in Section 11 removed that case.
+     - ``make test``: the top case ``loop_growth_snapshot``, growth by 1.13 per window, which passes at every
+       configuration with the snapshot guard.
    * - G4
      - REF of 2 at REF_SHIFT 2 and residues of 4 and 5 with positive direction. The REF update rounds to zero, every
        window is a rise window and a rollback follows at the sixth.
