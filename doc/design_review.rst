@@ -102,9 +102,9 @@ The table below lists the findings of the first review.
      - The 33-tap first-derivative tree at N = 14 plus its final add is about 52 logic levels, beyond one clock.
      - Medium
      - A tree whose final add exceeds one 32-bit add is split over two stages.
-     - ``make synth`` timing on the release at M = 2 and 16 with N = 12 and at M = 16 with N = 14, with positive
-       setup slack at all three. The latency limit checked in every top-level case of ``make test`` covers the
-       extra stage.
+     - ``make synth`` timing on the RTL of release 1.0 at M = 2 and 16 with N = 12 and on the RTL with the third-order
+       term at M = 16 with N = 14, with positive setup slack at all three. The latency limit checked in every
+       top-level case of ``make test`` covers the extra stage.
    * - R11
      - At M = 2 the first measured frame's fine taps reach 6 frames back and their coarse taps 4 more, so frames
        corrected with the old bank entered a measured output.
