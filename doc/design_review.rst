@@ -989,7 +989,7 @@ table below lists the faults found.
        and (4, 14) against 0.83 and 0.91 for the derivative target. Each new filter is designed against a bound of
        its own, and the combined figure of Section 6.5 decides, which the package meets with margin.
      - ``make test``: ``py_filters`` (each filter against its bound, and the combined figure) and ``third_order``
-       at (2, 14) and (16, 14), whose SNDR with the term is 82.3 dB against 80.4 dB without it.
+       at (2, 14) and (16, 14), whose SNDR with the term is 82.3 dB at both against 80.3 and 80.4 dB without it.
    * - T6
      - No bound was given for h3, hc2, gin or gout, and the placeholder taps of the package were not derivatives
        (hc2 had a DC gain of -0.156).
