@@ -428,7 +428,8 @@ reviewed after it was built, and its check was corrected as stated below. The ta
      - High
      - The figure is taken from the exact response (Section 6.5). The budget is claimed for the nine pairs that meet
        it, and (2, 14), (4, 14) and (8, 14), which are not built, are named with the reason. A second coarse pass
-       would remove the term but changes the pipeline and has not been designed.
+       would remove the term but changes the pipeline and had not been designed. The third-order term of Section 10
+       later added it, and every pair then meets the budget.
      - ``make test``: ``py_filters`` (fails on a built pair over 1, reports the others).
    * - F7
      - The 98th percentile was taken per tone, where the requirement is 98% of parts across the band. (16, 14) rises
@@ -441,8 +442,8 @@ reviewed after it was built, and its check was corrected as stated below. The ta
        the budget used a phase average. (4, 14) at 0.75 pi rises from 0.95 to 1.19.
      - Low
      - Every pi*k/M up to 0.88 pi is on the tone grid, taken at its worst phase with the signal-bin part removed.
-       With it (16, 14) reaches 0.98 at the check's seed and 0.97 to 1.00 over five other seeds, so that pair meets
-       the budget by less than the scatter of the draw (listed).
+       With it (16, 14) reaches 0.98 at the check's seed and 0.97 to 1.00 over five other seeds, so that pair met
+       the budget by less than the scatter of the draw. With the third-order term of Section 10 it reaches 0.58.
      - ``make test``: ``py_filters``.
    * - F9
      - Section 6.4 gave 33% error for the skew paper's 9-tap coarse filter, whose taps the paper does not list, and
