@@ -191,8 +191,8 @@ The table below lists the cases of the review of the gear rule, the periodic-ski
      - ``make test``: the floating-point check ``loop_burst`` of ``py_float_model`` and the top case ``loop_burst``
        at every configuration, and ``make targets-float`` (the burst check at full length).
    * - C2
-     - M = 16, PERIOD 512, L = 2^13: a tone at fs/M + 1.5 fs/(M^2 PERIOD) at -20 dBFS passes a two-rate agreement check,
-       and the offset loop cancels it.
+     - At M = 16, PERIOD 512 and L = 2^13, a tone at fs/M + 1.5 fs/(M^2 PERIOD) at -20 dBFS passes a two-rate
+       agreement check, and the offset loop cancels it.
      - High
      - Three skip periods in turn and a per-window dither of the skip phase (Section 5.2), and the agreement check of
        Section 9.7. The fractional drift of such a tone is the same at all three periods, so the check alone does not
@@ -629,7 +629,7 @@ when the decision table is started with ``--aligned`` (``dv/model/decision_table
        offsets within 1 LSB.
    * - S4
      - A second tone exactly at fs/(4M) puts its 2-omega term at half a cycle per frame into the alternating sum and
-       masks a tone stationary for the correlators at fs/(2M) + fs/(2*M^2*P): no loop held in 8 of 8 windows.
+       masks a tone stationary for the correlators at fs/(2M) + fs/(2*M^2*P), so no loop is held in 8 of 8 windows.
      - High
      - The quarter split of S2. Done in the model, all 50 windows held.
      - None, the candidate was not built. A build would need a two-tone stillness case at M = 8 and 16.
@@ -703,8 +703,9 @@ exist, and otherwise the test that a build would need.
      - Test or run
    * - V1
      - Aligned tones just below k*fs/M are never held. The tone stationary for index M-k ramps by nearly a whole cycle
-       per segment, so the quarter split does not cancel it. M = 8 at 0.124893 fs: no window of 8 held, offset
-       estimates of +-261 LSB. M = 16 at 0.062386, 0.187401 and 0.312416 fs: none held, offsets of 129 to 725 LSB.
+       per segment, so the quarter split does not cancel it. At M = 8 and 0.124893 fs no window of 8 is held and the
+       offset estimates reach +-261 LSB. At M = 16 and 0.062386, 0.187401 and 0.312416 fs none is held and the
+       offsets reach 129 to 725 LSB.
      - High
      - A floor that a stationary tone cannot raise, for example a split by segment parity, re-measured for every k from
        both sides.
@@ -731,9 +732,9 @@ exist, and otherwise the test that a build would need.
      - The ``--aligned`` rows V4, the AM carriers at M = 2 with the AM rate swept through the aligned rates of every
        legal P.
    * - V5
-     - Clean tones hold the loop in every window for ever: 0.188 fs at M = 8 leaves the skews at their initial 0.01 Ts
-       (about 39 dB), and 5 of 300 random in-band tones at M = 8 behave so. A single fixed period keeps such a tone at
-       the same place in every window.
+     - Clean tones hold the loop in every window for ever. A tone at 0.188 fs at M = 8 leaves the skews at their
+       initial 0.01 Ts (about 39 dB), and 5 of 300 random in-band tones at M = 8 behave so. A single fixed period
+       keeps such a tone at the same place in every window.
      - High
      - Alternate two legal periods from window to window, keeping whole segments.
      - The ``--aligned`` row V5, a fine sweep of +-0.002 fs around every k*fs/(2M) at M = 8 and 16, each tone
@@ -746,7 +747,7 @@ exist, and otherwise the test that a build would need.
      - Decorrelate across windows, for example a dithered number of extra skips in the gap.
      - The ``--aligned`` row V6, 2000 windows of this input at P = 256 and 512, offsets within 1 LSB.
    * - V7
-     - Noise alone holds good loops: at M = 4 low-passed noise disagrees in 11 of 30 converged windows, which holds 18
+     - Noise alone holds good loops. At M = 4 low-passed noise disagrees in 11 of 30 converged windows, which holds 18
        to 24 of 30 through the shared count.
      - Medium
      - Load the count only after two consecutive disagreements, or use an absolute floor.
@@ -968,7 +969,7 @@ table below lists the faults found.
        and crosses bank swaps inside the reach, and every top-level case at both sizes compares the first beat and
        every beat after each swap with the model. ``make netlist`` at (2, 14), reset from unknown state.
    * - T3
-     - Either half alone is worse than today: h3 alone raises the figure about 1.75 times at (16, 14), and the
+     - Either half alone is worse than today. The h3 half alone raises the figure about 1.75 times at (16, 14), and the
        coarse half alone with short filters raises it at M = 8 and 16.
      - Medium
      - One build parameter, THIRD_ORDER, gates both halves, and they land together.
