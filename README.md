@@ -329,10 +329,10 @@ reported without failing the run.
   best this design reaches (design review, Section 9.5).
 - Convergence of a sinusoid to within 1 dB of its final SNDR takes 60 cycles at M = 8 and 65 at M = 16 on the
   transaction model over the nine tones of `make targets-model` (the 0.44 fs runs at M = 8, a 0.0489 fs run at M = 16)
-  and 60 and 55 cycles on the RTL subset, against 40 cycles. The floating-point model takes 71 at M = 8 and 40 at
-  M = 16. In the decision table the revised schedule candidate settles within 28 windows in the floating-point
-  model, but it is not built because its reviews found faults, among them clean tones that hold the loops for good
-  (design review, Sections 9.4 and 9.5).
+  and 60 and 55 cycles on the RTL subset (`make targets-rtl`), against 40 cycles. The floating-point runs of
+  `make targets-model` take 71 at M = 8 and 40 at M = 16. In the decision table (`make decision`) the revised schedule
+  candidate settles within 28 windows in the floating-point model, but it is not built because its reviews found
+  faults, among them clean tones that hold the loops for good (design review, Sections 9.4 and 9.5).
 - Low-passed noise at M = 16 comes within 1 dB of its final 55.3 dB only after 500 cycles in the floating-point
   runs of `make targets-model` over 800 windows, against 400. The transaction model over the same 800 windows settles
   at 350 cycles and the RTL run of 600 windows at 300 (`make targets-rtl`), and M = 8 takes 250 in all three. The
