@@ -83,6 +83,7 @@ Case                      Purpose
 ``lane_errors``           A late, a lost and a spurious word and a wrong flag on different lanes
 ``window_reject``         Each reject cause alone, with the window's coefficients unchanged
 ``host_load_refused``     A load refused by the projection range, then a legal load during traffic
+``host_load_edges``       Loads at the range limits and the rounding points of tau2 and tau3, every entry read back
 ``apb_errors``            Unmapped, misaligned and out-of-range accesses, read-only writes, illegal values, PSTRB
 ``random_mix``            Random input, PERIOD and PHASE, lane faults, TREADY stretches, register traffic, host loads
                           and a reset in mid-traffic, on a fixed seed

@@ -743,6 +743,29 @@ class Expectations:
             text += f", the set ending in clock {wrong[0]} differs"
         return not wrong, text
 
+    def judge_words(self, entry):
+        # every read of the register's entries against the whole word, sign extension and reserved bits included
+        first, last = self.span(entry)
+        wanted = [word & 0xFFFFFFFF for word in entry["words"]]
+        seen, wrong = {}, None
+        for op, data, known in self.checker.observations:
+            if op.write or op.target is None or op.target[0] != entry["register"] or not first <= op.end <= last:
+                continue
+            if known != 0xFFFFFFFF:
+                continue
+            index = op.target[1] or 0
+            seen[index] = seen.get(index, 0) + 1
+            if wrong is None and data != wanted[index]:
+                wrong = (op.end, index, data)
+        text = f"{sum(seen.values())} reads of {entry['register']} against the {entry.get('what', 'given words')}"
+        missing = [index for index in range(len(wanted)) if index not in seen]
+        if missing:
+            return False, f"{text}, entries {missing} not read in clocks {first} to {last}"
+        if wrong is not None:
+            end, index, data = wrong
+            return False, f"{text}, entry {index} read {data:08x} ending in clock {end}, {wanted[index]:08x} expected"
+        return True, text
+
     def judge_rises(self, entry):
         early = [value for _, _, value in self.reads(entry["register"], *self.span(entry["first"]))]
         late = [value for _, _, value in self.reads(entry["register"], *self.span(entry["last"]))]
