@@ -889,8 +889,9 @@ decision table. The table below lists the findings of the review.
      - Count down only after an accepted window without disagreement at each period. Not measured against D1.
      - None, the candidate was not built.
 
-The review also re-ran the failing cases of V1 to V12. V1, V2, V8 and V9 are fixed, V3, V6, V11 and V12 partly,
-and V4, V5 (as a class, D1) and V7 are not.
+The review also re-ran the failing cases of V1 to V9, V11 and V12. V1, V2, V8 and V9 are fixed, V3, V6, V11 and V12
+partly, and V4, V5 (as a class, D1) and V7 are not. V10 was not re-run, although the candidate removed the rate
+leftovers.
 
 The transaction model confirms D1 on the top-level cases. The table below gives the tones of the ``loop_tone`` case
 (20 windows at L = 2^10, -1 dBFS, the case's own checks) that pass, out of eleven spread from 0.03 to 0.44 fs, for
