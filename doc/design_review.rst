@@ -377,8 +377,10 @@ reviewed before it was merged. The table below lists its cases.
        stage, so the total reaches about 1.15 times the quantization noise.
      - Medium
      - Fixed after the review. One noise budget is split between the coarse residual, h1, h2 and the datapath
-       rounding (Section 6.5), with a 23-tap coarse filter and longer fine filters. The combined figure is at most
-       0.39 of the quantization noise at every built configuration.
+       rounding (Section 6.5), with a 23-tap coarse filter and longer fine filters. The combined figure was then at
+       most 0.39 of the quantization noise at every built configuration. Taken on the exact response (F6 to F8) and
+       with the third-order term of Section 10 at the 14-bit pairs, ``make test`` (``py_filters``) now gives 0.34 to
+       0.58 at the built configurations.
      - ``make test``: ``py_filters``.
    * - F2
      - The bound was called the least over the supported configurations, which the specification does not define,
