@@ -358,9 +358,9 @@ in the same way before the RTL followed it. The table below lists its cases.
 7 Review of the coarse differentiator
 =====================================
 
-The 9-tap coarse differentiator was 33% in error at 0.88 pi and cost about 5 dB at 0.44 fs with intervention off, so
-it was redesigned with the method of the fine filters to 17 taps of 8 bits against a stated bound. The change was
-reviewed before it was merged. The table below lists its cases.
+The 9-tap coarse differentiator was given as 33% in error at 0.88 pi, a figure that F9 found could not be compared,
+and it cost about 5 dB at 0.44 fs with intervention off. It was redesigned with the method of the fine filters to 17
+taps of 8 bits against a stated bound. The change was reviewed before it was merged. The table below lists its cases.
 
 .. list-table::
    :header-rows: 1
