@@ -895,10 +895,10 @@ The review also re-ran the failing cases of V1 to V9, V11 and V12. V1, V2, V8 an
 partly, and V4, V5 (as a class, D1) and V7 are not. V10 was not re-run, although the candidate removed the rate
 leftovers.
 
-The transaction model confirms D1 on the top-level cases. The table below gives the tones of the ``loop_tone`` case
-(20 windows at L = 2^10, -1 dBFS, the case's own checks) that pass, out of eleven spread from 0.03 to 0.44 fs, for
-today's design, the candidate as reviewed, and the candidate with the NHP floor alone, no hold count and FLOOR_SHIFT 3
-(4 at M = 2).
+The transaction model confirms D1 on the top-level cases. The ``loop_tone`` case plays one tone, and study runs of it
+played each of eleven tones spread from 0.03 to 0.44 fs in place of that tone (20 windows at L = 2^10, -1 dBFS, the
+case's own checks). The table below gives how many of the eleven pass for today's design, the candidate as reviewed,
+and the candidate with the NHP floor alone, no hold count and FLOOR_SHIFT 3 (4 at M = 2).
 
 ===========================  =========  =========  =========  =========
 Design                       M = 2      M = 4      M = 8      M = 16
