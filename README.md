@@ -313,8 +313,9 @@ which fails the run (see the known issues). The same testbench on the elaborated
 ## Known issues
 
 Every check that fails and every target not yet met is listed below, with the weaknesses found by reasoning and by
-probes. The failing tests named here stay in the suite and are listed in `dv/tests/known_issues.txt`, so they are
-reported without failing the run.
+probes. The failing tests of `make test`, `make coverage`, `make targets` and `make targets-float` named here stay in
+the suite and are listed in `dv/tests/known_issues.txt`, so they are reported without failing the run. `make netlist`
+does not read that file, so its failure at (2, 14) is given here only and fails that run.
 
 - Residual skew distortion stays below the quantization noise in the middle of the band but not at its edge. A
   -1 dBFS tone at 0.44 fs ends at 59.1 and 60.4 dB at M = 16 and at 61.5 and 63.7 dB at M = 8 on the transaction
