@@ -4,16 +4,16 @@
 
 from stimulus import LowpassNoise, Scenario, Sequence, Tone, loop_clocks, skip_aligned_frequency
 
-# The review's case is 15 burst windows after about 128 on noise at gear 8, where REF decays far enough that the
-# return to noise is a jump. CI starts from a load of the array's coefficients and runs 14, 4 and 6 windows with
+# Row C1 of the design review runs 15 burst windows after about 128 on noise at gear 8, where REF decays far enough that
+# the return to noise is a jump. CI starts from a load of the array's coefficients and runs 14, 4 and 6 windows with
 # GEAR_RUN 1 and REF_SHIFT 1, so the gear rises and REF follows the burst within CI length. The three step shifts are
-# written 8 above their reset values, the steps of gear 8, so the noise windows leave the coefficients near the
-# loaded ones. The burst tone sits on a skip-aligned frequency, so its residue is the floor of a few hundred, against
-# tens of thousands on noise at L = 2^10, and the return to noise is a jump over four times REF at the reset
-# GROWTH_SHIFT. At M = 2 the noise residue of a window is the magnitude of a single estimate, so the first window that
-# counts toward the gear comes late, up to the tenth in the model's draws, and NOISE leaves room for it. AGREE_SHIFT 3
-# lets the residue watch see most noise windows at M = 2 too. It holds the first two noise windows after the burst,
-# and the watch sees the jump in the third.
+# written 8 above their reset values, the steps of gear 8, so the noise windows leave the coefficients near the loaded
+# ones. The burst tone sits on a skip-aligned frequency, so its residue is the floor of a few hundred, against tens of
+# thousands on noise at L = 2^10, and the return to noise is a jump over four times REF at the reset GROWTH_SHIFT. At
+# M = 2 the noise residue of a window is the magnitude of a single estimate, so the first window that counts toward the
+# gear comes late, up to the tenth in the model's draws, and NOISE leaves room for it. AGREE_SHIFT 3 lets the residue
+# watch see most noise windows at M = 2 too. It holds the first two noise windows after the burst, and the watch sees
+# the jump in the third.
 NOISE  = 14
 BURST  = 4
 AFTER  = 6

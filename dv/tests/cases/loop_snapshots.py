@@ -8,11 +8,11 @@ MEASURED = 1024
 CHANGE   = 128
 SNAPSHOT = 1 << STATUS_BITS["SNAPSHOT"]
 
-# The review's case at CI length, six to eight windows of each input. SNAP_RUN 2 and REF_SHIFT 1 let the residue
-# watch take a snapshot within a phase of that length after the residue steps up on noise, and AGREE_SHIFT 3 lets
-# most noise windows reach the residue watch instead of being held. REF_SHIFT 1 brings REF within the climb margin
-# of the noise residue after one or two windows, where REF_SHIFT 2 left the noise phase at M = 4 without a pair of
-# windows below it.
+# The case of row R6 of the design review at CI length, six to eight windows of each input. SNAP_RUN 2 and REF_SHIFT 1
+# let the residue watch take a snapshot within a phase of that length after the residue steps up on noise, and
+# AGREE_SHIFT 3 lets most noise windows reach the residue watch instead of being held. REF_SHIFT 1 brings REF within the
+# climb margin of the noise residue after one or two windows, where REF_SHIFT 2 left the noise phase at M = 4 without a
+# pair of windows below it.
 PHASES = (("tone", 8), ("quiet", 6), ("tone", 6), ("noise", 8))
 
 

@@ -8,8 +8,9 @@ import numpy as np
 
 from stimulus import Scenario, Sequence, SubAdcArray, Tone, coherent_frequency, loop_clocks
 
-# The review runs the stationary tone for 100 windows and asks for convergence within 40. CI runs 6 windows of a
-# tone stationary at rate 0, 6 of the review's tone that drifts half a cycle per window there, and 12 of a sinusoid.
+# The floating-point check of row C3 of the design review plays the stationary tone for 100 windows and asks for
+# convergence within 40. CI runs 6 windows of a tone stationary at rate 0, 6 of the tone of row C2, which drifts half
+# a cycle per window there, and 12 of a sinusoid.
 STATIONARY = 12
 HALF       = 6
 SINUSOID   = 12

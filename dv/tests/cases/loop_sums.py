@@ -6,7 +6,7 @@ import numpy as np
 
 from stimulus import OFFSET_FRACTION, Scenario, SubAdcArray, Tone, coherent_frequency, loop_clocks
 
-# the review asks for 200 windows; CI runs 24 after the load
+# 24 windows after the load, where row R1 of the design review asks for 200
 WINDOWS  = 25
 MEASURED = 1024
 
