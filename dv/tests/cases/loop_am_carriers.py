@@ -32,7 +32,7 @@ def build(m, n, seed):
         scenario.measure(label, last["swap"] - MEASURED - 200, MEASURED, epoch=epoch, carriers=carriers,
                          spread=SPREAD)
 
-    # the requirement's figure is stated for M = 2; the other configurations report theirs
+    # the 25 dB target is stated for M = 2; the other configurations report theirs
     if m == 2:
         scenario.expect_property("spur_max", "skew spurs 25 dB down with intervention", measure="intervention on",
                                  max_dbc=-25)

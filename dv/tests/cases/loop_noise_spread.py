@@ -7,12 +7,12 @@ from stimulus import LowpassNoise, Scenario, Sequence, Tone, coherent_frequency,
 MEASURED = 1024
 CHANGE   = 128
 
-# The requirement's 400 noise windows at CI length: TONE windows converge on a tone, then NOISE windows of noise
-# low-passed to 0.88 Nyquist. GEAR_RUN 2 lets the gear rise within that length, and AGREE_SHIFT 3 lets most noise
-# windows reach the residue watch instead of being held. The spread is the rms distance of the active skews from
-# the array's zero-mean skews. At the end of the noise phase it is the mean over the last SPAN sets, and it must not
-# exceed the spread of the bank in effect when the noise starts, nor the mean over the first half of the noise
-# phase, nor the spread with no correction (the second review's case B2).
+# The 400 noise windows of the settling target at CI length: TONE windows converge on a tone, then NOISE windows of
+# noise low-passed to 0.88 Nyquist. GEAR_RUN 2 lets the gear rise within that length, and AGREE_SHIFT 3 lets most noise
+# windows reach the residue watch instead of being held. The spread is the rms distance of the active skews from the
+# array's zero-mean skews. At the end of the noise phase it is the mean over the last SPAN sets, and it must not exceed
+# the spread of the bank in effect when the noise starts, nor the mean over the first half of the noise phase, nor the
+# spread with no correction (design review, row B2).
 TONE  = 8
 NOISE = 20
 SPAN  = 4

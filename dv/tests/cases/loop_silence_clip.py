@@ -7,7 +7,7 @@ from stimulus import Scenario, Sequence, Silence, Tone, clipping_tone, coherent_
 MEASURED = 1024
 CHANGE   = 128
 
-# input of each run of windows; the requirement's 50 still windows are scaled to eight for CI length
+# input of each run of windows; the 50 still windows of the target are scaled to eight for CI length
 PHASES = (("tone", 3), ("silence", 3), ("clipping", 3), ("silence", 2), ("tone", 11))
 
 

@@ -20,16 +20,17 @@ SPREAD   = 4
 SPUR_DB  = 1.0
 BANKS    = ("ACT_SKEW", "ACT_OFS", "ACT_GAIN")
 
-# The review runs a bad input for 50 windows of 2^13 frames. CI converges on a skip-aligned sinusoid for GOOD windows,
-# plays the bad input for 12, and then the sinusoid again for RECOVER, with the input skews stepped by STEP_TS from
-# the second of those windows. The array has skews only, so the offset and gain loops have nothing to correct.
+# The decision table (design review, Section 9.2) runs a bad input for 50 windows of 2^13 frames. CI converges on a
+# skip-aligned sinusoid for GOOD windows, plays the bad input for 12, and then the sinusoid again for RECOVER, with the
+# input skews stepped by STEP_TS from the second of those windows. The array has skews only, so the offset and gain
+# loops have nothing to correct.
 #
-# Over the bad windows no offset or gain entry may move by more than 1 LSB, and no set of skews may lie further
-# from the array's skews than the furthest of the last SPAN converged sets (one per rate). The interleaving spurs of
-# the sinusoid in the first recovery window, on the bank that the bad input left, may exceed the worst of the last
-# SPAN converged windows by SPUR_DB, the resolution of the requirements' settling figure. The bank that the last good
-# window decides is measured only under the bad input, so a loop that holds still is judged against the banks before
-# it. The skews must then follow the step, which no stalled loop does.
+# Over the bad windows no offset or gain entry may move by more than 1 LSB, and no set of skews may lie further from the
+# array's skews than the furthest of the last SPAN converged sets (one per rate). The interleaving spurs of the sinusoid
+# in the first recovery window, on the bank that the bad input left, may exceed the worst of the last SPAN converged
+# windows by SPUR_DB, the 1 dB resolution of the settling target. The bank that the last good window decides is measured
+# only under the bad input, so a loop that holds still is judged against the banks before it. The skews must then follow
+# the step, which no stalled loop does.
 
 
 def bad_input_run(m, n, seed, phases, onset=None, mixed=False):
