@@ -358,9 +358,9 @@ in the same way before the RTL followed it. The table below lists its cases.
 7 Review of the coarse differentiator
 =====================================
 
-The 9-tap coarse differentiator was 33% in error at 0.88 pi and cost about 5 dB at 0.44 fs with intervention off, so
-it was redesigned with the method of the fine filters to 17 taps of 8 bits against a stated bound. The change was
-reviewed before it was merged. The table below lists its cases.
+The 9-tap coarse differentiator was given as 33% in error at 0.88 pi, a figure that F9 found could not be compared,
+and it cost about 5 dB at 0.44 fs with intervention off. It was redesigned with the method of the fine filters to 17
+taps of 8 bits against a stated bound. The change was reviewed before it was merged. The table below lists its cases.
 
 .. list-table::
    :header-rows: 1
@@ -377,8 +377,10 @@ reviewed before it was merged. The table below lists its cases.
        stage, so the total reaches about 1.15 times the quantization noise.
      - Medium
      - Fixed after the review. One noise budget is split between the coarse residual, h1, h2 and the datapath
-       rounding (Section 6.5), with a 23-tap coarse filter and longer fine filters. The combined figure is at most
-       0.39 of the quantization noise at every built configuration.
+       rounding (Section 6.5), with a 23-tap coarse filter and longer fine filters. The combined figure was then at
+       most 0.39 of the quantization noise at every built configuration. Taken on the exact response (F6 to F8) and
+       with the third-order term of Section 10 at the 14-bit pairs, ``make test`` (``py_filters``) now gives 0.34 to
+       0.58 at the built configurations.
      - ``make test``: ``py_filters``.
    * - F2
      - The bound was called the least over the supported configurations, which the specification does not define,
@@ -889,13 +891,14 @@ decision table. The table below lists the findings of the review.
      - Count down only after an accepted window without disagreement at each period. Not measured against D1.
      - None, the candidate was not built.
 
-The review also re-ran the failing cases of V1 to V12. V1, V2, V8 and V9 are fixed, V3, V6, V11 and V12 partly,
-and V4, V5 (as a class, D1) and V7 are not.
+The review also re-ran the failing cases of V1 to V9, V11 and V12. V1, V2, V8 and V9 are fixed, V3, V6, V11 and V12
+partly, and V4, V5 (as a class, D1) and V7 are not. V10 was not re-run, although the candidate removed the rate
+leftovers.
 
-The transaction model confirms D1 on the top-level cases. The table below gives the tones of the ``loop_tone`` case
-(20 windows at L = 2^10, -1 dBFS, the case's own checks) that pass, out of eleven spread from 0.03 to 0.44 fs, for
-today's design, the candidate as reviewed, and the candidate with the NHP floor alone, no hold count and FLOOR_SHIFT 3
-(4 at M = 2).
+The transaction model confirms D1 on the top-level cases. The ``loop_tone`` case plays one tone, and study runs of it
+played each of eleven tones spread from 0.03 to 0.44 fs in place of that tone (20 windows at L = 2^10, -1 dBFS, the
+case's own checks). The table below gives how many of the eleven pass for today's design, the candidate as reviewed,
+and the candidate with the NHP floor alone, no hold count and FLOOR_SHIFT 3 (4 at M = 2).
 
 ===========================  =========  =========  =========  =========
 Design                       M = 2      M = 4      M = 8      M = 16
