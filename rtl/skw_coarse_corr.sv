@@ -300,6 +300,11 @@ module skw_coarse_corr
   // ==========================================================================
   // Cross-term stream
   // ==========================================================================
+  // Only the second-order products read the cross term
+  // verilator lint_off UNUSEDSIGNAL
+  logic [M-1:0][OUTER_W-1:0] outer_q;
+  // verilator lint_on UNUSEDSIGNAL
+
   if (THIRD_ORDER) begin : g_cross
     localparam int VIEW = (AHEAD + 1) * M + HALF;
 
@@ -422,8 +427,6 @@ module skw_coarse_corr
     end
 
     // g_out on the stream, delayed to the product stage
-    logic [M-1:0][OUTER_W-1:0] outer_q;
-
     for (genvar p = 0; p < M; p++) begin : g_outer
       logic [GOUT_TAPS-1:0][STREAM_W-1:0] outer_terms;
       logic [  OUTER_W-1:0]               outer_ready_q;
@@ -458,6 +461,8 @@ module skw_coarse_corr
         assign outer_q[p] = outer_pipe_q[OUTER_DELAY-1];
       end
     end
+  end else begin : g_no_cross
+    assign outer_q = '0;
   end
 
   // ==========================================================================
@@ -596,7 +601,7 @@ module skw_coarse_corr
           .OUT_W   (YC_W)
       ) u_outer_product (
           .clk_i  (clk_i),
-          .a_i    (g_cross.outer_q[p]),
+          .a_i    (outer_q[p]),
           .b_i    (tau_q[p][TAU_SET_W-1:TAU_SET_W-TAU1_W]),
           .sum_q  (outer_sum_q),
           .carry_q(outer_carry_q),
