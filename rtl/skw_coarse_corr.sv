@@ -130,6 +130,13 @@ module skw_coarse_corr
     $fatal(1, "second-order coarse filters reach past hc");
   end
 
+  // the pre-add takes hc as antisymmetric, with a zero center tap
+  for (genvar k = 0; k <= HALF; k++) begin : g_first_taps
+    if (hc_coef(k) != -hc_coef(2 * HALF - k)) begin : g_error
+      $fatal(1, "first-derivative tap %0d is not antisymmetric", k);
+    end
+  end
+
   // the pre-add takes hc2 as symmetric
   for (genvar k = 0; k <= C2; k++) begin : g_second_taps
     if (THIRD_ORDER && hc2_coef(k) != hc2_coef(2 * C2 - k)) begin : g_error

@@ -112,6 +112,20 @@ module skw_fine_corr
     $fatal(1, "the third-derivative filter reaches past h1");
   end
 
+  // the pre-add takes h1 as antisymmetric
+  for (genvar k = 0; k <= H1; k++) begin : g_first_taps
+    if (h1_coef(M, N, k) != -h1_coef(M, N, 2 * H1 - k)) begin : g_error
+      $fatal(1, "first-derivative tap %0d is not antisymmetric", k);
+    end
+  end
+
+  // the pre-add takes h2 as symmetric
+  for (genvar k = 0; k <= H2; k++) begin : g_second_taps
+    if (h2_coef(M, N, k) != h2_coef(M, N, 2 * H2 - k)) begin : g_error
+      $fatal(1, "second-derivative tap %0d is not symmetric", k);
+    end
+  end
+
   // the pre-add takes h3 as antisymmetric
   for (genvar k = 0; k <= H3; k++) begin : g_third_taps
     if (THIRD_ORDER && h3_coef(M, N, k) != -h3_coef(M, N, 2 * H3 - k)) begin : g_error
