@@ -314,10 +314,10 @@ module skw_coef_store
   // ==========================================================================
   // Decision
   // ==========================================================================
-  // The apply enables take the registered range flags, so that the candidate
-  // adders stay out of the store's enable path. The flags stand for the
-  // verdict clock, because the store and the loop results hold from the
-  // decision clock to its verdict.
+  // The apply enables take the registered range flags to keep the candidate
+  // adders out of the store's enable path. The flags stand for the verdict
+  // clock, because the store and the loop results hold from the decision
+  // clock to its verdict.
   logic decision_take;
   logic rollback_take;
   logic snapshot_take;
@@ -456,7 +456,7 @@ module skw_coef_store
   // ==========================================================================
   // Bank format
   // ==========================================================================
-  // Rounding can only leave the range at the top, so the limit is one-sided.
+  // The limit is one-sided because rounding can only leave the range at the top.
   function automatic logic [ROUND_W-1:0] bank_round(input logic [STORE_W-1:0] value);
     return ROUND_W'($signed(value[STORE_W-1:EXTRA_FRAC])) + ROUND_W'(value[EXTRA_FRAC-1]);
   endfunction
@@ -481,7 +481,7 @@ module skw_coef_store
   // ==========================================================================
   // Shadow bank write pass, one entry per clock
   // ==========================================================================
-  // The entry select is one-hot, so each select bit drives one entry's read gates.
+  // one-hot entry select
   logic               pass_active_q;
   logic [INDEX_W-1:0] pass_index_q;
   logic [      M-1:0] pass_select_q;
@@ -665,8 +665,8 @@ module skw_coef_store
   skw_coef_t               bank_entry;
 
   if (THIRD_ORDER) begin : g_third_order
-    // tau1 and tau2 never exceed 2^15 in magnitude, so tau1 * TAU3_MUL fits
-    // SCALED_W bits and its product with tau2 fits the multiplier tree.
+    // tau1 * TAU3_MUL fits SCALED_W bits, and its product with tau2 fits the
+    // multiplier tree, because neither tau1 nor tau2 exceeds 2^15 in magnitude.
     logic      [SCALED_W-1:0] scaled_sum;
     logic      [SCALED_W-1:0] scaled_carry;
     logic      [SCALED_W-1:0] tau1_scaled_q;

@@ -245,7 +245,7 @@ module skw_fine_corr
   // ==========================================================================
   // tau1, tau2 and, for the third order, tau3 by position
   // ==========================================================================
-  // tau3 sits above the pair, so tau1 and tau2 keep their bit positions
+  // tau3 is placed above the pair to keep tau1 and tau2 at the same bits in both orders
   // verilog_format: off
   localparam int TAU_PAIR_W = TAU1_W + TAU2_W;
   localparam int TAU_SET_W  = THIRD_ORDER ? TAU_PAIR_W + TAU3_W : TAU_PAIR_W;
