@@ -468,8 +468,8 @@ Reset              14 s            Pass, 228 clocks
                                    one of them a read whose value the model leaves open
 =================  ==============  ==========================================================================
 
-At (2, 14), with the third-order term and the snapshot guard and before the filter sums were written as one module,
-``make netlist NETLIST_CONFIG=2_14`` synthesized the netlist in 21 minutes. It left reset with every control output
+At (2, 14), with the third-order term, the snapshot guard and the filter sums written as one module,
+``make netlist NETLIST_CONFIG=2_14`` ran in 21 minutes, 8 of them in synthesis. It left reset with every control output
 known within 232 clocks, and ``latency_skips`` matched the model in every beat, skip and APB access. ``host_load``
 matched in all 2,423 beats, but the STATUS read after the first decision returned WIN_REJECT unknown, so the run
 fails. The unknown comes from flops of the offset and gain statistics that have no reset and whose first measured

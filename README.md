@@ -216,8 +216,11 @@ at (16, 14)), and every proof of `make formal` passed.
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
-gives its figures at 1876 ps, before placement and with ideal clocks. The (16, 14) row is from the RTL as it stands,
-with the third-order term. The (2, 12) and (16, 12) rows are from the RTL of release 1.0 and were not taken again.
+gives its figures at 1876 ps, before placement and with ideal clocks. The (16, 14) row is from the RTL with the
+third-order term and `skw_fir_sum`. Since that run, the (2, 14) layouts and the (2, 14) netlist run below, the RTL has
+changed only in comments, in elaboration checks of the filter shapes and in the scope of one declaration of the coarse
+unit. Yosys's equivalence checker proved the coarse and fine units before and after those changes equivalent at
+(2, 14) and (4, 12), in a run outside the make targets. The (2, 12) and (16, 12) rows are from the RTL of release 1.0 and were not taken again.
 Since then the supervisor has gained the snapshot guard at every configuration (its layout below is from the RTL as
 it stands), and the coarse, fine, store and register units have gained the third-order term, which is not built at
 N = 12. Setup is taken at the slow corner and hold at the fast corner. No path runs from an input port to an output
@@ -281,8 +284,8 @@ slow corner (+6 ps at least), and the router's antenna check finds no violation.
 | `skw_coarse_corr` | 13,703 | 0 | 0 | +709 ps | +24 ps | +1297 ps | +42 ps |
 | `skw_fine_corr` | 26,526 | 0 | 0 | +481 ps | +24 ps | +1284 ps | +50 ps |
 
-`make pnr PNR_CONFIG=2_14` lays out the five units that the third-order term changes, on the RTL as it stands, with the
-same flow configuration and SDC. Every one passes. The table below gives them in the same form. After routing, the
+`make pnr PNR_CONFIG=2_14` lays out the five units that the third-order term changes, on the RTL of the (16, 14)
+synthesis above, with the same flow configuration and SDC. Every one passes. The table below gives them in the same form. After routing, the
 clock insertion delay is 116 to 278 ps at the slow corner and 60 to 162 ps at the fast corner. Every unit also meets
 setup at the fast corner and hold at the slow corner (+11 ps at least), and the router's antenna check finds no
 violation.
@@ -304,8 +307,8 @@ early-terminated words that follow each skip. The simulation has zero delay. In 
 output known within 228 clocks, `host_load` matched the transaction model in all 2,425 beats, 19 APB accesses and the
 interrupt, and `latency_skips` in all 2,705 beats, 961 skips and 9 APB accesses, in 6 minutes.
 
-On the RTL with the third-order term and the snapshot guard, before the filter sums were written as `skw_fir_sum`,
-`make netlist NETLIST_CONFIG=2_14` synthesized (2, 14) in 21 minutes. The netlist left reset with every control output
+On the RTL of the (16, 14) synthesis above, `make netlist NETLIST_CONFIG=2_14` ran in 21 minutes, 8 of them in
+synthesis, on a shared machine. The netlist left reset with every control output
 known within 232 clocks, and `latency_skips` matched the transaction model in every beat, skip and APB access.
 `host_load` matched in all 2,423 beats, but its STATUS read after the first decision returned WIN_REJECT unknown,
 which fails the run (see the known issues). The same testbench on the elaborated RTL
