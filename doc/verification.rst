@@ -409,13 +409,13 @@ Name                         A hit shows                                        
 6.4 Results
 -----------
 
-The figures below come from ``make coverage`` over the 47 top-level cases at the seven configurations and the
+The figures below come from ``make coverage`` over the 48 top-level cases at the seven configurations and the
 register unit test at four.
 
 ============  ===========================  ===========================
 Figure        Before exclusions            After exclusions
 ============  ===========================  ===========================
-Lines         90.9% (1629 of 1793)         99.8% (1630 of 1634)
+Lines         90.8% (1618 of 1782)         99.8% (1619 of 1623)
 Branch arms   96.1% (566 of 589)           99.8% (566 of 567)
 Cover points  102 of 102                   102 of 102
 ============  ===========================  ===========================

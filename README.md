@@ -208,9 +208,9 @@ The lines left are two delay loops of the coarse unit that no built configuratio
 limit of the supervisor's REF level to 32 bits, which no case reaches and the supervisor proof of `make formal` covers.
 The method and the exclusions are in the verification plan, Section 6.
 
-In the last run of `make ci` on the design as it stands, from a clean clone with an empty HOME in 22 minutes,
-`make test` passed 304 result lines and reported the 59 failures listed in `dv/tests/known_issues.txt` as known
-issues, `make mutants` killed 36 of the 41 planted faults, two survivors (M02 and M50) are waived as equivalent with
+In the last run of `make ci` on the design as it stands, from a clean clone with an empty HOME in 13 minutes,
+`make test` passed 311 result lines and reported the 59 failures listed in `dv/tests/known_issues.txt` as known
+issues, `make mutants` killed 37 of the 42 planted faults, two survivors (M02 and M50) are waived as equivalent with
 their reasons and three (M44, M47 and M48) are proved equivalent by `make mutants-equiv` (M44 at (2, 14), M47 and M48
 at (16, 14)), and every proof of `make formal` passed.
 
