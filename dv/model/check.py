@@ -14,7 +14,7 @@ from skw_model import FIRST_PRESENTED, Model, Readback, parse_scenario
 from skw_model_arith import to_signed
 from skw_model_loop import REF_FRAC
 from skw_model_metrics import blackman_harris, tone_metrics
-from skw_model_regs import ARRAYS, THIRD_ORDER_ARRAYS, decode
+from skw_model_regs import ARRAYS, STATUS_BITS, THIRD_ORDER_ARRAYS, decode
 
 try:
     import float_model
@@ -24,7 +24,7 @@ except ImportError:
 
 LATENCY_LIMIT = 40
 SHOWN_CASES   = 4
-SATURATE      = 1 << 7
+SATURATE      = 1 << STATUS_BITS.index("SATURATE")
 
 # Latency of each built configuration, the specification's table of Section 7.2. This table is the one place
 # that sets it: the model-only check, the long runs and the netlist reset check read it, and a logged stream

@@ -5,7 +5,7 @@
 from fractions import Fraction
 
 from skw_model_filters import third_order_default
-from stimulus import Scenario, Tone, loop_clocks
+from stimulus import STATUS_BITS, Scenario, Tone, loop_clocks
 
 SKEW_LIMIT  = 1 << 21
 FIELD_TOP   = (1 << 15) - 1
@@ -23,8 +23,8 @@ SNAPSHOT = ("SNAP_SKEW", "SNAP_OFS", "SNAP_GAIN")
 STAGED   = ("STAGE_SKEW", "STAGE_OFS", "STAGE_GAIN")
 STATUS   = ("STATUS", "REFUSED_CNT", "STATE")
 
-LOAD_DONE    = 1 << 8
-LOAD_REFUSED = 1 << 9
+LOAD_DONE    = 1 << STATUS_BITS["LOAD_DONE"]
+LOAD_REFUSED = 1 << STATUS_BITS["LOAD_REFUSED"]
 
 
 # ============================================================================
