@@ -590,8 +590,12 @@ the load is refused whole and nothing changes. The same rules apply while FREEZE
 The offset and gain updates sum to zero, so the stores keep the sums of the loaded values. A load whose mean sat at the
 edge of the range would leave some entry no room to move in any direction that keeps the sum, and every later update
 of that store would then be held by saturation. A mean in the inner half leaves the entries at least half the range
-around it, so only a sub-ADC whose true deviation from the mean exceeds that can hold its loop. Values read back from
-the active bank can always be loaded again, because the loops never move the sums.
+around it, so only a sub-ADC whose true deviation from the mean exceeds that can hold its loop. A bank entry is its
+store entry rounded half up to the bank's format (Section 6.1), so it lies less than half a bank unit below that entry
+or at most half a unit above it, and an entry limited by the saturation lies less than one unit below it. With S the
+sum of the loaded values and K the number of limited entries, the sum read back from the active bank lies above
+S - (M + K)/2 and at most at S + M/2 - K. A load whose sum lies that close to a limit of the inner half can therefore
+be refused when the values read back after the loops have moved are staged and loaded again.
 
 9.7 Agreement check
 -------------------
