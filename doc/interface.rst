@@ -299,9 +299,19 @@ Tap k multiplies the sample 11 - k positions ahead, so with tau1 of the sample's
 
 With THIRD_ORDER = 1 the coarse stage is of second order. It also cancels the coarse stage's own second-order error,
 ``tau^2/2 x'' - tau hc * (tau x')`` (the skew paper, Appendix B), so that only third-order terms of it reach the fine
-filters. Three short filters of the package are added: ``hc2`` (HC2_TAPS symmetric taps with HC2_FRAC fraction bits),
-and ``gin`` and ``gout`` (GIN_TAPS and GOUT_TAPS antisymmetric taps with GIN_FRAC and GOUT_FRAC fraction bits). hc2
-approximates the second derivative and gin and gout the first derivative, each within a bound of its own that varies
+filters. Three short filters of the package are added: ``hc2`` (HC2_TAPS = 3 symmetric taps with HC2_FRAC = 1
+fraction bit), and ``gin`` and ``gout`` (GIN_TAPS = GOUT_TAPS = 5 antisymmetric taps with GIN_FRAC = GOUT_FRAC = 1
+fraction bit). The table below gives their taps.
+
+=======  ===  ===  ===  ===  ===
+k        0    1    2    3    4
+=======  ===  ===  ===  ===  ===
+hc2[k]   4    -8   4
+gin[k]   -1   2    0    -2   1
+gout[k]  -1   2    0    -2   1
+=======  ===  ===  ===  ===  ===
+
+hc2 approximates the second derivative and gin and gout the first derivative, each within a bound of its own that varies
 with frequency (Section 6.5). gout acts on the product of tau and x', which spreads over the whole band wherever the
 skews differ between sub-ADCs, so its bound covers the band to pi. The bounds are loose at low frequencies, where the
 terms are small, and the shortest filters that meet them are far from derivatives there. With C2 = (HC2_TAPS-1)/2, GI =
@@ -345,6 +355,64 @@ With H3 = (L3-1)/2::
 h3 is no longer than h1, so the fine stage reaches no further than before. Here y[n] and the coefficients belong to
 sample n. The derivative output for the estimator is
 ``yd[n] = d1[n] >>> (B1 + 4)``, in LSB per Ts.
+
+The table below gives the tap counts and fraction bits of the fine filters of each built configuration, with those of
+h3 where THIRD_ORDER = 1.
+
+========  ==  ==  ==  ==  ==  ==
+(M, N)    L1  B1  L2  B2  L3  B3
+========  ==  ==  ==  ==  ==  ==
+(16, 12)  29  9   5   4
+(8, 12)   29  9   7   3
+(4, 12)   29  10  7   3
+(2, 12)   29  10  5   4
+(16, 10)  21  8   3   2
+(16, 14)  35  12  9   5   7   0
+(2, 14)   37  12  9   5   5   1
+========  ==  ==  ==  ==  ==  ==
+
+h1 and h3 are antisymmetric and h2 is symmetric, ``h1[H1 + j] = -h1[H1 - j]``, ``h3[H3 + j] = -h3[H3 - j]`` and
+``h2[H2 + j] = h2[H2 - j]``, so the centre taps of h1 and h3 are zero. Tap H - j multiplies the sample j positions
+ahead. The table below gives h1[H1 - j] from the centre out.
+
+==  ========  =======  =======  =======  ========  ========  =======
+j   (16, 12)  (8, 12)  (4, 12)  (2, 12)  (16, 10)  (16, 14)  (2, 14)
+==  ========  =======  =======  =======  ========  ========  =======
+1   506       506      1013     1013     252       4056      4058
+2   -244      -245     -489     -489     -121      -1969     -1973
+3   154       154      308      309      74        1250      1255
+4   -106      -106     -213     -213     -51       -875      -881
+5   76        76       153      153      34        640       647
+6   -55       -56      -112     -112     -24       -476      -484
+7   40        40       81       82       17        356       365
+8   -29       -29      -59      -59      -11       -266      -275
+9   20        21       42       42       7         196       205
+10  -14       -14      -28      -29      -4        -142      -150
+11  9         9        19       19                 101       108
+12  -5        -6       -12      -12                -70       -76
+13  3         3        7        7                  46        52
+14  -2        -2       -3       -4                 -29       -34
+15                                                 17        21
+16                                                 -9        -12
+17                                                 4         6
+18                                                           -2
+==  ========  =======  =======  =======  ========  ========  =======
+
+The table below gives h2[H2 - j] and h3[H3 - j] in the same way.
+
+==============  =====  =====  =====  =====  =====
+Filter          j = 0  j = 1  j = 2  j = 3  j = 4
+==============  =====  =====  =====  =====  =====
+h2 at (16, 12)  -50    31     -6
+h2 at (8, 12)   -26    15     -3     1
+h2 at (4, 12)   -26    15     -3     1
+h2 at (2, 12)   -50    31     -6
+h2 at (16, 10)  -14    7
+h2 at (16, 14)  -102   62     -14    5      -2
+h2 at (2, 14)   -102   62     -14    5      -2
+h3 at (16, 14)  0      -4     4      -3
+h3 at (2, 14)   0      -6     6
+==============  =====  =====  =====  =====  =====
 
 The coarse and fine filters share one noise budget. The skews of a part are drawn from a normal distribution of
 standard deviation 0.01 Ts and referenced to their mean. A full-scale tone at w is sampled at (n + tau) Ts and
