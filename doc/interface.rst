@@ -458,12 +458,12 @@ Rounding  ``3 * 2^-8 + (2^(N-1) w)^2 2^-37``  Set by the formats of Section 6.1,
                                               ``4 * 2^-8 + (2^(N-1) w^3)^2 2^-55`` more
 ========  ==================================  ==================================================================
 
-Here ``kappa6`` is the 0.98 quantile of the sum over the sub-ADCs of the sixth power of the skews referenced to their
-mean, in units of their standard deviation, and ``chi2(0.98, M - 1)`` is the 0.98 quantile of a chi-squared variable of
-M - 1 degrees of freedom, which the sum of squared skews referenced to their mean follows. The skew paper's equation
-(30) takes (1 - 1/M) times one of M degrees of freedom instead, so its bound (31) lies 18% above the h1 term's full
-share at M = 2 and 6% at M = 4. Both filters also meet the skew paper's own bounds, equation (31) for h1 (0.0141 at M =
-8 and N = 12) and equation (33) for h2.
+Here ``sigma_tau`` is 0.01 Ts, the standard deviation of the draw. ``kappa6`` is the 0.98 quantile of the sum over the
+sub-ADCs of the sixth power of the skews referenced to their mean, with the skews taken in units of sigma_tau, and
+``chi2(0.98, M - 1)`` is the 0.98 quantile of a chi-squared variable of M - 1 degrees of freedom, which the sum of their
+squares in the same units follows. The skew paper's equation (30) takes (1 - 1/M) times one of M degrees of freedom
+instead, so its bound (31) lies 18% above the h1 term's full share at M = 2 and 6% at M = 4. Both filters also meet the
+skew paper's own bounds, equation (31) for h1 (0.0141 at M = 8 and N = 12) and equation (33) for h2.
 
 6.6 Output rounding
 -------------------
