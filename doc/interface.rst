@@ -795,10 +795,10 @@ enables and a change of any setting. No register shows the guard or SNAP_RES.
 The supervisor also keeps a saturation run. A decision in which the skew loop would apply its update but is held by
 saturation (Section 9.4) adds one to it, a decision that applies the skew update clears it, and other decisions leave
 it alone. When it reaches ROLL_RUN, a rollback is ordered (Section 11) and the run restarts from zero. The decision
-of that rollback sets ROLLBACK and not SATURATE. Followed growth that drives the skew updates into saturation
-therefore ends at the edge of the skew range with a return to the latest snapshot. Input skews that leave the skew
-range while no update saturates are not caught by this run. The saturation run is zero after reset, a rollback and a
-carried-out host load.
+of that rollback sets ROLLBACK and not SATURATE, and SAT_CNT does not count. Followed growth that drives the skew
+updates into saturation therefore ends at the edge of the skew range with a return to the latest snapshot. Input skews
+that leave the skew range while no update saturates are not caught by this run. The saturation run is zero after reset,
+a rollback and a carried-out host load.
 A run reaches its limit when its count, after the window's own increment, is at least the limit, so lowering a limit
 below a running count fires at the next counting window. After a rollback and a carried-out host load REF is
 invalid and the good run, the growth run, the rise run, the gear run and the gear are zero. The gear and the gear
