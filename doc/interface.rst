@@ -908,8 +908,10 @@ Offset  Name              Access  Fields
 0x024   AGREE             RW      [3:0] AGREE_SHIFT, [7:4] HOLD_LIMIT
 0x040   STATUS            RW1C    Sticky event bits, Section 13
 0x044   IRQ_EN            RW      Interrupt enables, same bit positions as STATUS
-0x048   STATE             RO      [0] LOCKED, [1] LOAD_PENDING, [2] BANK, [3] ROT_FAULT, [7:4] ROT,
-                                  [11:8] GEAR as left by the last decision
+0x048   STATE             RO      [0] LOCKED, [1] LOAD_PENDING, [2] BANK, bank bit of the frame whose
+                                  nominal clock is the read's setup clock, [3] ROT_FAULT, [7:4] ROT,
+                                  rotation of the frame whose nominal clock is the read's setup clock,
+                                  0 before lock, [11:8] GEAR as left by the last decision
 0x04C   WINDOW_CNT        RO      Decisions since reset or CMD.CLEAR
 0x050   MISSING_CNT       RO      Missing words
 0x054   ET_ERR_CNT        RO      Frames with an early-termination error
