@@ -1014,8 +1014,9 @@ Bit  Name          Set by                                                 Action
 ===  ============  =====================================================  ===============================================
 
 A STATUS bit and its counter show an event at most 8 clocks after the clock of the lane word, frame, beat or decision
-that caused it. A read within that time may or may not see the event, and tests read later. ``skw_irq_o`` follows the
-STATUS and IRQ_EN registers within one clock.
+that caused it. DIAG_DERIV, DIAG_RESIDUE, DIAG_CAUSE, DIAG_POWER, STATE.GEAR and the SNAP arrays show the values of a
+decision at most 8 clocks after the clock of its decision frame. A read within that time may or may not see the event
+or the values, and tests read later. ``skw_irq_o`` follows the STATUS and IRQ_EN registers within one clock.
 
 ``skw_irq_o`` is high while any STATUS bit is set whose IRQ_EN bit is set. When an event and a write-one-to-clear of
 its bit fall in the same clock, the bit stays set.
