@@ -133,7 +133,7 @@ Case                      Purpose
 ``loop_deriv``            A tone at fs/8 at several phases, the derivative sum positive in every window
 ``loop_host_write``       Host loads of skews while the loop adapts
 ``loop_spur_tone``        A tone exactly at k*fs/(2M)
-``loop_am_carriers``      The three-AM-carrier input, intervention on and off, interleaving spurs
+``loop_am_carriers``      The three-AM-carrier input of Section 5, intervention on and off, interleaving spurs
 ``register_readback``     Every read-write register written and read back, every register and array read, a
                           window of 2^11 frames
 ``store_limits``          Loads at the top of the offset and gain fields and just outside their inner half refused,
@@ -252,7 +252,9 @@ Case               M       Input and length
                            windows from reset
 ``noise``          8, 16   Part 1, noise of 0.2 full scale rms low-passed to 0.88 pi with a fresh realization in
                            every window, 600 windows from reset
-``am_carriers``    2       The three AM carriers, intervention on and off in separate runs, 40 windows each
+``am_carriers``    2       Part 1, carriers at 373, 307 and 139 pi/512 of amplitude 0.2 full scale each, modulated to
+                           a depth of 0.5 by cosines at 19, 22 and 27 fs/8192 with phases drawn from the seed,
+                           intervention on and off in separate runs, 40 windows each
 ``still``          8, 16   The ``loop_still_long`` case at L = 2^13
 =================  ======  ==========================================================================================
 
@@ -261,11 +263,13 @@ The figures are taken from the logged beats as the floating-point model takes th
 of a sinusoid run is computed over each window's measured frames with a Blackman-Harris window, and the settling cycle
 is the first window from which every later window stays within 1 dB of the mean of the last ten. A noise run computes
 the SNDR against the exact input at the mean skew in every fifth window and in the last one, averages it over blocks
-of 50 windows, and settles at the first block from which every block is within 1 dB of the last. The spur figure is
-the worst interleaving spur at k*fs/M plus or minus a carrier over the 1024 frames before the last swap, relative to
-that carrier, with the same 16-bin spread as ``loop_am_carriers``. The stillness figure is the largest change of any
-ACT or SNAP skew, offset or gain entry over the silent windows, and over the clipped ones, each span starting with the
-reads of the window before it.
+of 50 windows, and settles at the first block from which every block is within 1 dB of the last. The spur figure is the
+worst interleaving spur at k*fs/M plus or minus a carrier over the 1024 frames before the last swap, in the output less
+its fit to the output corrected with the true coefficients, relative to that carrier, each taken over 16 bins either
+side of its line with a Blackman-Harris window, as in ``loop_am_carriers``. Spurs are 25 dB down when this figure is at
+most -25 dBc, 25 dB below their carrier. The same figure of the capture values is reported beside it as the level before
+calibration. The stillness figure is the largest change of any ACT or SNAP skew, offset or gain entry over the silent
+windows, and over the clipped ones, each span starting with the reads of the window before it.
 
 A run fails when a step crashes, exceeds its time limit or differs from the model, and each run ends in a result line
 as a CI case does. Each target gets a result line of its own (``targets_model_*`` or ``targets_rtl_*``), which fails

@@ -181,7 +181,7 @@ given beside it. The table below gives the figures of both parts against the tar
 | Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 65 cycles (missed), 0.0489 fs | - | 40 cycles | 55 cycles (missed), 0.44 fs |
 | Convergence of low-passed noise to within 1 dB, M = 8 | 400 cycles | 250 cycles | - | 250 cycles | 250 cycles over 600 windows |
 | Convergence of low-passed noise to within 1 dB, M = 16 | 400 cycles | 350 cycles | - | 500 cycles (missed) | 300 cycles over 600 windows |
-| Skew spurs on the three-AM-carrier input at M = 2, intervention on | 25 dB down | -70.3 dBc (-38.8 dBc before) | - | not run | -70.3 dBc (-38.8 dBc before) |
+| Skew spurs on the three-AM-carrier input of the verification plan, Section 5, at M = 2, intervention on | 25 dB down from the carrier | -70.3 dBc (-38.8 dBc before) | - | not run | -70.3 dBc (-38.8 dBc before) |
 | Coefficient movement under silence and under clipping, M = 8 and 16 | 1 LSB over 50 windows | 0 LSB, every window rejected | - | not run | 0 LSB, every window rejected |
 
 The floating-point runs of `make targets-model` take the tones rounded to six decimals of fs, as the transaction
