@@ -87,8 +87,12 @@ UNIT_RES := $(foreach c,$(UNIT_CAPTURE_CONFIGS),$(RESULTS)/capture_$(c).res) \
             $(foreach c,$(UNIT_OG_CONFIGS),$(RESULTS)/og_$(c).res) \
             $(foreach c,$(UNIT_SUPV_CONFIGS),$(RESULTS)/supervisor_$(c).res)
 
+# every result that the run must leave, so a missing one fails
+TEST_NAMES = $(foreach t,$(PY_TESTS),py_$(t)) $(basename $(notdir $(UNIT_RES))) \
+             $(foreach c,$(CONFIGS),$(foreach k,$(TOP_CASES),top_$(c)_$(k)))
+
 test: test-py test-unit test-top
-	@$(PYTHON) scripts/summarize.py $(RESULTS) dv/tests/known_issues.txt
+	@$(PYTHON) scripts/summarize.py $(RESULTS) dv/tests/known_issues.txt --expect $(TEST_NAMES)
 
 test-py: $(foreach t,$(PY_TESTS),$(call py_res,$(t)))
 test-unit: $(UNIT_RES)
@@ -169,7 +173,8 @@ coverage: $(foreach c,$(CONFIGS),$(RESULTS)/top_$(c).done) $(foreach u,$(COV_UNI
 	  scripts/result.sh $$? coverage_$$measure $(COVERAGE)/$$measure.txt > $(COVERAGE)/results/coverage_$$measure.res; \
 	  head -n 1 $(COVERAGE)/$$measure.txt; \
 	done
-	@$(PYTHON) scripts/summarize.py $(COVERAGE)/results dv/tests/known_issues.txt
+	@$(PYTHON) scripts/summarize.py $(COVERAGE)/results dv/tests/known_issues.txt \
+	  --expect $(foreach measure,$(COV_MEASURES),coverage_$(measure))
 
 # ============================================================================
 # Loop targets at full length (outside CI)
@@ -196,14 +201,17 @@ targets-rtl: $(foreach c,$(TARGET_CONFIGS),$(BUILD)/tb_$(c)/Vskw_tb)
 	@$(PYTHON) scripts/run_targets.py --build $(BUILD) --out $(TARGETS)/rtl --jobs $(JOBS) --python $(PYTHON)
 	@$(PYTHON) scripts/summarize.py $(TARGETS)/rtl dv/tests/known_issues.txt
 
-# the floating-point model's own checks at full length, the stationary-tone and C2 studies included
+# the floating-point model's own checks at full length, the stationary-tone and C2 studies included; the result
+# line is the script's summary, which names every failed check, and a run that ends without it fails on its own line
 targets-float:
 	@mkdir -p $(TARGETS)/float
-	@$(PYTHON) dv/tests/test_float_model.py --group model --long --jobs $(JOBS) 2>&1 \
-	  | tee $(TARGETS)/float/targets_float.txt; \
-	  scripts/result.sh $${PIPESTATUS[0]} targets_float $(TARGETS)/float/targets_float.txt \
+	@$(PYTHON) dv/tests/test_float_model.py --group model --long --jobs $(JOBS) --name targets_float 2>&1 \
+	  | tee $(TARGETS)/float/targets_float.txt; status=$${PIPESTATUS[0]}; \
+	  summary=$$(grep -x 'FAIL targets_float failures: .*' $(TARGETS)/float/targets_float.txt); \
+	  if [ "$$status" -ne 0 ] && [ -n "$$summary" ]; then echo "$$summary"; \
+	  else scripts/result.sh $$status targets_float $(TARGETS)/float/targets_float.txt; fi \
 	  > $(TARGETS)/float/targets_float.res
-	@$(PYTHON) scripts/summarize.py $(TARGETS)/float dv/tests/known_issues.txt
+	@$(PYTHON) scripts/summarize.py $(TARGETS)/float dv/tests/known_issues.txt --expect targets_float
 
 # ============================================================================
 # Decision table of the skip schedule and guard, outside CI

@@ -19,6 +19,43 @@ model of the correction and estimation equations is the yardstick for SNDR, SFDR
 Every simulation is built with random initial state and run on fixed seeds, with the protocol and design checkers bound
 in and a cycle watchdog in the testbench. A failed assertion or watchdog ends the run as a failure.
 
+Every test, target figure and coverage figure ends in one result line, which begins with PASS or FAIL and the result's
+name. A checker that finds failures ends with a summary that counts them by category (``FAIL top_16_12_loop_stationary
+failures: expect 2 (...)``), and that summary is the case's result line unless an earlier step of the run, such as the
+simulator, failed first. The checkers of the top-level cases and of the long runs use the categories in the table
+below.
+
+==============  ===================================================================================================
+Category        Failure
+==============  ===================================================================================================
+``stream``      A beat missing or presented where none is expected, or a logged TREADY other than the scenario's
+``latency``     A latency above the specification's limit or different from its table
+``data``        A beat whose lanes or TUSER differ from the model
+``apb``         An APB access whose timing, PRDATA or PSLVERR differs from the model
+``skip``        A skip request that differs from the model
+``irq``         An interrupt level different from the model
+``log``         A log line that cannot be parsed, or a run that did not reach its last clock
+``testbench``   An error that the testbench logged
+``stimulus``    A scenario or meta file that disagrees with the model
+``metrics``     A figure that cannot be taken from the logged stream
+``expect``      One of the case's own expectations, judged on its reads and figures
+``target``      A figure of ``make targets`` that misses its target
+``run``         A figure of ``make targets`` whose runs did not all pass
+==============  ===================================================================================================
+
+Tests that fail today are listed in ``dv/tests/known_issues.txt``. Each line holds a glob of result names, the
+categories in which the matching results may fail (separated by commas) and the reason. ``scripts/summarize.py``
+reports a failing result as known only when a line's glob matches its name, its result line is the checker's summary,
+and every category in that summary is listed on the line. Any other failure fails the run. This covers a category not
+listed (a beat, read or skip request of a listed loop case that differs from the model, or a testbench error), a
+result line without categories (a simulator exit status, which also covers an assertion or the watchdog, a check
+that could not run, or a unit or Python check) and, where the target names the results it must leave, a missing
+result. ``make test``, ``make coverage``, ``make targets`` and ``make targets-float`` apply the list alike. The long
+runs of ``make targets`` report their ``expect`` failures beside the run without failing it, so their run lines fail
+only in the other categories.
+``make targets-float`` reports each failed floating-point check by its name written as one word
+(``long_c2_M8_PERIOD1024``).
+
 2 Environment
 =============
 
@@ -162,7 +199,8 @@ of every rate lie a multiple of 256 samples apart, so every broken pair meets th
 correlator loses the same products and the tone leaves no bias.
 
 Some loop cases fail on the RTL as it stands. Their result lines are listed in ``dv/tests/known_issues.txt`` with
-the reason for each, so ``make test`` reports them as known issues and does not fail on them. ``loop_stationary``,
+the category ``expect`` alone and the reason for each, so ``make test`` reports them as known issues while they fail
+in their own expectations and in nothing else. ``loop_stationary``,
 ``loop_noise_spread``, ``loop_tone_period``, ``loop_tone_half``, ``loop_tone_creep``, ``loop_tone_bins`` and
 ``loop_tone_midbins`` fail at every configuration, and ``loop_tone_start`` fails at (16, 12), (16, 10) and (16, 14).
 ``loop_growth_climb`` fails at (4, 12), (8, 12), (16, 12), (16, 10), (16, 14) and (2, 14) on the model and the RTL
@@ -275,9 +313,10 @@ them, and ``check_long.py`` holds the beats in arrays. The scenario self-check o
 testbench's checksum of every clock's lane words and the divider model's check of every skip request stand in for it.
 
 Some targets are missed by the design as it stands. Their result lines are listed in ``dv/tests/known_issues.txt``
-with the reason for each: the sinusoid settling at M = 8 and 16 on the model and on the RTL
+with the category ``target`` and the reason for each: the sinusoid settling at M = 8 and 16 on the model and on the RTL
 (``targets_model_sine_settling_*`` and ``targets_rtl_sine_settling_*``), the mean sinusoid SNDR of the RTL subset at
-M = 16 (``targets_rtl_sine_mean_16``) and the full-length checks of ``make targets-float`` (``targets_float``).
+M = 16 (``targets_rtl_sine_mean_16``) and the full-length checks of ``make targets-float`` (``targets_float``, which
+lists each missed check by name).
 
 ``make decision`` runs the decision table of the skip schedule and its guard in the floating-point model
 (``dv/model/decision_table.py`` with the inputs of ``dv/model/decision_inputs.py``), outside CI. Each candidate is a

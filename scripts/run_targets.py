@@ -238,8 +238,13 @@ def load_figures(out, jobs):
     return loaded
 
 
-def verdict(met):
-    return "met" if met else "missed"
+def causes(met, failed=0):
+    """Failure categories of a figure: a run of it failed, its target missed."""
+    return (["run"] if failed else []) + ([] if met else ["target"])
+
+
+def verdict(judged):
+    return "-" if judged is None else "missed" if judged else "met"
 
 
 def floating_twin(job, figures):
@@ -327,7 +332,7 @@ def sine_rows(jobs, figures, m):
     records = [figures[job.name] for job in chosen if job.name in figures]
     twins = [floating_twin(job, figures) for job in chosen if floating_twin(job, figures) is not None]
     if not records:
-        return [(f"sine_mean_{m}", f"Sinusoids, M = {m}", "", "missed", "no run passed", "")] if chosen else []
+        return [(f"sine_mean_{m}", f"Sinusoids, M = {m}", "", ["run"], "no run passed", "")] if chosen else []
     failed = len(chosen) - len(records)
     note = f", {failed} runs failed" if failed else ""
     own = sine_figures(records)
@@ -338,29 +343,29 @@ def sine_rows(jobs, figures, m):
                        f"{floating['lowest_tone']:.4f} fs")
         settle_beside = f"{floating['settled']} ({floating['slowest_tone']:.4f} fs), {floating['slow']} slower"
     return [(f"sine_mean_{m}", f"Mean SNDR after 100 cycles, {len(records)} sinusoids, M = {m}",
-             f">= {TARGET_SNDR} dB", verdict(not failed and own["mean"] >= TARGET_SNDR),
+             f">= {TARGET_SNDR} dB", causes(own["mean"] >= TARGET_SNDR, failed),
              f"{own['mean']:.2f} dB, lowest {own['lowest']:.2f} dB at {own['lowest_tone']:.4f} fs "
              f"(part {own['lowest_part']}){note}", mean_beside),
             (f"sine_settling_{m}", f"Worst cycle within 1 dB of final SNDR, sinusoids, M = {m}", f"<= {SINE_SETTLE}",
-             verdict(not failed and own["slow"] == 0),
+             causes(own["slow"] == 0, failed),
              f"{own['settled']} ({own['slowest_tone']:.4f} fs, part {own['slowest_part']}), {own['slow']} of "
              f"{len(records)} slower{note}", settle_beside)]
 
 
 def single_rows(job, record, twin):
     if record is None:
-        return [(f"{job.kind}_{job.m}", f"{job.name}", "", "missed", "run failed", "")]
+        return [(f"{job.kind}_{job.m}", f"{job.name}", "", ["run"], "run failed", "")]
     if job.kind == "noise":
         beside = f"{twin['settled']} (final {twin['final_db']:.2f} dB)" if twin else "run failed"
         return [(f"noise_settling_{job.m}", f"Cycle within 1 dB of final SNDR, low-passed noise, M = {job.m}",
-                 f"<= {NOISE_SETTLE}", verdict(record["settled"] <= NOISE_SETTLE),
+                 f"<= {NOISE_SETTLE}", causes(record["settled"] <= NOISE_SETTLE),
                  f"{record['settled']} (final {record['final_db']:.2f} dB, {job.windows} windows)", beside)]
     if job.kind == "still":
         rows = []
         for kind, move in record["moves"].items():
             where = f" ({move['where']})" if move["where"] else ""
             rows.append((f"still_{kind}_{job.m}", f"Largest coefficient move over the {kind} windows, M = {job.m}",
-                         f"<= {STILL_LSB} LSB", verdict(move["largest_move"] <= STILL_LSB),
+                         f"<= {STILL_LSB} LSB", causes(move["largest_move"] <= STILL_LSB),
                          f"{move['largest_move']} LSB{where} in {move['reads']} reads, "
                          f"{record.get('reject_cnt', '-')} windows rejected", "not run"))
         return rows
@@ -368,9 +373,9 @@ def single_rows(job, record, twin):
     label = f"Worst skew spur, three AM carriers, M = {job.m}, intervention {job.label}"
     measured = f"{spur['after_dbc']:.2f} dBc ({spur['before_dbc']:.2f} dBc before)"
     if job.options["intervention"]:
-        return [(f"am_spurs_{job.m}", label, f"<= {SPUR_DBC} dBc", verdict(spur["after_dbc"] <= SPUR_DBC), measured,
+        return [(f"am_spurs_{job.m}", label, f"<= {SPUR_DBC} dBc", causes(spur["after_dbc"] <= SPUR_DBC), measured,
                  "not run")]
-    return [(None, label, "none", "-", measured, "not run")]
+    return [(None, label, "none", None, measured, "not run")]
 
 
 def figure_rows(jobs, figures):
@@ -394,20 +399,24 @@ def summary(jobs, figures, rows, model):
         lines += ["", "Sinusoids by tone"] + tone_table(jobs, figures)
     heading = f"{'Measured':<56} Floating-point model" if model else "Measured"
     lines += ["", f"{'Figure':<66} {'Target':<12} {'Verdict':<7} {heading}"]
-    lines += [f"{label:<66} {target:<12} {judged:<7} " + (f"{measured:<56} {floating}" if model else measured)
+    lines += [f"{label:<66} {target:<12} {verdict(judged):<7} " + (f"{measured:<56} {floating}" if model else measured)
               for _, label, target, judged, measured, floating in rows]
     return "\n".join(lines)
 
 
 def write_results(rows, out, model):
-    # one result line a target, which fails when the target is missed
+    # one result line a target, which fails with its categories when the target is missed or a run failed
     prefix = "targets_model" if model else "targets_rtl"
     for key, label, target, judged, measured, _ in rows:
         if key is None:
             continue
         name = f"{prefix}_{key}"
-        state = "PASS" if judged == "met" else "FAIL"
-        (out / f"{name}.res").write_text(f"{state} {name} {label}: {measured} against {target}\n")
+        text = f"{label}: {measured} against {target}"
+        if judged:
+            line = f"FAIL {name} failures: {', '.join(f'{category} 1' for category in judged)} ({text})"
+        else:
+            line = f"PASS {name} {text}"
+        (out / f"{name}.res").write_text(line + "\n")
 
 
 def main():

@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import re
 import sys
 import traceback
 from fractions import Fraction
@@ -31,7 +32,7 @@ results = []
 
 
 def check(name, passed, detail):
-    results.append(passed)
+    results.append((name, passed))
     print(f"{'PASS' if passed else 'FAIL'} {name}: {detail}")
 
 
@@ -635,6 +636,7 @@ def main():
                         help="model: the equations and the loop, package: the filter package's correction")
     parser.add_argument("--long", action="store_true", help="also the loop targets at full length (minutes)")
     parser.add_argument("--jobs", type=int, default=3, help="processes for the full-length runs")
+    parser.add_argument("--name", default="float_model", help="name of the summary line")
     arguments = parser.parse_args()
     model_tests = [test_pseudo_inverse, test_ideal_filters, test_third_order_residual, test_mitchell,
                    test_quantization_sndr, test_noise_sndr,
@@ -651,10 +653,19 @@ def main():
         with Pool(arguments.jobs) as pool:
             for test in (test_long_sine, test_long_noise, test_long_burst, test_long_stationary, test_long_c2):
                 run_test(test, pool)
-    passed = sum(results)
-    failed = len(results) - passed
-    print(f"float_model: {passed} passed, {failed} failed")
-    return 1 if failed else 0
+    failed = [category(name) for name, passed in results if not passed]
+    passed = len(results) - len(failed)
+    if failed:
+        counts = ", ".join(f"{name} {failed.count(name)}" for name in dict.fromkeys(failed))
+        print(f"FAIL {arguments.name} failures: {counts} ({passed} passed, {len(failed)} failed)")
+        return 1
+    print(f"PASS {arguments.name} {passed} passed, 0 failed")
+    return 0
+
+
+def category(name):
+    # a check's name as one word, so "long_c2 M=8 PERIOD=1024" reads long_c2_M8_PERIOD1024
+    return re.sub(r"[^A-Za-z0-9]+", "_", name.replace("=", "")).strip("_")
 
 
 def run_test(test, *arguments):

@@ -318,8 +318,10 @@ which fails the run (see the known issues). The same testbench on the elaborated
 
 Every check that fails and every target not yet met is listed below, with the weaknesses found by reasoning and by
 probes. The failing tests of `make test`, `make coverage`, `make targets` and `make targets-float` named here stay in
-the suite and are listed in `dv/tests/known_issues.txt`, so they are reported without failing the run. `make netlist`
-does not read that file, so its failure at (2, 14) is given here only and fails that run.
+the suite and are listed in `dv/tests/known_issues.txt` with the failure categories expected of each, so they are
+reported without failing the run while they fail in those categories alone. A listed loop case that also differs from
+the transaction model in a beat, read or skip request fails the run. `make netlist` does not read that file, so its
+failure at (2, 14) is given here only and fails that run.
 
 - Residual skew distortion stays below the quantization noise in the middle of the band but not at its edge. A
   -1 dBFS tone at 0.44 fs ends at 59.1 and 60.4 dB at M = 16 and at 61.5 and 63.7 dB at M = 8 on the transaction
