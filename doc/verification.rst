@@ -129,6 +129,16 @@ Case                      Purpose
 ``loop_tone_bins``        -20 dBFS tones exactly at fs/M and at the largest k*fs/M inside 0.88 Nyquist
 ``loop_tone_midbins``     -20 dBFS tones exactly at fs/(2M) and at the largest odd k*fs/(2M) inside 0.88 Nyquist, after
                           convergence rather than from reset as in ``loop_spur_tone``
+``loop_noise_converged``  Low-passed noise after a tone at 0.2966 fs with M*PERIOD = L/4, GEAR_RUN 2 and
+                          AGREE_SHIFT 3, the skew spread at the end of the noise no larger than when it starts, and
+                          no larger than with no correction in any window (design review, row B2)
+``loop_stationary_late``  A -20 dBFS tone stationary at PERIOD after 15 windows on a tone at 0.2966 fs, with every
+                          register but LOG2_L and LOG2_PERIOD at reset (design review, rows B4 and E1)
+``loop_rates_left_out``   The run of ``loop_stationary_late`` with the tone at fs/M - fs/(M^2*PERIOD), which at
+                          M = 2 lies near fs/2 and rejects windows at every rate until both other rates are left out
+                          (design review, rows B4 and H1)
+``loop_bin_skew_only``    A -20 dBFS tone at 3*fs/M after a tone at 0.37 fs, with only the skew loop and
+                          intervention enabled and M*PERIOD = L/4
 ``loop_rates``            PHASE at or above the shorter periods and a LOG2_PERIOD write during the run
 ``loop_deriv``            A tone at fs/8 at several phases, the derivative sum positive in every window
 ``loop_host_write``       Host loads of skews while the loop adapts
@@ -163,8 +173,10 @@ correlator loses the same products and the tone leaves no bias.
 
 Some loop cases fail on the RTL as it stands. Their result lines are listed in ``dv/tests/known_issues.txt`` with
 the reason for each, so ``make test`` reports them as known issues and does not fail on them. ``loop_stationary``,
-``loop_noise_spread``, ``loop_tone_period``, ``loop_tone_half``, ``loop_tone_creep``, ``loop_tone_bins`` and
-``loop_tone_midbins`` fail at every configuration, and ``loop_tone_start`` fails at (16, 12), (16, 10) and (16, 14).
+``loop_noise_spread``, ``loop_tone_period``, ``loop_tone_half``, ``loop_tone_creep``, ``loop_tone_bins``,
+``loop_tone_midbins``, ``loop_noise_converged``, ``loop_stationary_late`` and ``loop_rates_left_out`` fail at every
+configuration, ``loop_tone_start`` fails at (16, 12), (16, 10) and (16, 14), and ``loop_bin_skew_only`` fails at
+every configuration but (2, 12) and (16, 14).
 ``loop_growth_climb`` fails at (4, 12), (8, 12), (16, 12), (16, 10), (16, 14) and (2, 14) on the model and the RTL
 alike, because the growth orders no rollback there and, once the skews are far past the store's range, good runs take
 snapshots from within it. ``loop_rates`` fails at (2, 14), whose part has small skews that the loop has mostly
