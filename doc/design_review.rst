@@ -1097,3 +1097,86 @@ table below lists the faults found and the rule as changed.
      - None. It is outside the guard and the case keeps its seed and its checks (listed).
      - Not covered by a test.
 
+
+12 Measurement of a split-window consistency check
+==================================================
+
+Static mismatch gives the same estimate in both halves of a window. Noise gives independent halves, and a tone whose
+bias drifts within the window gives different ones. A check built on that difference was measured as a mend for two
+listed faults, the throw of the skews by the first wideband windows after a converged tone (``loop_noise_spread``) and
+the biased updates on tones at or near the interleaving spurs (``loop_stationary`` and the ``loop_tone_*`` cases).
+Each loop was held in a window where the norm of the difference of its two half-window estimates, shifted left by
+one, exceeded the norm of its whole-window estimate, with the norms of Sections 9.3 and 9.7. The check was added to
+the transaction model and run on the 29 loop cases of ``make test`` at (16, 12), (2, 12) and (2, 14), where today's
+design passes 62 runs and fails 25 (listed). These are study runs. The candidate is not in the tree and no make target
+repeats them. The table below gives the four forms measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20
+
+   * - Form
+     - Listed failures mended
+     - Passing runs broken
+   * - Check at every rate
+     - 11 of 25
+     - 16 of 62
+   * - Check at every rate, sums of a held loop carried into the next window
+     - 13 of 25
+     - 20 of 62
+   * - Check only where each half holds whole rotation cycles
+     - 2 of 25
+     - 3 of 62
+   * - The same, with carried sums
+     - 2 of 25
+     - 4 of 62
+
+No form was taken, and the faults stay listed with their figures in the README. The table below lists what the runs
+showed. A later mend must meet every row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - P1
+     - At one rotation cycle per window (rate 0 at the reset PERIOD) each half holds half the rotations, so the
+       spur-coincident tone leaves opposite biases in the two halves although their sum is unbiased. In
+       ``loop_spur_tone`` at (16, 12) every rate-0 window had a difference norm of 68,000 to 112,000 against an RES
+       that fell from 34,000 to 90. With carried sums those windows held the loop and their difference was carried
+       on, so the skews no longer converged at any of the three configurations.
+     - High
+     - None. A half-window check agrees with intervention only where each half holds whole rotation cycles, and in
+       that form it mends 2 of the 25 listed failures.
+     - ``make test``: ``loop_spur_tone`` on the candidate model (study run).
+   * - P2
+     - Without carried sums a loop on wideband input stops where its error is about one window's estimator noise.
+       ``loop_sums`` at (16, 12) left the offsets at 180 LSB rms from the array's against at most 160, and
+       ``loop_silence_clip`` at (2, 14) left the skews at 2599 against at most 1683 store LSB rms.
+     - High
+     - None. Averaging beyond one window needs either the gear or carried sums.
+     - ``make test``: ``loop_sums``, ``loop_silence_clip`` on the candidate model (study runs).
+   * - P3
+     - At M = 2 the skew estimate has one degree of freedom, so a noise-only window passes the check with a
+       probability of (2/pi) atan(1/2), about 0.3. In ``loop_noise_spread`` at (2, 12) with carried sums one such
+       window threw the rms spread of the skews from 1853 to 100,498 store LSB.
+     - High
+     - None.
+     - ``make test``: ``loop_noise_spread`` on the candidate model (study run).
+   * - P4
+     - Carried offset and gain sums on the half-drifting tone at (2, 12) moved ACT_OFS[0] by 678 LSB, more than
+       today's design does on the same case.
+     - Medium
+     - None.
+     - ``make test``: ``loop_stationary`` on the candidate model (study run).
+   * - P5
+     - Held windows change neither REF nor the runs, so the residue watch and the snapshot rules that rely on
+       applied noise windows stop (``loop_snapshots``, ``loop_growth_slow``, ``loop_rollback_load`` and
+       ``loop_burst`` lost their snapshot, rise or gear checks at one to three configurations).
+     - Medium
+     - None. A mend that holds noise windows must restate Section 10.2 for them.
+     - ``make test``: the cases named, on the candidate model (study runs).
