@@ -372,6 +372,20 @@ failure at (2, 14) is given here only and fails that run.
   through. In the floating-point C2 sweep of `make targets-float` offsets move by up to 2.7 LSB at M = 8 and skew
   errors reach 2.0e-2 Ts at M = 16. The decision table finds the same misses at every size and L, and no studied
   candidate removes them all (design review, Section 9).
+- The same holds on three more inputs of `make test`. After 15 windows on a sinusoid, a -20 dBFS tone stationary at
+  PERIOD moves the skews from at most 5.1e-4 Ts rms to between 6.7e-4 and 3.7e-2 Ts, and the offsets by 10.4 LSB at
+  (2, 12) (`loop_stationary_late`, every configuration). A tone at fs/M - fs/(M^2*PERIOD) moves them to between
+  6.6e-4 and 3.6e-2 Ts, and at (2, 14) it rejects windows with S <= 0 until both other rates are left out of the
+  agreement check, after which the windows compared with nothing apply their updates (`loop_rates_left_out`, every
+  configuration). With only the skew loop and intervention enabled, a tone at 3*fs/M passes the agreement check in
+  every window and the skews drift to between 4.2e-4 and 4.4e-2 Ts (`loop_bin_skew_only`, every configuration but
+  (2, 12) and (16, 14)).
+- A consistency check between the two halves of each window was measured as a mend of these faults and of the noise
+  throw below, in the transaction model on every loop case at (16, 12), (2, 12) and (2, 14), in study runs that no
+  make target repeats. In its best form it mended 13 of the 25 listed failures of those runs and broke 20 of the 62
+  passing ones, among them the convergence on the requirements' spur-coincident tone, because at one rotation cycle
+  per window each half holds half the rotations and the tone leaves opposite biases in the two halves. It was not
+  taken (design review, Section 12).
 - `loop_noise_spread` fails at every configuration. At L = 2^10 a tone leaves the gear at zero, and the first wideband
   window throws the skews by the estimator noise at a step of 1/2, from a converged rms spread of 1.9e-4 to 6.5e-4 Ts
   to 5.8e-3 to 1.05e-2 Ts at the six configurations of release 1.0 and from 502 to 135,977 store LSB at (2, 14)
@@ -379,7 +393,10 @@ failure at (2, 14) is given here only and fails that run.
   skews with no correction. In study runs of the floating-point model, which no make target repeats, the throw is
   1.2e-3 to 3.1e-3 Ts at L = 2^13 and 2^10, a direction-product gear removes it (4.5e-5 to 3.6e-4 Ts) but costs
   3 to 9 dB at the band edge, and a gear raised at a residue jump fired in one of four changes, because the noise
-  residue is often under four times REF.
+  residue is often under four times REF. `loop_noise_converged` plays the same change at M*PERIOD = L/4 and fails at
+  every configuration, with the rms skew error over its last four windows at 3.4e-3 to 1.38e-2 Ts against 4.9e-5 to
+  5.1e-4 Ts when the noise starts, and at most 6.7e-3 to 3.2e-2 Ts against 9.7e-4 to 1.22e-2 Ts uncorrected
+  (`make test`).
 - A residue that grows by less than 1 + 2^-(REF_SHIFT+1) per window (1.125 at the reset values) orders no rollback by
   itself and is followed as drift, because it cannot be told from the residue creep of a tone near an interleaving
   spur by the residue and its direction alone (specification, Section 10.2). Growth slower than about 1.03 per window,
