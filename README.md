@@ -395,7 +395,7 @@ failure at (2, 14) is given here only and fails that run.
   3 to 9 dB at the band edge, and a gear raised at a residue jump fired in one of four changes, because the noise
   residue is often under four times REF. `loop_noise_converged` plays the same change at M*PERIOD = L/4 and fails at
   every configuration, with the rms skew error over its last four windows at 3.4e-3 to 1.38e-2 Ts against 4.9e-5 to
-  5.1e-4 Ts when the noise starts, and at most 6.7e-3 to 3.2e-2 Ts against 9.7e-4 to 1.22e-2 Ts uncorrected
+  5.1e-4 Ts when the noise starts, and its largest error at 6.7e-3 to 3.2e-2 Ts against 9.7e-4 to 1.22e-2 Ts uncorrected
   (`make test`).
 - A residue that grows by less than 1 + 2^-(REF_SHIFT+1) per window (1.125 at the reset values) orders no rollback by
   itself and is followed as drift, because it cannot be told from the residue creep of a tone near an interleaving
