@@ -28,12 +28,14 @@ joined the built configurations, so the design is built and tested at the seven 
 now also keeps the snapshot from before a growth that goes on through every later rollback, at every configuration.
 
 Every beat, register read and skip request of every test is bit-exact with the transaction model, and no test shows a
-hung stream or bus. Every figure below names the make target or the script that measured it, or says where it comes
+hung stream or bus. A listed failing case counts as known only while it fails in its listed categories alone, so a
+listed case that stopped matching the model would fail the run. Every figure below names the make target or the script that measured it, or says where it comes
 from when no make target repeats it. A figure is taken on the RTL as it stands unless it says otherwise, or on the
 transaction and floating-point models where it says so. Some loop targets of the requirements are still missed. The
 mean SNDR at M = 16 on the RTL subset, the settling of a sinusoid within 40 cycles and stillness on tones at or near
 the interleaving spurs are among them, and on some of those tones the loop leaves the spurs above their uncalibrated
-level. The known issues at the end list each miss with its best figure.
+level, as does a wideband input that follows a converged tone. The known issues at the end list each miss with its
+best figure.
 
 ## Features
 
