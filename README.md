@@ -230,7 +230,7 @@ port.
 
 | (M, N) | Cells | Setup, register to register | Setup, input to register | Setup, register to output | Hold |
 | --- | --- | --- | --- | --- | --- |
-| (2, 12) | 90,988 | +730 ps | +964 ps | +1330 ps | +10 ps |
+| (2, 12) | 91,621 | +730 ps | +964 ps | +1330 ps | +10 ps |
 | (16, 12) | 497,973 | +607 ps | +899 ps | +1388 ps | +10 ps |
 | (16, 14) | 775,694 | +484 ps | +888 ps | +1388 ps | +10 ps |
 
@@ -244,14 +244,14 @@ the same runs. The third-order term more than doubles the coarse unit at (16, 14
 | `skw_capture` | 572 | 4,719 | 5,411 |
 | `skw_sched` | 1,883 | 1,952 | 1,952 |
 | `skw_og_cal` | 12,490 | 70,157 | 79,109 |
-| `skw_coarse_corr` | 13,190 | 100,891 | 241,629 |
-| `skw_fine_corr` | 26,099 | 183,074 | 298,192 |
+| `skw_coarse_corr` | 13,018 | 100,891 | 241,629 |
+| `skw_fine_corr` | 26,481 | 183,074 | 298,192 |
 | `skw_output` | 270 | 1,781 | 2,047 |
 | `skw_corr_bank` | 5,504 | 31,927 | 36,048 |
-| `skw_solver` | 8,895 | 23,560 | 25,284 |
-| `skw_supervisor` | 8,154 | 8,158 | 8,887 |
-| `skw_coef_store` | 7,541 | 44,169 | 45,999 |
-| `skw_coef_banks` | 1,524 | 12,118 | 14,485 |
+| `skw_solver` | 8,670 | 23,560 | 25,284 |
+| `skw_supervisor` | 8,678 | 8,158 | 8,887 |
+| `skw_coef_store` | 7,596 | 44,169 | 45,999 |
+| `skw_coef_banks` | 1,593 | 12,118 | 14,485 |
 | `skw_regfile` | 4,852 | 15,397 | 16,613 |
 
 Every synthesized configuration exceeds the 40,000 cells up to which the whole block is laid out, so `make pnr` places
@@ -304,10 +304,10 @@ violation.
 and simulates it in Icarus Verilog with the ASAP7 cell models. The netlist is reset from unknown state, and then each
 top-level case named in `NETLIST_CASES` is replayed into it and compared with the transaction model. The default cases
 are `host_load`, with host-loaded skews and no skips, and `latency_skips`, with skips down to every frame and the
-early-terminated words that follow each skip. The simulation has zero delay. In the last run, on the RTL of release
-1.0 before the snapshot guard and the netlist of the (2, 12) run above, the netlist left reset with every control
-output known within 228 clocks, `host_load` matched the transaction model in all 2,425 beats, 19 APB accesses and the
-interrupt, and `latency_skips` in all 2,705 beats, 961 skips and 9 APB accesses, in 6 minutes.
+early-terminated words that follow each skip. The simulation has zero delay. In the last run, on the RTL as it
+stands and the netlist of the (2, 12) run above, the netlist left reset with every control output known within 228
+clocks, `host_load` matched the transaction model in all 2,425 beats, 19 APB accesses and the interrupt, and
+`latency_skips` in all 2,705 beats, 961 skips and 9 APB accesses, in 14 minutes on a shared machine.
 
 On the RTL of the (16, 14) synthesis above, `make netlist NETLIST_CONFIG=2_14` ran in 21 minutes, 8 of them in
 synthesis, on a shared machine. The netlist left reset with every control output
