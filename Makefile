@@ -289,7 +289,7 @@ PNR_FLOW    = SKW_UNIT=$* SKW_M=$(call m_of,$(PNR_CONFIG)) SKW_N=$(call n_of,$(P
 pnr: $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/result.txt)
 	@status=0; for f in $^; do cat $$f; grep -q ": PASS" $$f || status=1; done; exit $$status
 
-$(PNR_BUILD)/%/flow.status: $(RTL_FILES) syn/flow.mk syn/pnr/config.mk syn/pnr/constraint.sdc
+$(PNR_BUILD)/%/flow.status: $(RTL_FILES) syn/flow.mk syn/pnr/config.mk syn/pnr/constraint.sdc syn/pnr/repair.tcl
 	@rm -rf $(@D) && mkdir -p $(@D)
 	@echo "pnr $*: flow started $$(date +%T)"
 	@cd $(@D) && { $(PNR_FLOW) finish > flow.log 2>&1; echo $$? > flow.status.new; }

@@ -105,10 +105,59 @@ def timing_figures(report, figures, failures):
         elif count.group(2) != "0":
             failures.append(f"{name}: {count.group(2)} reset pins without a check: {' '.join(count.group(3).split())}")
 
+    insertion_figures(report, figures, failures)
+
     section = re.search(r"^pnr unconstrained\n(.*?)^pnr end", report, re.MULTILINE | re.DOTALL)
     listed = re.findall(r"^  (\S+)$", section.group(1), re.MULTILINE)
     if listed:
         failures.append("ports or endpoints without timing: " + " ".join(listed[:6]))
+
+
+def port_envelope(failures):
+    """Early and late source latency of the port clock, as the final SDC applies them."""
+    sdcs = list(work.glob("results/*/*/*/6_final.sdc"))
+    lines = re.findall(r"^set_clock_latency .*clk_port.*$", read(sdcs[0]) if len(sdcs) == 1 else "", re.MULTILINE)
+    envelope = {}
+    for line in lines:
+        value = re.fullmatch(r"set_clock_latency -source -(early|late) (\d+(?:\.\d+)?) \[get_clocks \{clk_port\}\]",
+                             line.strip())
+        if not value or value.group(1) in envelope:
+            failures.append(f"port clock latency not understood: {line.strip()}")
+            return None
+        envelope[value.group(1)] = float(value.group(2))
+    if set(envelope) != {"early", "late"}:
+        failures.append("early and late port clock latency missing from the final SDC")
+        return None
+    return envelope["early"], envelope["late"]
+
+
+def insertion_figures(report, figures, failures):
+    """Routed insertion delay of clk per corner, checked against the port clock envelope."""
+    envelope = port_envelope(failures)
+    if envelope:
+        figures["port latency"] = f"{envelope[0]:g}-{envelope[1]:g}"
+    for scene, name in (("WC", "insertion slow"), ("BC", "insertion fast")):
+        section = re.search(rf"^pnr clock latency {scene}\n(.*?)(?=^pnr )", report, re.MULTILINE | re.DOTALL)
+        lines = [line.strip() for line in section.group(1).splitlines() if line.strip()] if section else []
+        latencies = []
+        understood = lines[:1] == ["Clock clk"]
+        for line in lines[1:]:
+            latency = re.fullmatch(r"(-?\d+\.\d+)\s+(-?\d+\.\d+) latency", line)
+            if latency:
+                latencies.append((float(latency.group(1)), float(latency.group(2))))
+            elif not re.fullmatch(r"(rise|fall) -> (rise|fall)|min\s+max|-+|-?\d+\.\d+\s+-?\d+\.\d+ source latency|"
+                                  r"-?\d+\.\d+\s+network latency \S+|-?\d+\.\d+ skew", line):
+                understood = False
+        if not (understood and latencies):
+            figures[name] = None
+            failures.append(f"{name} section missing or not understood")
+            continue
+        low = min(latency[0] for latency in latencies)
+        high = max(latency[1] for latency in latencies)
+        figures[name] = f"{low:g}-{high:g}"
+        if envelope and (low < envelope[0] or high > envelope[1]):
+            failures.append(f"{name} {low:g} to {high:g} ps outside the port clock latency "
+                            f"{envelope[0]:g} to {envelope[1]:g} ps")
 
 
 figures = {}
@@ -118,9 +167,10 @@ if not failures:
     if "\npnr end" in report:
         timing_figures(report, figures, failures)
 
-names = ["cells", "reset pins", "unrouted nets", "router DRC", *checks.values()]
+names = ["cells", "reset pins", "unrouted nets", "router DRC", *checks.values(), "port latency", "insertion slow",
+         "insertion fast"]
 values = ", ".join(f"{name} {'n/a' if figures.get(name) is None else figures[name]}" for name in names)
-print(f"pnr {unit}: {'FAIL' if failures else 'PASS'} {values} (slacks in ps)")
+print(f"pnr {unit}: {'FAIL' if failures else 'PASS'} {values} (slacks and latencies in ps)")
 for reason in failures:
     print(f"pnr {unit}:   {reason}")
 sys.exit(1 if failures else 0)
