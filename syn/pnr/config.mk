@@ -7,10 +7,11 @@ export DESIGN_NAME            = $(SKW_UNIT)
 export DESIGN_NICKNAME        = $(SKW_UNIT)_m$(SKW_M)_n$(SKW_N)
 export SDC_FILE               = $(SKW_PNR_DIR)/constraint.sdc
 
-# The hold buffers of the inner ports add about half the synthesized area of a
-# unit whose port bits rival its cells, so such a unit gets a larger core.
+# The hold buffers of the inner ports more than double the cells of a unit
+# whose port bits rival its cells, so such a unit gets a larger core, roomy
+# enough that legalizing the buffers keeps the hold margin.
 SKW_PORT_BOUND_UNITS          = skw_capture skw_output skw_coef_banks
-export CORE_UTILIZATION       = $(if $(filter $(SKW_UNIT),$(SKW_PORT_BOUND_UNITS)),30,55)
+export CORE_UTILIZATION       = $(if $(filter $(SKW_UNIT),$(SKW_PORT_BOUND_UNITS)),20,55)
 
 # Hold is repaired on placement and global route estimates, which make the
 # port nets slower than detailed routing does, and not after detailed routing.
