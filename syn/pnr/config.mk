@@ -13,10 +13,10 @@ export SDC_FILE               = $(SKW_PNR_DIR)/constraint.sdc
 SKW_PORT_BOUND_UNITS          = skw_capture skw_output skw_coef_banks
 export CORE_UTILIZATION       = $(if $(filter $(SKW_UNIT),$(SKW_PORT_BOUND_UNITS)),20,55)
 
-# Hold is repaired on placement and global route estimates, which make the
-# port nets slower than detailed routing does, and not after detailed routing.
-# Unit outputs missed hold by up to 15 ps after routing without a margin.
-export HOLD_SLACK_MARGIN      = 25
+# Hold is repaired on placement and global route estimates and not after
+# detailed routing, and the long hold buffer chains of the ports lost up to
+# 33 ps of hold slack between the repair and the routed design.
+export HOLD_SLACK_MARGIN      = 50
 
 # hold repair in clock tree synthesis and after global route
 export PRE_CTS_TCL            = $(SKW_PNR_DIR)/repair.tcl
