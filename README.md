@@ -258,47 +258,41 @@ Every synthesized configuration exceeds the 40,000 cells up to which the whole b
 and routes the units one at a time, at (2, 12) unless `PNR_CONFIG` names another, from one flow configuration and SDC
 in `syn/pnr/`, with separate minimum (20 ps) and maximum (375 ps) delays on every port at the 1876 ps clock. The
 settings that synthesis and layout share (front end, corners and libraries) are kept in `syn/flow.mk`, which both flow
-configurations include. The port delays are referenced to a virtual clock of the same period with a source latency of
-100 ps, because in the assembled block the flops on the far side of every port sit on the same clock tree as the
-unit's own flops. The reset input of a unit is driven in the block by the last flop of the reset synchronizer, so it
-takes the delays of a data port, and recovery and removal are checked on every asynchronous reset pin at both corners.
-A unit passes only when every net is routed, the router reports no DRC, and every setup, hold, recovery and removal
-check at both corners has no negative slack, with every asynchronous reset pin that is not tied off checked. Every
-unit passes at (2, 12). The table below gives each unit after routing at (2, 12), with setup at the slow corner, hold
-at the fast corner, and recovery and removal at the worse of the two corners. The rows are from the RTL of release
-1.0, whose clock insertion delay after routing was 80 to 211 ps at the slow corner and 37 to 123 ps at the fast
-corner, except the supervisor's row, which is from the RTL as it stands (release 1.0 gave 9,126 cells and +633 ps).
-The other units at (2, 12) were not laid out again. Every unit also meets setup at the fast corner and hold at the
-slow corner (+6 ps at least), and the router's antenna check finds no violation.
+configurations include. A port of a unit that is also a port of `skw_top` is timed as the block constraints time it,
+from the edge of the unit's own clock with no latency. Every other port, the reset input included, has a flop of
+another unit on its far side, so it is timed from a virtual clock whose source latency spans the routed clock insertion
+delay of the units, 30 ps early and 225 ps late at (2, 12) and 50 ps and 290 ps at (2, 14). A setup check launches at
+the late value and captures at the early one, and a hold check does the reverse. One span is taken at both corners,
+so it is pessimistic at each, and the hold buffers it asks for more than double the cells of a unit whose port bits
+rival its cells. Such units (`skw_capture`, `skw_output` and `skw_coef_banks`) are placed at 20% utilization, and hold
+is repaired to a margin of 50 ps. A unit passes only when every net is routed, the router reports no DRC, every setup,
+hold, recovery and removal check at both corners has no negative slack, with every asynchronous reset pin that is not
+tied off checked, and the unit's own routed insertion delay at each corner lies inside the span.
 
-| Unit | Cells | Unrouted nets | Router DRC | Setup | Hold | Recovery | Removal |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `skw_output` | 396 | 0 | 0 | +1105 ps | +14 ps | +1431 ps | +19 ps |
-| `skw_capture` | 818 | 0 | 0 | +1141 ps | +24 ps | +1305 ps | +7 ps |
-| `skw_coef_banks` | 2,322 | 0 | 0 | +957 ps | +46 ps | +1038 ps | +29 ps |
-| `skw_sched` | 2,535 | 0 | 0 | +992 ps | +30 ps | +1039 ps | +27 ps |
-| `skw_corr_bank` | 5,428 | 0 | 0 | +746 ps | +26 ps | +1426 ps | +33 ps |
-| `skw_regfile` | 5,959 | 0 | 0 | +708 ps | +37 ps | +1038 ps | +26 ps |
-| `skw_coef_store` | 8,062 | 0 | 0 | +551 ps | +36 ps | +1049 ps | +25 ps |
-| `skw_solver` | 8,598 | 0 | 0 | +585 ps | +36 ps | +1254 ps | +24 ps |
-| `skw_supervisor` | 9,633 | 0 | 0 | +603 ps | +41 ps | +1065 ps | +17 ps |
-| `skw_og_cal` | 12,376 | 0 | 0 | +566 ps | +27 ps | +1399 ps | +53 ps |
-| `skw_coarse_corr` | 13,703 | 0 | 0 | +709 ps | +24 ps | +1297 ps | +42 ps |
-| `skw_fine_corr` | 26,526 | 0 | 0 | +481 ps | +24 ps | +1284 ps | +50 ps |
+Not every unit has been laid out again under these constraints. The table below gives the units that have, with setup
+at the slow corner, hold at the fast corner, recovery and removal at the worse of the two corners and the routed
+insertion delay at each corner. Rows marked with an asterisk were laid out with the flow settings that came before the
+hold margin of 50 ps (and, for `skw_coef_banks`, at 30% utilization). They were checked against the same constraints,
+but `make pnr` now takes another path and would give other figures. Every unit also meets setup at the fast corner and
+hold at the slow corner (+30 ps at least).
 
-`make pnr PNR_CONFIG=2_14` lays out the five units that the third-order term changes, on the RTL of the (16, 14)
-synthesis above, with the same flow configuration and SDC. Every one passes. The table below gives them in the same form. After routing, the
-clock insertion delay is 116 to 278 ps at the slow corner and 60 to 162 ps at the fast corner. Every unit also meets
-setup at the fast corner and hold at the slow corner (+11 ps at least), and the router's antenna check finds no
-violation.
+| Unit | (M, N) | Cells | Unrouted nets | Router DRC | Setup | Hold | Recovery | Removal | Insertion, slow and fast | Result |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `skw_output` | (2, 12) | 1,033 | 0 | 0 | +906 ps | +35 ps | +1197 ps | +70 ps | 85 to 103 ps, 42 to 48 ps | Pass |
+| `skw_capture` | (2, 12) | 1,993 | 0 | 0 | +894 ps | +31 ps | +1159 ps | +56 ps | 97 to 117 ps, 47 to 56 ps | Pass |
+| `skw_coef_banks` * | (2, 12) | 6,574 | 0 | 0 | +763 ps | +10 ps | +869 ps | +54 ps | 128 to 158 ps, 64 to 79 ps | Pass |
+| `skw_regfile` * | (2, 12) | 7,950 | 0 | 0 | +534 ps | +13 ps | +954 ps | +35 ps | 131 to 156 ps, 67 to 78 ps | Pass |
+| `skw_solver` * | (2, 12) | 9,537 | 0 | 0 | +420 ps | +2 ps | +1037 ps | +42 ps | 116 to 144 ps, 63 to 80 ps | Pass |
+| `skw_coef_store` * | (2, 12) | 10,340 | 0 | 0 | +418 ps | +3 ps | +1005 ps | +37 ps | 115 to 143 ps, 63 to 79 ps | Pass |
+| `skw_coef_store` * | (2, 14) | 14,703 | 0 | 0 | +153 ps | -1 ps | +913 ps | +55 ps | 116 to 149 ps, 64 to 84 ps | Fail, hold |
 
-| Unit | Cells | Unrouted nets | Router DRC | Setup | Hold | Recovery | Removal |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `skw_coef_banks` | 2,682 | 0 | 0 | +943 ps | +39 ps | +1163 ps | +21 ps |
-| `skw_regfile` | 6,171 | 0 | 0 | +694 ps | +37 ps | +1142 ps | +4 ps |
-| `skw_coef_store` | 11,500 | 0 | 0 | +430 ps | +32 ps | +1061 ps | +41 ps |
-| `skw_coarse_corr` | 29,023 | 0 | 0 | +582 ps | +25 ps | +1139 ps | +62 ps |
-| `skw_fine_corr` | 42,136 | 0 | 0 | +421 ps | +20 ps | +1037 ps | +77 ps |
+The other units, `skw_sched`, `skw_corr_bank`, `skw_supervisor`, `skw_og_cal`, `skw_coarse_corr` and `skw_fine_corr`
+at (2, 12) and `skw_coef_banks`, `skw_coarse_corr` and `skw_fine_corr` at (2, 14), have not completed a layout under
+these constraints. Their last layouts, and those of the units above, were made with every port timed from a virtual
+clock with a source latency of 100 ps. That timed hold at the block's inputs and setup at its outputs 100 ps more
+loosely than the block constraints ask, and took one latency for the inner ports at both corners. Every unit passed
+under those constraints, at (2, 12) and, for the five units that the third-order term changes, at (2, 14), and those
+layouts are not repeated here.
 
 `make netlist` synthesizes (2, 12) with the stock flow's synthesis step, or takes the netlist that `make synth` left,
 and simulates it in Icarus Verilog with the ASAP7 cell models. The netlist is reset from unknown state, and then each
@@ -443,6 +437,10 @@ failure at (2, 14) is given here only and fails that run.
   passes and the logs are identical, so this is X pessimism of the gate-level simulation, not a dependence of the
   design on its initial state. The logic is that of release 1.0, whose (2, 12) netlist passed. A reset on those flops
   would remove it but would change the 10- and 12-bit netlists, so it is not made.
-- The block is laid out only unit by unit, every unit at (2, 12) and the five units that the third-order term changes
-  at (2, 14) (`make pnr`). The whole block has not been laid out at any configuration, no unit has been laid out at
-  M = 16, and KLayout DRC and LVS have not been run on the unit layouts.
+- The block is laid out only unit by unit (`make pnr`). Under the present port constraints six units have passed at
+  (2, 12), `skw_coef_store` misses hold at the fast corner by 1 ps at (2, 14), and nine layouts have not been completed
+  (see Results). Five of the passing rows and the failing one were taken with earlier flow settings. The span of the
+  inner ports' clock latency is taken at both corners, so every hold check at the fast corner assumes the slow
+  corner's latest insertion and the hold buffers more than double the cells of the port-bound units. The whole block
+  has not been laid out at any configuration, no unit has been laid out at M = 16, and KLayout DRC and LVS have not
+  been run on the unit layouts.
