@@ -222,10 +222,10 @@ gives its figures at 1876 ps, before placement and with ideal clocks. The (16, 1
 third-order term and `skw_fir_sum`. Since that run, the (2, 14) layouts and the (2, 14) netlist run below, the RTL has
 changed only in comments, in elaboration checks of the filter shapes and in the scope of one declaration of the coarse
 unit. Yosys's equivalence checker proved the coarse and fine units before and after those changes equivalent at
-(2, 14) and (4, 12), in a run outside the make targets. The (2, 12) and (16, 12) rows are from the RTL of release 1.0 and were not taken again.
-Since then the supervisor has gained the snapshot guard at every configuration (its layout below is from the RTL as
-it stands), and the coarse, fine, store and register units have gained the third-order term, which is not built at
-N = 12. Setup is taken at the slow corner and hold at the fast corner. No path runs from an input port to an output
+(2, 14) and (4, 12), in a run outside the make targets. The (2, 12) row and its column of unit cells are from the RTL
+as it stands. The (16, 12) row is from the RTL of release 1.0 and was not taken again. Since then the supervisor has
+gained the snapshot guard at every configuration, and the coarse, fine, store and register units have gained the
+third-order term, which is not built at N = 12. Setup is taken at the slow corner and hold at the fast corner. No path runs from an input port to an output
 port.
 
 | (M, N) | Cells | Setup, register to register | Setup, input to register | Setup, register to output | Hold |
