@@ -34,7 +34,14 @@ def late_run(m, n, seed, bad_tone, label):
     plan = scenario.windows()[:windows]
 
     sinusoid = Tone(coherent_frequency(0.2966, MEASURED * m), amplitude=0.891, phase=1.3)
-    scenario.play(Sequence(m, [(0, sinusoid), (scenario.frame_clock(plan[GOOD]["start"] - CHANGE), bad_tone)]))
+    return judge_late(scenario, plan, GOOD, sinusoid, bad_tone, label)
+
+
+def judge_late(scenario, plan, good, sinusoid, bad_tone, label):
+    """Plays the bad tone from the gap of window good - 1 and judges the windows that follow it."""
+    m, n = scenario.m, scenario.n
+    windows = len(plan)
+    scenario.play(Sequence(m, [(0, sinusoid), (scenario.frame_clock(plan[good]["start"] - CHANGE), bad_tone)]))
     read_end = []
     for window in plan:
         scenario.read_window(window, names=BANKS, status=("DIAG_CAUSE", "DIAG_RESIDUE", "STATE"))
@@ -46,17 +53,17 @@ def late_run(m, n, seed, bad_tone, label):
 
     truth = scenario.skew_truth()
     scenario.expect_property("converges", "the sinusoid converges first", register="ACT_SKEW", truth=truth,
-                             first=reads(0), last=reads(GOOD - 1), ratio=0.25)
-    span = {"from": scenario.frame_clock(plan[GOOD - 1]["swap"]), "to": read_end[windows - 1]}
+                             first=reads(0), last=reads(good - 1), ratio=0.25)
+    span = {"from": scenario.frame_clock(plan[good - 1]["swap"]), "to": read_end[windows - 1]}
     scenario.expect_property("still", f"offsets within 1 LSB on the {label}", registers=["ACT_OFS"],
                              tolerance=1 << 6, **span)
     scenario.expect_property("still", f"gains within 1 LSB on the {label}", registers=["ACT_GAIN"],
                              tolerance=1 << (17 - n), **span)
     scenario.expect_property("spread", f"skews within their converged spread on the {label}", register="ACT_SKEW",
-                             truth=truth, first=reads(GOOD - SPAN, GOOD - 1), last=reads(GOOD, windows - 1),
+                             truth=truth, first=reads(good - SPAN, good - 1), last=reads(good, windows - 1),
                              factor=1.0, statistic="max")
     scenario.expect_property("sum", "skew sum zero", register="ACT_SKEW", value=0)
-    scenario.expect.update(bad_input=[{"label": label, "signal": bad_tone.describe(), "windows": BAD}])
+    scenario.expect.update(bad_input=[{"label": label, "signal": bad_tone.describe(), "windows": windows - good}])
     return scenario
 
 
