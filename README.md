@@ -29,13 +29,13 @@ now also keeps the snapshot from before a growth that goes on through every late
 
 Every beat, register read and skip request of every test is bit-exact with the transaction model, and no test shows a
 hung stream or bus. A listed failing case counts as known only while it fails in its listed categories alone, so a
-listed case that stopped matching the model would fail the run. Every figure below names the make target or the script that measured it, or says where it comes
-from when no make target repeats it. A figure is taken on the RTL as it stands unless it says otherwise, or on the
-transaction and floating-point models where it says so. Some loop targets of the requirements are still missed. The
-mean SNDR at M = 16 on the RTL subset, the settling of a sinusoid within 40 cycles and stillness on tones at or near
-the interleaving spurs are among them, and on some of those tones the loop leaves the spurs above their uncalibrated
-level, as does a wideband input that follows a converged tone. The known issues at the end list each miss with its
-best figure.
+listed case that stopped matching the model would fail the run. Every figure below names the make target or the script
+that measured it, or says where it comes from when no make target repeats it. A figure is taken on the RTL as it
+stands unless it says otherwise, or on the transaction and floating-point models where it says so. Some loop targets
+of the requirements are still missed. The mean SNDR at M = 16 on the RTL subset, the settling of a sinusoid within 40
+cycles and stillness on tones at or near the interleaving spurs are among them, and on some of those tones the loop
+leaves the spurs above their uncalibrated level, as does a wideband input that follows a converged tone. The known
+issues at the end list each miss with its best figure.
 
 ## Features
 
@@ -271,8 +271,8 @@ tied off checked, and the unit's own routed insertion delay at each corner lies 
 
 Not every unit has been laid out again under these constraints. The table below gives the units that have, with setup
 at the slow corner, hold at the fast corner, recovery and removal at the worse of the two corners and the routed
-insertion delay at each corner. Rows marked with an asterisk were laid out with the flow settings that came before the
-hold margin of 50 ps (and, for `skw_coef_banks`, at 30% utilization). They were checked against the same constraints,
+insertion delay at each corner. Rows marked with an asterisk were laid out wholly or in part with the flow settings that
+came before the hold margin of 50 ps (and, for `skw_coef_banks`, at 30% utilization). They were checked against the same constraints,
 but `make pnr` now takes another path and would give other figures. Every unit also meets setup at the fast corner and
 hold at the slow corner (+30 ps at least).
 
@@ -280,14 +280,14 @@ hold at the slow corner (+30 ps at least).
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `skw_output` | (2, 12) | 1,033 | 0 | 0 | +906 ps | +35 ps | +1197 ps | +70 ps | 85 to 103 ps, 42 to 48 ps | Pass |
 | `skw_capture` | (2, 12) | 1,993 | 0 | 0 | +894 ps | +31 ps | +1159 ps | +56 ps | 97 to 117 ps, 47 to 56 ps | Pass |
+| `skw_corr_bank` * | (2, 12) | 6,765 | 0 | 0 | +746 ps | +7 ps | +1195 ps | +39 ps | 132 to 160 ps, 67 to 81 ps | Pass |
 | `skw_coef_banks` * | (2, 12) | 6,574 | 0 | 0 | +763 ps | +10 ps | +869 ps | +54 ps | 128 to 158 ps, 64 to 79 ps | Pass |
 | `skw_regfile` * | (2, 12) | 7,950 | 0 | 0 | +534 ps | +13 ps | +954 ps | +35 ps | 131 to 156 ps, 67 to 78 ps | Pass |
 | `skw_solver` * | (2, 12) | 9,537 | 0 | 0 | +420 ps | +2 ps | +1037 ps | +42 ps | 116 to 144 ps, 63 to 80 ps | Pass |
 | `skw_coef_store` * | (2, 12) | 10,340 | 0 | 0 | +418 ps | +3 ps | +1005 ps | +37 ps | 115 to 143 ps, 63 to 79 ps | Pass |
 | `skw_coef_store` * | (2, 14) | 14,703 | 0 | 0 | +153 ps | -1 ps | +913 ps | +55 ps | 116 to 149 ps, 64 to 84 ps | Fail, hold |
 
-The other units, `skw_sched`, `skw_corr_bank`, `skw_supervisor`, `skw_og_cal`, `skw_coarse_corr` and `skw_fine_corr`
-at (2, 12) and `skw_coef_banks`, `skw_coarse_corr` and `skw_fine_corr` at (2, 14), have not completed a layout under
+The other units, `skw_sched`, `skw_supervisor`, `skw_og_cal`, `skw_coarse_corr` and `skw_fine_corr` at (2, 12) and `skw_coef_banks`, `skw_coarse_corr` and `skw_fine_corr` at (2, 14), have not completed a layout under
 these constraints. Their last layouts, and those of the units above, were made with every port timed from a virtual
 clock with a source latency of 100 ps. That timed hold at the block's inputs and setup at its outputs 100 ps more
 loosely than the block constraints ask, and took one latency for the inner ports at both corners. Every unit passed
@@ -437,10 +437,10 @@ failure at (2, 14) is given here only and fails that run.
   passes and the logs are identical, so this is X pessimism of the gate-level simulation, not a dependence of the
   design on its initial state. The logic is that of release 1.0, whose (2, 12) netlist passed. A reset on those flops
   would remove it but would change the 10- and 12-bit netlists, so it is not made.
-- The block is laid out only unit by unit (`make pnr`). Under the present port constraints six units have passed at
-  (2, 12), `skw_coef_store` misses hold at the fast corner by 1 ps at (2, 14), and nine layouts have not been completed
-  (see Results). Five of the passing rows and the failing one were taken with earlier flow settings. The span of the
-  inner ports' clock latency is taken at both corners, so every hold check at the fast corner assumes the slow
-  corner's latest insertion and the hold buffers more than double the cells of the port-bound units. The whole block
-  has not been laid out at any configuration, no unit has been laid out at M = 16, and KLayout DRC and LVS have not
-  been run on the unit layouts.
+- The block is laid out only unit by unit (`make pnr`). Under the present port constraints seven units have passed at
+  (2, 12), `skw_coef_store` misses hold at the fast corner by 1 ps at (2, 14), and eight layouts have not been completed
+  (see Results). Five of the passing rows and the failing one were taken wholly or in part with earlier flow settings.
+  The span of the inner ports' clock latency is taken at both corners, so every hold check at the fast corner assumes
+  the slow corner's latest insertion and the hold buffers more than double the cells of the port-bound units. The whole
+  block has not been laid out at any configuration, no unit has been laid out at M = 16, and KLayout DRC and LVS have
+  not been run on the unit layouts.
