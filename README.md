@@ -265,7 +265,7 @@ delay of the units, 30 ps early and 225 ps late at (2, 12) and 50 ps and 290 ps 
 the late value and captures at the early one, and a hold check does the reverse. One span is taken at both corners,
 so it is pessimistic at each, and the hold buffers it asks for more than double the cells of a unit whose port bits
 rival its cells. Such units (`skw_capture`, `skw_output` and `skw_coef_banks`) are placed at 20% utilization, and hold
-is repaired to a margin of 50 ps. A unit passes only when every net is routed, the router reports no DRC, every setup,
+is repaired to a margin of 50 ps with up to as many buffers as the unit has instances (`syn/pnr/repair.tcl`). A unit passes only when every net is routed, the router reports no DRC, every setup,
 hold, recovery and removal check at both corners has no negative slack, with every asynchronous reset pin that is not
 tied off checked, and the unit's own routed insertion delay at each corner lies inside the span.
 
