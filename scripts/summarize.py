@@ -64,7 +64,11 @@ def main():
 
     for path in files:
         name = path.stem
-        text = path.read_text().strip()
+        lines = path.read_text().splitlines()
+        if len(lines) > 1:
+            failed.append((name, f"{len(lines)} lines where one result line is written: {lines[0]}"))
+            continue
+        text = lines[0].strip() if lines else ""
         if text.split()[:2] == ["PASS", name]:
             passed.append(name)
             continue
