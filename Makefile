@@ -15,7 +15,11 @@ YOSYS      ?= yosys
 SBY        ?= sby
 
 CONFIGS    := 16_12 8_12 4_12 2_12 16_10 16_14 2_14
-TOP_CASES   = $(shell $(PYTHON) dv/model/gen.py --list)
+# The case names are listed once, when first used, and the listing's exit status follows them, because $(shell)
+# drops it. A failed or empty listing stops every recipe that runs the cases.
+TOP_LISTING = $(eval TOP_LISTING := $$(shell $(PYTHON) dv/model/gen.py --list; echo listing_status=$$$$?))$(TOP_LISTING)
+TOP_CASES   = $(filter-out listing_status=%,$(TOP_LISTING))
+TOP_LISTED  = $(if $(filter listing_status=0,$(TOP_LISTING)),,$(error gen.py --list failed))$(if $(TOP_CASES),,$(error gen.py --list gave no case))
 UNIT_CAPTURE_CONFIGS := 4_12 16_12 2_12
 UNIT_REGS_CONFIGS    := 16_12 4_12 2_12 2_14
 UNIT_DP_CONFIGS      := 16_12 8_12 4_12 2_12 16_10 16_14 2_14
@@ -92,6 +96,7 @@ TEST_NAMES = $(foreach t,$(PY_TESTS),py_$(t)) $(basename $(notdir $(UNIT_RES))) 
              $(foreach c,$(CONFIGS),$(foreach k,$(TOP_CASES),top_$(c)_$(k)))
 
 test: test-py test-unit test-top
+	$(TOP_LISTED)
 	@$(PYTHON) scripts/summarize.py $(RESULTS) dv/tests/known_issues.txt --expect $(TEST_NAMES)
 
 test-py: $(foreach t,$(PY_TESTS),$(call py_res,$(t)))
@@ -125,6 +130,7 @@ $(BUILD)/tb_%/Vskw_tb: $(RTL_FILES) $(RTL_LIST) dv/tb/tb.f $(wildcard dv/tb/*.sv
 	  || { tail -40 $(@D)/build.log; exit 1; }
 
 $(RESULTS)/top_%.done: $(BUILD)/tb_%/Vskw_tb FORCE
+	$(TOP_LISTED)
 	@mkdir -p $(@D) $(BUILD)/top_$*
 	@M=$(call m_of,$*) N=$(call n_of,$*) BUILD=$(BUILD) RESULTS=$(RESULTS) PYTHON=$(PYTHON) \
 	  scripts/run_top.sh $* $(TOP_CASES)
@@ -164,6 +170,7 @@ COV_UNITS    := $(foreach c,$(UNIT_REGS_CONFIGS),regs_$(c))
 # every configuration and over the register unit test, from the data files
 # that the test runs leave
 coverage: $(foreach c,$(CONFIGS),$(RESULTS)/top_$(c).done) $(foreach u,$(COV_UNITS),$(RESULTS)/$(u).res)
+	$(TOP_LISTED)
 	@rm -rf $(COVERAGE) && mkdir -p $(COVERAGE)/results
 	@$(PYTHON) scripts/coverage.py merge --build $(BUILD) --configs "$(CONFIGS)" --cases "$(TOP_CASES)" \
 	  --units "$(COV_UNITS)" --out $(COVERAGE) > $(COVERAGE)/merge.txt 2>&1; cat $(COVERAGE)/merge.txt
