@@ -21,9 +21,9 @@ in and a cycle watchdog in the testbench. A failed assertion or watchdog ends th
 
 Every test, target figure and coverage figure ends in one result line, which begins with PASS or FAIL and the result's
 name. A checker that finds failures ends with a summary that counts them by category (``FAIL top_16_12_loop_stationary
-failures: expect 2 (...)``), and that summary is the case's result line unless an earlier step of the run, such as the
-simulator, failed first. The checkers of the top-level cases and of the long runs use the categories in the table
-below.
+failures: expect_2 1, expect_3 1 (...)``), and that summary is the case's result line unless an earlier step of the
+run, such as the simulator, failed first. A result line is cut at 160 characters, but never inside the category list
+of a summary. The checkers of the top-level cases and of the long runs use the categories in the table below.
 
 ==============  ===================================================================================================
 Category        Failure
@@ -38,21 +38,26 @@ Category        Failure
 ``testbench``   An error that the testbench logged
 ``stimulus``    A scenario or meta file that disagrees with the model
 ``metrics``     A figure that cannot be taken from the logged stream
-``expect``      One of the case's own expectations, judged on its reads and figures
+``expect_<n>``  Property n of the case's own list (counted from 0), judged on its reads and figures
+``unjudged``    A case property with nothing to judge (too few reads or sets, no figure, no rule for its kind)
 ``target``      A figure of ``make targets`` that misses its target
 ``run``         A figure of ``make targets`` whose runs did not all pass
 ==============  ===================================================================================================
 
 Tests that fail today are listed in ``dv/tests/known_issues.txt``. Each line holds a glob of result names, the
-categories in which the matching results may fail (separated by commas) and the reason. ``scripts/summarize.py``
-reports a failing result as known only when a line's glob matches its name, its result line is the checker's summary,
-and every category in that summary is listed on the line. Any other failure fails the run. This covers a category not
-listed (a beat, read or skip request of a listed loop case that differs from the model, or a testbench error), a
-result line without categories (a simulator exit status, which also covers an assertion or the watchdog, a check
-that could not run, or a unit or Python check) and, where the target names the results it must leave, a missing
-result. ``make test``, ``make coverage``, ``make targets`` and ``make targets-float`` apply the list alike. The long
-runs of ``make targets`` report their ``expect`` failures beside the run without failing it, so their run lines fail
-only in the other categories.
+categories in which the matching results may fail (separated by commas) and the reason. A top-level case lists each
+property that fails at some configuration its glob matches, and its reason names each of them. ``unjudged`` is never
+listed. ``scripts/summarize.py`` reports a failing result as known only when a line's glob matches its name, its result
+file holds one line, that line is the checker's summary, and every category in that summary is listed on the line. Any
+other failure fails the run. This covers a category not listed (a property of a listed case that passed before, a
+property with nothing to judge, a beat, read or skip request of a listed loop case that differs from the model, or a
+testbench error), a result line without categories (a simulator exit status, which also covers an assertion or the
+watchdog, a check that could not run, or a unit or Python check), a result file of more than one line and, where the
+target names the results it must leave, a missing result. ``make test`` and ``make coverage`` also stop when the case
+list of ``gen.py --list`` fails or is empty. ``make test``, ``make coverage``, ``make targets`` and
+``make targets-float`` apply the list alike. The long runs of ``make targets`` report their failed properties
+(``expect_<n>``) beside the run without failing it, so their run lines fail only in the other categories, ``unjudged``
+among them.
 ``make targets-float`` reports each failed floating-point check by its name written as one word
 (``long_c2_M8_PERIOD1024``).
 
@@ -209,8 +214,8 @@ of every rate lie a multiple of 256 samples apart, so every broken pair meets th
 correlator loses the same products and the tone leaves no bias.
 
 Some loop cases fail on the RTL as it stands. Their result lines are listed in ``dv/tests/known_issues.txt`` with
-the category ``expect`` alone and the reason for each, so ``make test`` reports them as known issues while they fail
-in their own expectations and in nothing else. ``loop_stationary``,
+the properties that fail and the reason for each, so ``make test`` reports them as known issues while they fail in
+those properties and in nothing else. ``loop_stationary``,
 ``loop_noise_spread``, ``loop_tone_period``, ``loop_tone_half``, ``loop_tone_creep``, ``loop_tone_bins``,
 ``loop_tone_midbins``, ``loop_noise_converged``, ``loop_stationary_late`` and ``loop_rates_left_out`` fail at every
 configuration, ``loop_tone_start`` fails at (16, 12), (16, 10) and (16, 14), and ``loop_bin_skew_only`` fails at

@@ -25,6 +25,7 @@ except ImportError:
 LATENCY_LIMIT = 40
 SHOWN_CASES   = 4
 SATURATE      = 1 << STATUS_BITS.index("SATURATE")
+UNJUDGED      = "unjudged"
 
 # Latency of each built configuration, the specification's table of Section 7.2. This table is the one place
 # that sets it: the model-only check, the long runs and the netlist reset check read it, and a logged stream
@@ -589,16 +590,22 @@ class Expectations:
                         for name, _, width, signed in list(ARRAYS.values()) + list(THIRD_ORDER_ARRAYS.values())}
 
     def run(self):
+        # A failed property counts under its own category, expect_<index>, so the known-issues list names each one.
+        # A property with nothing to judge counts under unjudged, which is never listed.
         for number, entry in enumerate(self.properties):
             label = entry.get("label", f"property {number}")
             handler = getattr(self, "judge_" + entry["kind"], None)
             if handler is None:
-                self.checker.fail("expect", f"{label}: no rule for property kind {entry['kind']!r}")
+                self.checker.fail(UNJUDGED, f"{label}: no rule for property kind {entry['kind']!r}")
                 continue
             passed, text = handler(entry)
+            if passed is None:
+                self.checker.notes.append(f"expect {label}: UNJUDGED, {text}")
+                self.checker.fail(UNJUDGED, f"{label}: {text}")
+                continue
             self.checker.notes.append(f"expect {label}: {'pass' if passed else 'FAIL'}, {text}")
             if not passed:
-                self.checker.fail("expect", f"{label}: {text}")
+                self.checker.fail(f"expect_{number}", f"{label}: {text}")
 
     # ------------------------------------------------------------------------
     # Reads
@@ -640,6 +647,8 @@ class Expectations:
     # Property kinds
     # ------------------------------------------------------------------------
 
+    # Each judge returns its verdict and text. The verdict is None where the reads or figures leave nothing to judge.
+
     def judge_still(self, entry):
         first, last = self.span(entry)
         worst, where, pairs = 0, "", 0
@@ -653,7 +662,7 @@ class Expectations:
                 if spread > worst or not where:
                     worst, where = spread, register if index is None else f"{register}[{index}]"
         if pairs == 0:
-            return False, f"fewer than two reads of {', '.join(entry['registers'])} in clocks {first} to {last}"
+            return None, f"fewer than two reads of {', '.join(entry['registers'])} in clocks {first} to {last}"
         return worst <= entry["tolerance"], f"largest move {worst} LSB ({where}), limit {entry['tolerance']}"
 
     def judge_sum(self, entry):
@@ -662,7 +671,7 @@ class Expectations:
         wanted = entry.get("value")
         tolerance = entry.get("tolerance", 0)
         if not sums or (wanted is None and len(sums) < 2):
-            return False, f"{len(sums)} complete sets of {entry['register']} reads in clocks {first} to {last}"
+            return None, f"{len(sums)} complete sets of {entry['register']} reads in clocks {first} to {last}"
         reference = sums[0] if wanted is None else wanted
         wrong = [total for total in sums if abs(total - reference) > tolerance]
         return not wrong, (f"{len(sums)} sets of {entry['register']}, sums {sorted(set(sums))}, expected {reference}"
@@ -672,8 +681,8 @@ class Expectations:
         references = self.sets(entry["reference"], *self.span(entry, "reference_from", "reference_to"))
         checked = self.sets(entry["register"], *self.span(entry))
         if not references or not checked:
-            return False, (f"{len(references)} sets of {entry['reference']} and {len(checked)} of "
-                           f"{entry['register']} reads")
+            return None, (f"{len(references)} sets of {entry['reference']} and {len(checked)} of "
+                          f"{entry['register']} reads")
         wanted = references[-1][1]
         wrong = [end for end, values in checked if values != wanted]
         text = f"{len(checked)} sets of {entry['register']} against {entry['reference']} read by {references[-1][0]}"
@@ -686,7 +695,7 @@ class Expectations:
         mask, minimum = entry["mask"], entry.get("min_reads", 1)
         reads = self.reads(entry["register"], first, last, mask, entry.get("index"))
         if len(reads) < minimum:
-            return False, f"{len(reads)} reads of {entry['register']} in clocks {first} to {last}, {minimum} needed"
+            return None, f"{len(reads)} reads of {entry['register']} in clocks {first} to {last}, {minimum} needed"
         if entry.get("any"):
             wrong = [(end, value) for end, _, value in reads if not value & mask]
             text = f"{len(reads)} reads of {entry['register']} with one of bits {mask:x} set"
@@ -708,7 +717,7 @@ class Expectations:
         name = entry.get("field", entry["register"] if entry.get("index") is None
                          else f"{entry['register']}[{entry['index']}]")
         if not values:
-            return False, f"no read of {name} in clocks {first} to {last}"
+            return None, f"no read of {name} in clocks {first} to {last}"
         outside = [value for value in values if not low <= value <= high]
         return not outside, f"{name} read {values}, allowed {low} to {high}"
 
@@ -717,7 +726,7 @@ class Expectations:
         mask = ((1 << entry["width"]) - 1) << entry["shift"]
         values = [(value & mask) >> entry["shift"] for _, _, value in self.reads(entry["register"], first, last, mask)]
         if len(values) < 2:
-            return False, f"{len(values)} reads of {entry['register']} in clocks {first} to {last}"
+            return None, f"{len(values)} reads of {entry['register']} in clocks {first} to {last}"
         falls = [i for i in range(1, len(values)) if values[i] < values[i - 1]]
         return not falls, f"{entry.get('field', entry['register'])} over {len(values)} reads: {values}"
 
@@ -726,7 +735,7 @@ class Expectations:
         early = self.sets(entry["register"], *self.span(entry["first"]))
         late = self.sets(entry["register"], *self.span(entry["last"]))
         if not early or not late:
-            return False, f"{len(early)} early and {len(late)} late sets of {entry['register']} reads"
+            return None, f"{len(early)} early and {len(late)} late sets of {entry['register']} reads"
         before = float(np.sqrt(np.mean((np.asarray(early[0][1]) - truth) ** 2)))
         after = float(np.sqrt(np.mean((np.asarray(late[-1][1]) - truth) ** 2)))
         text = (f"rms error of {entry['register']} from {before:.1f} to {after:.1f} LSB, at most {entry['ratio']} "
@@ -736,7 +745,7 @@ class Expectations:
     def judge_equals(self, entry):
         checked = self.sets(entry["register"], *self.span(entry))
         if not checked:
-            return False, f"no complete set of {entry['register']} reads"
+            return None, f"no complete set of {entry['register']} reads"
         wrong = [end for end, values in checked if values != list(entry["values"])]
         text = f"{len(checked)} sets of {entry['register']} against the {entry.get('what', 'given values')}"
         if wrong:
@@ -760,7 +769,7 @@ class Expectations:
         text = f"{sum(seen.values())} reads of {entry['register']} against the {entry.get('what', 'given words')}"
         missing = [index for index in range(len(wanted)) if index not in seen]
         if missing:
-            return False, f"{text}, entries {missing} not read in clocks {first} to {last}"
+            return None, f"{text}, entries {missing} not read in clocks {first} to {last}"
         if wrong is not None:
             end, index, data = wrong
             return False, f"{text}, entry {index} read {data:08x} ending in clock {end}, {wanted[index]:08x} expected"
@@ -770,7 +779,7 @@ class Expectations:
         early = [value for _, _, value in self.reads(entry["register"], *self.span(entry["first"]))]
         late = [value for _, _, value in self.reads(entry["register"], *self.span(entry["last"]))]
         if not early or not late:
-            return False, f"{len(early)} early and {len(late)} late reads of {entry['register']}"
+            return None, f"{len(early)} early and {len(late)} late reads of {entry['register']}"
         return max(late) >= entry["factor"] * max(early), (f"{entry['register']} from at most {max(early)} to "
                                                            f"{max(late)}, a factor {entry['factor']} required")
 
@@ -788,7 +797,7 @@ class Expectations:
             count, pairs = windows[number]
             previous, earlier = windows[number - 1]
             if count is None or previous is None:
-                return False, f"no ROLLBACK_CNT read after swap {number - 1} or {number}"
+                return None, f"no ROLLBACK_CNT read after swap {number - 1} or {number}"
             if count == previous:
                 continue
             rollbacks += count - previous
@@ -821,7 +830,7 @@ class Expectations:
         windows = [(window["ROLLBACK_CNT"], window["DIAG_CAUSE"], window["SNAP_SKEW"])
                    for window in self.window_reads(entry["swaps"], ("ROLLBACK_CNT", "DIAG_CAUSE"))]
         if any(None in window for window in windows):
-            return False, "a window without its ROLLBACK_CNT, DIAG_CAUSE or SNAP_SKEW reads"
+            return None, "a window without its ROLLBACK_CNT, DIAG_CAUSE or SNAP_SKEW reads"
         start = held = None
         applied = 0
         first = entry.get("start", 1)
@@ -840,7 +849,7 @@ class Expectations:
                         f"at most {entry['applied']} allowed")
                 return applied <= entry["applied"], text
         if start is None:
-            return False, "no rollback"
+            return None, "no rollback"
         return False, f"count from window {start}, no snapshot in the {applied} applied windows after it"
 
     @staticmethod
@@ -871,11 +880,11 @@ class Expectations:
         for number in range(start + 1, len(windows)):
             window = windows[number]
             if any(value is None for value in window.values()) or held is None:
-                return False, f"window {number} or {start} without its {', '.join(names)} or SNAP_SKEW reads"
+                return None, f"window {number} or {start} without its {', '.join(names)} or SNAP_SKEW reads"
             if window["ROLLBACK_CNT"] != windows[start]["ROLLBACK_CNT"]:
-                return False, f"a rollback in window {number}, which the residue watch here does not follow"
+                return None, f"a rollback in window {number}, which the residue watch here does not follow"
             if window["STATUS"] & SATURATE:
-                return False, f"a saturated update by window {number}, which the residue watch here does not follow"
+                return None, f"a saturated update by window {number}, which the residue watch here does not follow"
             taken = window["SNAP_SKEW"] != held
             if window["DIAG_CAUSE"] & 0x7F:
                 if taken:
@@ -904,7 +913,7 @@ class Expectations:
     def judge_sndr(self, entry):
         figure = self.checker.sndr.get(entry["measure"])
         if figure is None:
-            return False, f"no SNDR figure for {entry['measure']}"
+            return None, f"no SNDR figure for {entry['measure']}"
         return figure >= entry["min_db"], f"SNDR {figure:.2f} dB, at least {entry['min_db']} dB required"
 
     def judge_sndr_second_order(self, entry):
@@ -912,16 +921,16 @@ class Expectations:
         checker = self.checker
         model = checker.model
         if not model.third_order:
-            return False, "the model of this build has no third-order term to leave out"
+            return None, "the model of this build has no third-order term to leave out"
         latency = checker.metrics.get("LAT")
         if latency is None:
-            return False, "no stream latency to place the beats of the build without the term"
+            return None, "no stream latency to place the beats of the build without the term"
         second = Model(model.scenario, package=model.package, estimator=model.estimator, third_order=False)
         second.set_latency(latency)
         epoch = second.epochs[entry.get("epoch", 0)]
         first, count = entry["first_frame"], entry["frames"]
         if epoch.lock is None or first + count > epoch.frames:
-            return False, f"frames {first}+{count} outside the stream of the build without the term"
+            return None, f"frames {first}+{count} outside the stream of the build without the term"
         samples = epoch.path.r[first * model.m:(first + count) * model.m]
         figure = checker.tone(samples, entry["signal_freq"], entry)["sndr_db"]
         with_term = checker.sndr.get(entry["measure"])
@@ -933,7 +942,7 @@ class Expectations:
     def judge_spur_max(self, entry):
         figure = self.checker.spur_levels.get(entry["measure"])
         if figure is None:
-            return False, f"no interleaving spur figure for {entry['measure']}"
+            return None, f"no interleaving spur figure for {entry['measure']}"
         return figure <= entry["max_dbc"], f"worst interleaving spur {figure:.2f} dBc, at most {entry['max_dbc']} dBc"
 
     def judge_spur_rise(self, entry):
@@ -942,7 +951,7 @@ class Expectations:
         levels = [self.checker.spur_levels.get(name) for name in names]
         after = self.checker.spur_levels.get(entry["after"])
         if None in levels or after is None:
-            return False, f"no interleaving spur figure for one of {', '.join(names)} or {entry['after']}"
+            return None, f"no interleaving spur figure for one of {', '.join(names)} or {entry['after']}"
         before = max(levels)
         return after - before <= entry["max_db"], (f"worst interleaving spur from {before:.2f} to {after:.2f} dBc, "
                                                    f"a rise of at most {entry['max_db']} dB allowed")
@@ -950,7 +959,7 @@ class Expectations:
     def judge_sndr_rise(self, entry):
         before, after = self.checker.sndr.get(entry["before"]), self.checker.sndr.get(entry["after"])
         if before is None or after is None:
-            return False, f"no SNDR figure for {entry['before']} or {entry['after']}"
+            return None, f"no SNDR figure for {entry['before']} or {entry['after']}"
         return after - before >= entry["min_db"], (f"SNDR from {before:.2f} to {after:.2f} dB, a rise of at least "
                                                     f"{entry['min_db']} dB required")
 
@@ -959,8 +968,8 @@ class Expectations:
         references = self.sets(entry["reference"], *self.span(entry, "reference_from", "reference_to"))
         checked = self.sets(entry["register"], *self.span(entry))
         if not references or not checked:
-            return False, (f"{len(references)} sets of {entry['reference']} and {len(checked)} of "
-                           f"{entry['register']} reads")
+            return None, (f"{len(references)} sets of {entry['reference']} and {len(checked)} of "
+                          f"{entry['register']} reads")
         known = [values for _, values in references]
         wrong = [end for end, values in checked if values not in known]
         text = (f"{len(checked)} sets of {entry['register']} against {len(known)} sets of {entry['reference']} "
@@ -976,7 +985,7 @@ class Expectations:
         responses = [(op.end, slverr) for op, slverr in self.checker.responses
                      if op.address == entry["address"] and first <= op.end <= last]
         if not responses:
-            return False, f"no write to {entry['address']:03x} ending in clocks {first} to {last}"
+            return None, f"no write to {entry['address']:03x} ending in clocks {first} to {last}"
         wrong = [end for end, slverr in responses if slverr != wanted]
         text = f"{len(responses)} writes to {entry['address']:03x}, PSLVERR {int(wanted)} expected"
         if wrong:
@@ -987,6 +996,9 @@ class Expectations:
         # every move between successive sets points toward the truth: (next - this) . (truth - this) > 0
         truth = np.asarray(entry["truth"], float)
         checked = self.sets(entry["register"], *self.span(entry))
+        minimum = entry.get("min_moves", 1)
+        if len(checked) <= minimum:
+            return None, f"{len(checked)} sets of {entry['register']} reads, {minimum + 1} needed for {minimum} moves"
         moves, away = 0, []
         for (_, before), (end, after) in zip(checked[:-1], checked[1:]):
             step = np.asarray(after, float) - np.asarray(before, float)
@@ -997,7 +1009,6 @@ class Expectations:
             cosine = float(step @ gap / (np.linalg.norm(step) * max(np.linalg.norm(gap), 1e-300)))
             if cosine <= 0:
                 away.append((end, cosine))
-        minimum = entry.get("min_moves", 1)
         text = (f"{moves} moves of {entry['register']} over {len(checked)} sets, {len(away)} away from the truth, "
                 f"at least {minimum} moves required")
         if away:
@@ -1012,8 +1023,8 @@ class Expectations:
             sets = self.sets(entry["register"], *self.span(entry[name]))
             spans[name] = [float(np.sqrt(np.mean((np.asarray(values) - truth) ** 2))) for _, values in sets]
         if len(spans["first"]) < entry.get("min_sets", 1) or len(spans["last"]) < entry.get("min_sets", 1):
-            return False, (f"{len(spans['first'])} first and {len(spans['last'])} last sets of "
-                           f"{entry['register']} reads, {entry.get('min_sets', 1)} each needed")
+            return None, (f"{len(spans['first'])} first and {len(spans['last'])} last sets of "
+                          f"{entry['register']} reads, {entry.get('min_sets', 1)} each needed")
         # the mean over each span, or with statistic "max" the furthest set of each
         largest = entry.get("statistic") == "max"
         statistic = np.max if largest else np.mean
@@ -1033,7 +1044,7 @@ class Expectations:
                 for _, _, value in self.reads(entry["register"], *self.span(entry["last"]), mask)]
         name = entry.get("field", entry["register"])
         if not early or not late:
-            return False, f"{len(early)} early and {len(late)} late reads of {name}"
+            return None, f"{len(early)} early and {len(late)} late reads of {name}"
         return late[-1] > early[0], f"{name} from {early[0]} to {late[-1]} (early {early}, late {late})"
 
 

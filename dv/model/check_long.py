@@ -24,8 +24,9 @@ from stimulus import ANALOG_FRACTION, json_default, lane_checksum
 BLOCK     = 1 << 16
 LOG_BLOCK = 1 << 14
 
-# failure categories that are figures of the case rather than a broken run
-FIGURE_CATEGORIES = ("expect",)
+# A failed case property (expect_<index>) is a figure of the case rather than a broken run. A property with nothing
+# to judge (unjudged) breaks the run.
+FIGURE_PREFIX = "expect_"
 
 
 # ============================================================================
@@ -429,8 +430,10 @@ def main():
     if metrics.get("skipped"):
         print(f"reads skipped as ambiguous (event within 8 clocks or value left open): {metrics['skipped']} "
               f"({skipped})")
-    broken = {category: count for category, count in checker.failures.items() if category not in FIGURE_CATEGORIES}
-    properties = {category: count for category, count in checker.failures.items() if category in FIGURE_CATEGORIES}
+    broken = {category: count for category, count in checker.failures.items()
+              if not category.startswith(FIGURE_PREFIX)}
+    properties = {category: count for category, count in checker.failures.items()
+                  if category.startswith(FIGURE_PREFIX)}
     if arguments.figures:
         record = {"name": name, "case": meta.get("case"), "options": meta.get("options", {}), "m": scenario.m,
                   "n": scenario.n, "seed": meta.get("seed"),

@@ -28,8 +28,9 @@ joined the built configurations, so the design is built and tested at the seven 
 now also keeps the snapshot from before a growth that goes on through every later rollback, at every configuration.
 
 Every beat, register read and skip request of every test is bit-exact with the transaction model, and no test shows a
-hung stream or bus. A listed failing case counts as known only while it fails in its listed categories alone, so a
-listed case that stopped matching the model would fail the run. Every figure below names the make target or the script
+hung stream or bus. A listed failing case counts as known only while it fails in its listed categories alone, and a
+top-level case lists each of its properties that fails, so a listed case that stopped matching the model or failed
+another of its properties would fail the run. Every figure below names the make target or the script
 that measured it, or says where it comes from when no make target repeats it. A figure is taken on the RTL as it
 stands unless it says otherwise, or on the transaction and floating-point models where it says so. Some loop targets
 of the requirements are still missed. The mean SNDR at M = 16 on the RTL subset, the settling of a sinusoid within 40
@@ -315,8 +316,10 @@ which fails the run (see the known issues). The same testbench on the elaborated
 Every check that fails and every target not yet met is listed below, with the weaknesses found by reasoning and by
 probes. The failing tests of `make test`, `make coverage`, `make targets` and `make targets-float` named here stay in
 the suite and are listed in `dv/tests/known_issues.txt` with the failure categories expected of each, so they are
-reported without failing the run while they fail in those categories alone. A listed loop case that also differs from
-the transaction model in a beat, read or skip request fails the run. `make netlist` does not read that file, so its
+reported without failing the run while they fail in those categories alone. A loop case lists each of its properties
+that fails (`expect_<n>`, its place in the case's list), and a property with nothing to judge (`unjudged`) is never
+listed. A listed loop case that also fails another property, or differs from the transaction model in a beat, read
+or skip request, fails the run. `make netlist` does not read that file, so its
 failure at (2, 14) is given here only and fails that run.
 
 - Residual skew distortion stays below the quantization noise in the middle of the band but not at its edge. A
@@ -361,7 +364,7 @@ failure at (2, 14) is given here only and fails that run.
   -54.5 dBc on the half-drifting tone. The half-drifting and creeping tones also move offsets or gains by up to 48 LSB
   at (16, 14). After each kind of these tones, at one to four configurations, the raised gear lets the loop close only
   51 to 74% of a 0.002 Ts skew step in 11 windows against 75%. At (16, 12), (16, 10) and (16, 14) the window in which
-  a tone at fs/16 joins the sinusoid moves the skews beyond their converged spread, by 35 to 64%, and at (16, 10) it
+  a tone at fs/16 joins the sinusoid moves the skews beyond their converged spread, by 29 to 64%, and at (16, 10) it
   also raises the spurs by 3.5 dB (`make test`, `loop_tone_start`). `loop_stationary` fails at every configuration,
   with offsets moved by 1.1 to 42 LSB on its half-drifting tone, for the same reason. A tone that drifts by a fraction
   of a cycle per window keeps that fraction at all three skip periods, so the agreement check lets biased windows
