@@ -177,8 +177,8 @@ Case                      Purpose
 ``loop_stationary_late``  A -20 dBFS tone stationary at PERIOD after 15 windows on a tone at 0.2966 fs, with every
                           register but LOG2_L and LOG2_PERIOD at reset (design review, rows B4 and E1)
 ``loop_rates_left_out``   The run of ``loop_stationary_late`` with the tone at fs/M - fs/(M^2*PERIOD), which at
-                          M = 2 lies near fs/2 and rejects windows at every rate until both other rates are left out
-                          (design review, rows B4 and H1)
+                          M = 2 lies near fs/2 and rejects windows with S <= 0 at one rate at (2, 12) and at two at
+                          (2, 14) (design review, rows B4 and H1)
 ``loop_bin_skew_only``    A -20 dBFS tone at 3*fs/M after a tone at 0.37 fs, with only the skew loop and
                           intervention enabled and M*PERIOD = L/4
 ``loop_rates``            PHASE at or above the shorter periods and a LOG2_PERIOD write during the run

@@ -373,12 +373,15 @@ failure at (2, 14) is given here only and fails that run.
   candidate removes them all (design review, Section 9).
 - The same holds on three more inputs of `make test`. After 15 windows on a sinusoid, a -20 dBFS tone stationary at
   PERIOD moves the skews from at most 5.1e-4 Ts rms to between 6.7e-4 and 3.7e-2 Ts, and the offsets by 10.4 LSB at
-  (2, 12) (`loop_stationary_late`, every configuration). A tone at fs/M - fs/(M^2*PERIOD) moves them to between
-  6.6e-4 and 3.6e-2 Ts, and at (2, 14) it rejects windows with S <= 0 until both other rates are left out of the
-  agreement check, after which the windows compared with nothing apply their updates (`loop_rates_left_out`, every
-  configuration). With only the skew loop and intervention enabled, a tone at 3*fs/M passes the agreement check in
-  every window and the skews drift to between 4.2e-4 and 4.4e-2 Ts (`loop_bin_skew_only`, every configuration but
-  (2, 12) and (16, 14)).
+  (2, 12) (`loop_stationary_late`, every configuration). A tone at fs/M - fs/(M^2*PERIOD) moves them to between 6.6e-4
+  and 3.6e-2 Ts in windows that pass the agreement check (`loop_rates_left_out`, every configuration). No window is
+  rejected at M >= 4. At (2, 14) the skews move in windows 17 and 18, before the first rejected window, and the one
+  window compared with nothing, after both other rates are left out, is held by saturation. No criterion of the case
+  depends on a rate being left out. With only the skew loop and intervention enabled, a tone at 3*fs/M holds the skew
+  loop in its first two windows (four at (4, 12)) and passes the agreement check in every other, and the skews drift
+  to between 4.2e-4 and 2.3e-3 Ts (`loop_bin_skew_only`, every configuration but (2, 12) and (16, 14)). At (2, 14),
+  where the tone lies at fs/2, 10 of its 20 windows are rejected with S <= 0, and the two that move the skews, to
+  4.4e-2 Ts, pass the check against both other rates.
 - A consistency check between the two halves of each window was measured as a mend of these faults and of the noise
   throw below, in the transaction model on every loop case at (16, 12), (2, 12) and (2, 14), in study runs that no
   make target repeats. In its best form it mended 13 of the 25 listed failures of those runs and broke 20 of the 62
