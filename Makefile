@@ -290,12 +290,15 @@ PNR_FLOW    = SKW_UNIT=$* SKW_M=$(call m_of,$(PNR_CONFIG)) SKW_N=$(call n_of,$(P
               $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/pnr/config.mk) \
               WORK_HOME=$(abspath $(@D)) NUM_CORES=$(JOBS)
 
-.PHONY: pnr
+.PHONY: pnr pnr-block
 .NOTPARALLEL: pnr
 
-# every unit is reported, and any unit without a PASS line fails the target
-pnr: $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/result.txt)
-	@status=0; for f in $^; do cat $$f; grep -q ": PASS" $$f || status=1; done; exit $$status
+# every unit and the block are reported, and any without a PASS line fails
+# the target
+pnr: $(foreach u,$(PNR_UNITS),$(PNR_BUILD)/$(u)/result.txt) $(BUILD)/synth_$(PNR_CONFIG)/flow.done \
+     $(PNR_BUILD)/skw_top/result.txt
+	@status=0; for f in $(filter %/result.txt,$^); do cat $$f; grep -q ": PASS" $$f || status=1; done; \
+	  exit $$status
 
 $(PNR_BUILD)/%/flow.status: $(RTL_FILES) syn/flow.mk syn/pnr/config.mk syn/pnr/constraint.sdc syn/pnr/repair.tcl
 	@rm -rf $(@D) && mkdir -p $(@D)
@@ -307,6 +310,26 @@ $(PNR_BUILD)/%/result.txt: $(PNR_BUILD)/%/flow.status syn/pnr/report.tcl syn/pnr
 	@cd $(@D) && if [ "$$(cat flow.status)" = 0 ]; then \
 	  $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/report.tcl) > report.log 2>&1; fi; true
 	@$(PYTHON) syn/pnr/pnr_report.py $(@D) > $@; cat $@
+
+# The block is timed from the routed units with the connections of the
+# synthesized top, which make synth leaves. It reads the unit layouts as they
+# stand, so it never starts a unit flow and is always run again.
+PNR_SYNTH_RESULTS = $(BUILD)/synth_$(PNR_CONFIG)/results/asap7/skw_top_m$(call m_of,$(PNR_CONFIG))_n$(call n_of,$(PNR_CONFIG))/base
+
+pnr-block: $(PNR_BUILD)/skw_top/result.txt
+	@grep -q ": PASS" $<
+
+$(PNR_BUILD)/skw_top/result.txt: FORCE
+	@rm -rf $(@D) && mkdir -p $(@D)
+	@cd $(@D) && SKW_SYNTH_RESULTS=$(abspath $(PNR_SYNTH_RESULTS)) SKW_UNITS="$(PNR_UNITS)" \
+	  SKW_BLOCK_TOP=$(abspath $(@D))/skw_top.v TMPDIR=/tmp $(YOSYS) -q -l top.log -c $(abspath syn/pnr/block_top.tcl) \
+	  > /dev/null 2>&1 && SKW_M=$(call m_of,$(PNR_CONFIG)) SKW_N=$(call n_of,$(PNR_CONFIG)) SKW_SYN_DIR=$(abspath syn) \
+	  SKW_RTL_FILES="$(addprefix $(abspath .)/,$(filter %.sv,$(RTL_FILES)))" SKW_UNITS="$(PNR_UNITS)" \
+	  SKW_PNR_BUILD=$(abspath $(PNR_BUILD)) SKW_BLOCK_TOP=$(abspath $(@D))/skw_top.v \
+	  $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(@D)) \
+	  NUM_CORES=$(JOBS) OPENROAD_EXE=$$(command -v sta) run RUN_SCRIPT=$(abspath syn/pnr/block.tcl) \
+	  > report.log 2>&1; true
+	@$(PYTHON) syn/pnr/pnr_report.py $(@D) --block > $@; cat $@
 
 # ============================================================================
 # Netlist checks in Icarus (outside CI)

@@ -1,0 +1,158 @@
+# ============================================================================
+# block.tcl : timing of skw_top assembled from the routed units
+# ============================================================================
+# timing groups from output pins in the ASAP7 libraries, which ORFS also
+# suppresses
+suppress_msg 1212
+define_corners {*}$::env(CORNERS)
+foreach scene $::env(CORNERS) {
+  foreach library $::env(${scene}_LIB_FILES) {
+    read_liberty -corner $scene $library
+  }
+}
+
+# ============================================================================
+# Netlist and parasitics
+# ============================================================================
+# one routed netlist and SPEF per unit
+set layouts {}
+foreach unit $::env(SKW_UNITS) {
+  set results [glob -nocomplain -type d $::env(SKW_PNR_BUILD)/$unit/results/*/*/base]
+  if {[llength $results] != 1 || ![file exists $results/6_final.v] || ![file exists $results/6_final.spef]} {
+    error "block.tcl: no routed netlist and SPEF of $unit"
+  }
+  dict set layouts $unit $results
+  read_verilog $results/6_final.v
+}
+read_verilog $::env(SKW_BLOCK_TOP)
+link_design -no_black_boxes skw_top
+
+# The top has no cells of its own but the reset synchronizer, and its nets
+# carry no parasitics, so the clock reaches every unit's clock pin with no
+# delay of the top.
+foreach cell [get_cells *] {
+  set unit [get_property $cell ref_name]
+  puts "pnr unit $unit [get_full_name $cell]"
+  if {[dict exists $layouts $unit]} {
+    read_spef -path [get_full_name $cell] [dict get $layouts $unit]/6_final.spef
+    dict unset layouts $unit
+  }
+}
+if {[dict size $layouts]} {
+  error "block.tcl: units not in the top: [dict keys $layouts]"
+}
+
+read_sdc $::env(SDC_FILE)
+set_propagated_clock [all_clocks]
+
+set cells 0
+foreach cell [get_cells -hierarchical *] {
+  if {![get_property $cell is_hierarchical]} {
+    incr cells
+  }
+}
+puts "pnr cells $cells"
+
+# ============================================================================
+# Clock tree
+# ============================================================================
+# insertion delay over the flops of every unit
+foreach scene {WC BC} {
+  puts "pnr clock latency $scene"
+  report_clock_latency -clocks clk -scenes $scene -digits 1
+}
+
+# ============================================================================
+# Worst paths
+# ============================================================================
+foreach {delay scene} {max WC min BC max BC min WC} {
+  puts "pnr path $delay $scene"
+  report_checks -path_delay $delay -scenes $scene -path_group clk -format full -digits 1
+}
+
+puts "pnr path max WC registers"
+report_checks -path_delay max -scenes WC -path_group clk -from [all_registers] -to [all_registers] -format full \
+  -digits 1
+
+# ============================================================================
+# Paths between units
+# ============================================================================
+# unit inputs driven by another unit, less the clock and the reset
+set inner_pins {}
+foreach net [get_nets *] {
+  if {[llength [get_pins -quiet -of_objects $net -filter "direction == output"]] == 1
+      && [lsearch {clk_i rst_sync_n} [get_full_name $net]] < 0} {
+    lappend inner_pins {*}[get_pins -quiet -of_objects $net -filter "direction == input"]
+  }
+}
+puts "pnr inner pins [llength $inner_pins]"
+
+foreach {delay scene} {max WC min BC max BC min WC} {
+  puts "pnr path $delay $scene inner"
+  report_checks -path_delay $delay -scenes $scene -through $inner_pins -format full -digits 1
+}
+
+# worst slack through each input bus of every unit
+set buses {}
+foreach pin $inner_pins {
+  dict lappend buses [regsub {\[[0-9]+\]$} [get_full_name $pin] {}] $pin
+}
+dict for {bus pins} $buses {
+  set figures {}
+  foreach {delay scene} {max WC min BC max BC min WC} {
+    set ends [find_timing_paths -path_delay $delay -scenes $scene -through $pins]
+    if {[llength $ends]} {
+      lappend figures [format %.1f [get_property [lindex $ends 0] slack]]
+    } else {
+      lappend figures none
+    }
+  }
+  puts "pnr inner bus $bus [llength $pins] [join $figures { }]"
+}
+
+# ============================================================================
+# Recovery and removal
+# ============================================================================
+# Asynchronous pins of the flops, less those tied to a constant and those of
+# the reset synchronizer, which the block constraints leave untimed from
+# rst_ni on purpose.
+set synchronizer [get_full_name [get_cells -filter "ref_name == skw_reset_sync" *]]
+set synchronizer_pins 0
+set reset_pins {}
+set tied 0
+foreach pin [all_registers -async_pins] {
+  set drivers [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"]
+  if {[llength $drivers] == 1 && [string match TIE* [get_property [get_cells -of_objects $drivers] ref_name]]} {
+    incr tied
+  } elseif {[string match $synchronizer/* [get_full_name $pin]]} {
+    incr synchronizer_pins
+  } else {
+    lappend reset_pins [get_full_name $pin]
+  }
+}
+puts "pnr async pins [llength $reset_pins] tied $tied synchronizer $synchronizer_pins"
+
+foreach {delay scene} {max WC min BC max BC min WC} {
+  set checked {}
+  foreach end [find_timing_paths -path_delay $delay -scenes $scene -path_group asynchronous \
+                 -group_path_count 1000000 -endpoint_path_count 1] {
+    dict set checked [get_full_name [get_property $end endpoint]] 1
+  }
+  set untimed {}
+  foreach pin $reset_pins {
+    if {![dict exists $checked $pin]} {
+      lappend untimed $pin
+    }
+  }
+  puts "pnr async $delay $scene checked [dict size $checked] untimed [llength $untimed]"
+  foreach pin [lrange $untimed 0 5] {
+    puts "  $pin"
+  }
+  puts "pnr path $delay $scene async"
+  report_checks -path_delay $delay -scenes $scene -path_group asynchronous -format full -digits 1
+}
+
+# ports without a delay and endpoints without a check
+puts "pnr unconstrained"
+check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay -no_clock
+puts "pnr end"

@@ -81,7 +81,7 @@ The test command is `make -j"$(nproc)" ci`. It runs `make lint` (Verilator `-Wal
 model at every configuration), `make mutants` (the planted faults of `dv/mutants/mutants.tsv`) and `make coverage`
 (line, branch and cover-point coverage of the top-level cases). `make targets` (the loop targets at full length,
 `targets-model` on the transaction model with the floating-point model beside it and `targets-rtl` on the RTL),
-`make targets-float`, `make synth`, `make pnr`, `make netlist`, `make netlist-rtl`, `make unit-cells`, `make filters`,
+`make targets-float`, `make synth`, `make pnr`, `make pnr-block`, `make netlist`, `make netlist-rtl`, `make unit-cells`, `make filters`,
 `make decision` (the decision table of the skip schedule in the floating-point model, which lists a setting that a
 candidate cannot be configured for as not applicable, with its reason) and `make decision-aligned` (the same table
 with the rows of design review Sections 9.3 and 9.4 added) run outside CI. Python 3 with NumPy and SciPy is needed.
@@ -268,6 +268,20 @@ rival its cells. Such units (`skw_capture`, `skw_output` and `skw_coef_banks`) a
 is repaired to a margin of 50 ps with up to as many buffers as the unit has instances (`syn/pnr/repair.tcl`). A unit passes only when every net is routed, the router reports no DRC, every setup,
 hold, recovery and removal check at both corners has no negative slack, with every asynchronous reset pin that is not
 tied off checked, and the unit's own routed insertion delay at each corner lies inside the span.
+
+The span lets each unit pass on its own while a path that crosses units misses setup in the block, so `make pnr` then
+times the block itself with `make pnr-block`, which can also be run alone on the layouts that exist. It joins the
+routed netlist and SPEF of every unit with the connections of the synthesized top that `make synth` leaves, taken ahead
+of the optimization across unit boundaries, and the reset synchronizer as synthesis mapped it. OpenSTA applies the
+block constraints (`syn/constraint.sdc`) with propagated clocks and reports setup at the slow and fast corners, hold
+at both, recovery and removal at both, each with its worst path, and the worst setup and hold slack into every bus
+that joins two units. The top has no layout of its own. Its nets carry no parasitics, the clock reaches the clock pin
+of every unit with no delay of the top, and the two flops of the reset synchronizer are clocked with no insertion
+delay. A net that joins two units takes its wire from the SPEF of the driving unit alone, so the wire from the input
+pin to the first cell of a receiving unit is left out. The block passes only when every unit has passed, no check has
+negative slack, every asynchronous reset pin outside the synchronizer is checked, and every line of the report is
+understood. The unit reports are held to the same rule, so a line that the parser does not understand inside a
+section, a repeated section or a warning not known to be harmless fails a unit.
 
 Not every unit has been laid out again under these constraints. The table below gives the units that have, with setup
 at the slow corner, hold at the fast corner, recovery and removal at the worse of the two corners and the routed
