@@ -219,41 +219,35 @@ at (16, 14)), and every proof of `make formal` passed.
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
-gives its figures at 1876 ps, before placement and with ideal clocks. The (16, 14) row is from the RTL with the
-third-order term and `skw_fir_sum`. Since that run, the (2, 14) layouts and the (2, 14) netlist run below, the RTL has
-changed only in comments, in elaboration checks of the filter shapes and in the scope of one declaration of the coarse
-unit. Yosys's equivalence checker proved the coarse and fine units before and after those changes equivalent at
-(2, 14) and (4, 12), in a run outside the make targets. The (2, 12) row and its column of unit cells are from the RTL
-as it stands. The (16, 12) row is from the RTL of release 1.0 and was not taken again. Since then the supervisor has
-gained the snapshot guard at every configuration, and the coarse, fine, store and register units have gained the
-third-order term, which is not built at N = 12. Setup is taken at the slow corner and hold at the fast corner. No path runs from an input port to an output
-port.
+gives its figures at 1876 ps, before placement and with ideal clocks, from runs of `make synth` on the RTL as it stands
+(`SYN_CONFIGS="2_12 16_12 16_14"`). Setup is taken at the slow corner and hold at the fast corner. No path runs from an
+input port to an output port.
 
 | (M, N) | Cells | Setup, register to register | Setup, input to register | Setup, register to output | Hold |
 | --- | --- | --- | --- | --- | --- |
 | (2, 12) | 91,621 | +730 ps | +964 ps | +1330 ps | +10 ps |
-| (16, 12) | 497,973 | +607 ps | +899 ps | +1388 ps | +10 ps |
+| (16, 12) | 501,371 | +544 ps | +915 ps | +1376 ps | +10 ps |
 | (16, 14) | 775,694 | +484 ps | +888 ps | +1388 ps | +10 ps |
 
-The worst end points at (2, 12) and (16, 12) are the normalized gain update and the low parts of the offset and gain
-sums, and at (16, 14) the low parts of the correlator accumulators. The table below gives the cells of each unit in
-the same runs. The third-order term more than doubles the coarse unit at (16, 14), which had 109,162 cells in release
-1.0, and grows the fine unit by a fifth from 247,437 cells, so the block grows from 585,701 to 775,694 cells.
+The worst end points at (2, 12) are the normalized gain update and the low parts of the offset and gain sums, and at
+(16, 12) and (16, 14) the low parts of the correlator accumulators. The table below gives the cells of each unit in
+the same runs. The third-order term more than doubles the coarse unit at (16, 14), against 101,728 cells at (16, 12),
+and grows the fine unit from 183,349 to 298,192 cells.
 
 | Unit | (2, 12) | (16, 12) | (16, 14) |
 | --- | --- | --- | --- |
 | `skw_capture` | 572 | 4,719 | 5,411 |
 | `skw_sched` | 1,883 | 1,952 | 1,952 |
-| `skw_og_cal` | 12,490 | 70,157 | 79,109 |
-| `skw_coarse_corr` | 13,018 | 100,891 | 241,629 |
-| `skw_fine_corr` | 26,481 | 183,074 | 298,192 |
-| `skw_output` | 270 | 1,781 | 2,047 |
-| `skw_corr_bank` | 5,504 | 31,927 | 36,048 |
-| `skw_solver` | 8,670 | 23,560 | 25,284 |
-| `skw_supervisor` | 8,678 | 8,158 | 8,887 |
-| `skw_coef_store` | 7,596 | 44,169 | 45,999 |
-| `skw_coef_banks` | 1,593 | 12,118 | 14,485 |
-| `skw_regfile` | 4,852 | 15,397 | 16,613 |
+| `skw_og_cal` | 12,490 | 70,631 | 79,109 |
+| `skw_coarse_corr` | 13,018 | 101,728 | 241,629 |
+| `skw_fine_corr` | 26,481 | 183,349 | 298,192 |
+| `skw_output` | 270 | 1,802 | 2,047 |
+| `skw_corr_bank` | 5,504 | 31,900 | 36,048 |
+| `skw_solver` | 8,670 | 24,388 | 25,284 |
+| `skw_supervisor` | 8,678 | 8,914 | 8,887 |
+| `skw_coef_store` | 7,596 | 43,806 | 45,999 |
+| `skw_coef_banks` | 1,593 | 12,663 | 14,485 |
+| `skw_regfile` | 4,852 | 15,449 | 16,613 |
 
 Every synthesized configuration exceeds the 40,000 cells up to which the whole block is laid out, so `make pnr` places
 and routes the units one at a time, at (2, 12) unless `PNR_CONFIG` names another, from one flow configuration and SDC
