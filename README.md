@@ -312,12 +312,11 @@ stands and the netlist of the (2, 12) run above, the netlist left reset with eve
 clocks, `host_load` matched the transaction model in all 2,425 beats, 19 APB accesses and the interrupt, and
 `latency_skips` in all 2,705 beats, 961 skips and 9 APB accesses, in 14 minutes on a shared machine.
 
-On the RTL of the (16, 14) synthesis above, `make netlist NETLIST_CONFIG=2_14` ran in 21 minutes, 8 of them in
-synthesis, on a shared machine. The netlist left reset with every control output
-known within 232 clocks, and `latency_skips` matched the transaction model in every beat, skip and APB access.
-`host_load` matched in all 2,423 beats, but its STATUS read after the first decision returned WIN_REJECT unknown,
-which fails the run (see the known issues). The same testbench on the elaborated RTL
-(`make netlist-rtl NETLIST_CONFIG=2_14`) passes both cases.
+On the RTL as it stands, `make netlist NETLIST_CONFIG=2_14` ran in 33 minutes, 13 of them in synthesis, on a shared machine. The netlist left
+reset with every control output known within 232 clocks, and `latency_skips` matched the transaction model in all
+2,703 beats, 961 skips and 9 APB accesses. `host_load` matched in all 2,423 beats, but its STATUS read after the first
+decision returned WIN_REJECT unknown, which fails the run (see the known issues). The same testbench on the elaborated
+RTL (`make netlist-rtl NETLIST_CONFIG=2_14`) passes both cases.
 
 ## Known issues
 
