@@ -313,7 +313,7 @@ $(PNR_BUILD)/%/flow.status: $(RTL_FILES) syn/flow.mk syn/pnr/config.mk syn/pnr/c
 	@cd $(@D) && { $(PNR_FLOW) finish > flow.log 2>&1; echo $$? > flow.status.new; }
 	@mv $@.new $@
 
-$(PNR_BUILD)/%/result.txt: $(PNR_BUILD)/%/flow.status syn/pnr/report.tcl syn/pnr/pnr_report.py
+$(PNR_BUILD)/%/result.txt: $(PNR_BUILD)/%/flow.status syn/pnr/report.tcl syn/pnr/checks.tcl syn/pnr/pnr_report.py
 	@cd $(@D) && if [ "$$(cat flow.status)" = 0 ]; then \
 	  $(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/pnr/report.tcl) > report.log 2>&1; fi; true
 	@$(PYTHON) syn/pnr/pnr_report.py $(@D) > $@; cat $@

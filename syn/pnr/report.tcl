@@ -2,6 +2,7 @@
 # report.tcl : routing and timing checks of a routed unit
 # ============================================================================
 source $::env(SCRIPTS_DIR)/load.tcl
+source [file join [file dirname [info script]] checks.tcl]
 load_design 6_final.odb 6_final.sdc
 read_spef $::env(RESULTS_DIR)/6_final.spef
 set_propagated_clock [all_clocks]
@@ -72,28 +73,5 @@ foreach pin [all_registers -async_pins] {
 }
 puts "pnr async pins [llength $reset_pins] tied $tied"
 
-# recovery at max and removal at min, each with the pins it does not reach
-foreach {delay scene} {max WC min BC max BC min WC} {
-  set checked {}
-  foreach end [find_timing_paths -path_delay $delay -scenes $scene -path_group asynchronous \
-                 -group_path_count 1000000 -endpoint_path_count 1] {
-    dict set checked [get_full_name [get_property $end endpoint]] 1
-  }
-  set untimed {}
-  foreach pin $reset_pins {
-    if {![dict exists $checked $pin]} {
-      lappend untimed $pin
-    }
-  }
-  puts "pnr async $delay $scene checked [dict size $checked] untimed [llength $untimed]"
-  foreach pin [lrange $untimed 0 5] {
-    puts "  $pin"
-  }
-  puts "pnr path $delay $scene async"
-  report_checks -path_delay $delay -scenes $scene -path_group asynchronous -format full -digits 1
-}
-
-# ports without a delay and endpoints without a check
-puts "pnr unconstrained"
-check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay -no_clock
-puts "pnr end"
+report_async_checks $reset_pins
+report_unconstrained

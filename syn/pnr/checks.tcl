@@ -1,0 +1,33 @@
+# ============================================================================
+# checks.tcl : reset pin and unconstrained checks of a report
+# ============================================================================
+
+# recovery at max and removal at min, each with the pins it does not reach
+proc report_async_checks {reset_pins} {
+  foreach {delay scene} {max WC min BC max BC min WC} {
+    set checked {}
+    foreach end [find_timing_paths -path_delay $delay -scenes $scene -path_group asynchronous \
+                   -group_path_count 1000000 -endpoint_path_count 1] {
+      dict set checked [get_full_name [get_property $end endpoint]] 1
+    }
+    set untimed {}
+    foreach pin $reset_pins {
+      if {![dict exists $checked $pin]} {
+        lappend untimed $pin
+      }
+    }
+    puts "pnr async $delay $scene checked [dict size $checked] untimed [llength $untimed]"
+    foreach pin [lrange $untimed 0 5] {
+      puts "  $pin"
+    }
+    puts "pnr path $delay $scene async"
+    report_checks -path_delay $delay -scenes $scene -path_group asynchronous -format full -digits 1
+  }
+}
+
+# ports without a delay and endpoints without a check
+proc report_unconstrained {} {
+  puts "pnr unconstrained"
+  check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay -no_clock
+  puts "pnr end"
+}
