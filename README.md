@@ -25,7 +25,9 @@ Release 1.0 had every feature of the requirements, built and tested at six confi
 gained the first item of the requirements' later work, the third-order Taylor term for 14-bit parts, built by default
 at N = 14 and absent from the 10- and 12-bit builds, where every test gives the same result as before. (2, 14) has
 joined the built configurations, so the design is built and tested at the seven named under Running. The supervisor
-now also keeps the snapshot from before a growth that goes on through every later rollback, at every configuration.
+now also keeps the snapshot from before a growth that goes on through every later rollback, at every configuration. Every
+unit has been laid out at (2, 12), and the block timed from those layouts, with no layout of the top, meets setup
+and hold at both corners.
 
 Every beat, register read and skip request of every test is bit-exact with the transaction model, and no test shows a
 hung stream or bus. A listed failing case counts as known only while it fails in its listed categories alone, and a
@@ -211,11 +213,12 @@ The lines left are two delay loops of the coarse unit that no built configuratio
 limit of the supervisor's REF level to 32 bits, which no case reaches and the supervisor proof of `make formal` covers.
 The method and the exclusions are in the verification plan, Section 6.
 
-In the last run of `make ci` on the design as it stands, from a clean clone with an empty HOME in 13 minutes,
-`make test` passed 311 result lines and reported the 59 failures listed in `dv/tests/known_issues.txt` as known
-issues, `make mutants` killed 37 of the 42 planted faults, two survivors (M02 and M50) are waived as equivalent with
-their reasons and three (M44, M47 and M48) are proved equivalent by `make mutants-equiv` (M44 at (2, 14), M47 and M48
-at (16, 14)), and every proof of `make formal` passed.
+In the last run of `make ci` on the design as it stands, from a clean clone with an empty HOME in 31 minutes on a
+machine shared with a layout run, `make test` passed 313 result lines and reported the 85 failures listed in
+`dv/tests/known_issues.txt` as known issues, `make mutants` killed 37 of the 42 planted faults, two survivors (M02 and
+M50) are waived as equivalent with their reasons and three (M44, M47 and M48) are proved equivalent by
+`make mutants-equiv` (M44 at (2, 14), M47 and M48 at (16, 14)), and all 13 proofs and cover runs of `make formal`
+passed.
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
@@ -251,57 +254,77 @@ and grows the fine unit from 183,349 to 298,192 cells.
 
 Every synthesized configuration exceeds the 40,000 cells up to which the whole block is laid out, so `make pnr` places
 and routes the units one at a time, at (2, 12) unless `PNR_CONFIG` names another, from one flow configuration and SDC
-in `syn/pnr/`, with separate minimum (20 ps) and maximum (375 ps) delays on every port at the 1876 ps clock. The
-settings that synthesis and layout share (front end, corners and libraries) are kept in `syn/flow.mk`, which both flow
-configurations include. A port of a unit that is also a port of `skw_top` is timed as the block constraints time it,
-from the edge of the unit's own clock with no latency. Every other port, the reset input included, has a flop of
-another unit on its far side, so it is timed from a virtual clock whose source latency spans the routed clock insertion
-delay of the units, 30 ps early and 225 ps late at (2, 12) and 50 ps and 290 ps at (2, 14). A setup check launches at
-the late value and captures at the early one, and a hold check does the reverse. One span is taken at both corners,
-so it is pessimistic at each, and the hold buffers it asks for more than double the cells of a unit whose port bits
-rival its cells. Such units (`skw_capture`, `skw_output` and `skw_coef_banks`) are placed at 20% utilization, and hold
-is repaired to a margin of 50 ps with up to as many buffers as the unit has instances (`syn/pnr/repair.tcl`). A unit passes only when every net is routed, the router reports no DRC, every setup,
-hold, recovery and removal check at both corners has no negative slack, with every asynchronous reset pin that is not
-tied off checked, and the unit's own routed insertion delay at each corner lies inside the span.
+in `syn/pnr/`, with separate minimum (20 ps) and maximum (375 ps) delays on every port at the 1876 ps clock, and then
+times the block assembled from them. The settings that synthesis and layout share (front end, corners and libraries)
+are kept in `syn/flow.mk`, which both flow configurations include. A port of a unit that is also a port of `skw_top` is
+timed as the block constraints time it, from the edge of the unit's own clock with no latency. Every other port, the
+reset input included, joins two units, so it is timed from a virtual clock whose source latency spans the routed clock
+insertion delay of the units, 30 ps early and 225 ps late at (2, 12) and 50 ps and 290 ps at (2, 14). A setup check
+launches at the late value and captures at the early one, and a hold check does the reverse. OpenSTA takes one source
+latency for every corner, and a set of constraints per corner was not tried in the flow, so one span covers the
+insertion at both corners. It is pessimistic at each, and the hold buffers it asks for more than double the cells of a
+unit whose port bits rival its cells. Such units (`skw_capture`, `skw_output` and `skw_coef_banks`) are placed at 20%
+utilization, and hold is repaired to a margin of 50 ps with up to as many buffers as the unit has instances
+(`syn/pnr/repair.tcl`). A unit passes only when every net is routed, the router reports no DRC, every setup, hold,
+recovery and removal check at both corners has no negative slack, with every asynchronous reset pin that is not tied
+off checked, and the unit's own routed insertion delay at each corner lies inside the span.
 
-The span lets each unit pass on its own while a path that crosses units misses setup in the block, so `make pnr` then
-times the block itself with `make pnr-block`, which can also be run alone on the layouts that exist. It joins the
-routed netlist and SPEF of every unit with the connections of the synthesized top that `make synth` leaves, taken ahead
-of the optimization across unit boundaries, and the reset synchronizer as synthesis mapped it. OpenSTA applies the
-block constraints (`syn/constraint.sdc`) with propagated clocks and reports setup at the slow and fast corners, hold
-at both, recovery and removal at both, each with its worst path, and the worst setup and hold slack into every bus
-that joins two units. The top has no layout of its own. Its nets carry no parasitics, the clock reaches the clock pin
-of every unit with no delay of the top, and the two flops of the reset synchronizer are clocked with no insertion
-delay. A net that joins two units takes its wire from the SPEF of the driving unit alone, so the wire from the input
-pin to the first cell of a receiving unit is left out. The block passes only when every unit has passed, no check has
-negative slack, every asynchronous reset pin outside the synchronizer is checked, and every line of the report is
-understood. The unit reports are held to the same rule, so a line that the parser does not understand inside a
-section, a repeated section or a warning not known to be harmless fails a unit.
+Each unit checks its inner outputs only against the block's output delay, while the unit that takes them assumes that
+they arrive by the late latency plus the input delay, so two units can each pass while a path that crosses both misses
+setup. `make pnr` therefore times the block itself with `make pnr-block`, which can also be run alone on the layouts
+that exist. It joins the routed netlist and SPEF of every unit with the connections of the synthesized top that
+`make synth` leaves, taken ahead of the optimization across unit boundaries, and the reset synchronizer as synthesis
+mapped it. OpenSTA applies the block constraints (`syn/constraint.sdc`) with propagated clocks and reports setup at the
+slow and fast corners, hold at both, recovery and removal at both, each with its worst path, and the worst setup and
+hold slack into every bus that joins two units. The top has no layout of its own. Its nets carry no parasitics, the
+clock reaches the clock pin of every unit with no delay of the top, and the two flops of the reset synchronizer are
+clocked with no insertion delay. A net that joins two units takes its wire from the SPEF of the driving unit alone, so
+the wire from the input pin to the first cell of a receiving unit is left out. The block passes only when every unit
+has passed, no check has negative slack, every asynchronous reset pin outside the synchronizer is checked, and every
+line of the report is understood. The unit reports are held to the same rule, so a line that the parser does not
+understand inside a section, a repeated section or a warning not known to be harmless fails a unit.
 
-Not every unit has been laid out again under these constraints. The table below gives the units that have, with setup
-at the slow corner, hold at the fast corner, recovery and removal at the worse of the two corners and the routed
-insertion delay at each corner. Rows marked with an asterisk were laid out wholly or in part with the flow settings that
-came before the hold margin of 50 ps (and, for `skw_coef_banks`, at 30% utilization). They were checked against the same constraints,
-but `make pnr` now takes another path and would give other figures. Every unit also meets setup at the fast corner and
-hold at the slow corner (+30 ps at least).
+Every unit has been laid out at (2, 12), and the five units that the third-order term changes at (2, 14), by
+`make pnr` with the flow settings above on the RTL as it stands. The table below gives each unit with setup at the slow
+corner, hold at the fast corner, recovery and removal at the worse of the two corners and the routed insertion delay at
+each corner. Every unit also meets setup at the fast corner (+555 ps at least) and hold at the slow corner (+51 ps at
+least).
 
 | Unit | (M, N) | Cells | Unrouted nets | Router DRC | Setup | Hold | Recovery | Removal | Insertion, slow and fast | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `skw_output` | (2, 12) | 1,033 | 0 | 0 | +906 ps | +35 ps | +1197 ps | +70 ps | 85 to 103 ps, 42 to 48 ps | Pass |
 | `skw_capture` | (2, 12) | 1,993 | 0 | 0 | +894 ps | +31 ps | +1159 ps | +56 ps | 97 to 117 ps, 47 to 56 ps | Pass |
-| `skw_corr_bank` * | (2, 12) | 6,765 | 0 | 0 | +746 ps | +7 ps | +1195 ps | +39 ps | 132 to 160 ps, 67 to 81 ps | Pass |
-| `skw_coef_banks` * | (2, 12) | 6,574 | 0 | 0 | +763 ps | +10 ps | +869 ps | +54 ps | 128 to 158 ps, 64 to 79 ps | Pass |
-| `skw_regfile` * | (2, 12) | 7,950 | 0 | 0 | +534 ps | +13 ps | +954 ps | +35 ps | 131 to 156 ps, 67 to 78 ps | Pass |
-| `skw_solver` * | (2, 12) | 9,537 | 0 | 0 | +420 ps | +2 ps | +1037 ps | +42 ps | 116 to 144 ps, 63 to 80 ps | Pass |
-| `skw_coef_store` * | (2, 12) | 10,340 | 0 | 0 | +418 ps | +3 ps | +1005 ps | +37 ps | 115 to 143 ps, 63 to 79 ps | Pass |
-| `skw_coef_store` * | (2, 14) | 14,703 | 0 | 0 | +153 ps | -1 ps | +913 ps | +55 ps | 116 to 149 ps, 64 to 84 ps | Fail, hold |
+| `skw_sched` | (2, 12) | 4,355 | 0 | 0 | +776 ps | +34 ps | +891 ps | +61 ps | 124 to 151 ps, 63 to 75 ps | Pass |
+| `skw_corr_bank` | (2, 12) | 7,193 | 0 | 0 | +750 ps | +35 ps | +1087 ps | +75 ps | 132 to 160 ps, 67 to 80 ps | Pass |
+| `skw_coef_banks` | (2, 12) | 7,615 | 0 | 0 | +635 ps | +33 ps | +872 ps | +64 ps | 133 to 165 ps, 67 to 83 ps | Pass |
+| `skw_regfile` | (2, 12) | 8,670 | 0 | 0 | +484 ps | +34 ps | +856 ps | +67 ps | 131 to 161 ps, 67 to 81 ps | Pass |
+| `skw_solver` | (2, 12) | 10,021 | 0 | 0 | +314 ps | +26 ps | +1006 ps | +78 ps | 115 to 144 ps, 63 to 80 ps | Pass |
+| `skw_supervisor` | (2, 12) | 11,561 | 0 | 0 | +312 ps | +28 ps | +910 ps | +59 ps | 120 to 149 ps, 66 to 84 ps | Pass |
+| `skw_coef_store` | (2, 12) | 11,637 | 0 | 0 | +282 ps | +29 ps | +956 ps | +66 ps | 116 to 143 ps, 63 to 79 ps | Pass |
+| `skw_og_cal` | (2, 12) | 15,212 | 0 | 0 | +499 ps | +28 ps | +986 ps | +93 ps | 141 to 186 ps, 79 to 101 ps | Pass |
+| `skw_coarse_corr` | (2, 12) | 15,801 | 0 | 0 | +270 ps | +30 ps | +853 ps | +82 ps | 145 to 194 ps, 82 to 108 ps | Pass |
+| `skw_fine_corr` | (2, 12) | 31,026 | 0 | 0 | +89 ps | +20 ps | +859 ps | +99 ps | 157 to 205 ps, 90 to 118 ps | Pass |
+| `skw_coef_banks` | (2, 14) | 9,269 | 0 | 0 | +672 ps | +30 ps | +727 ps | +66 ps | 133 to 167 ps, 65 to 85 ps | Pass |
+| `skw_regfile` | (2, 14) | 9,715 | 0 | 0 | +494 ps | +35 ps | +736 ps | +69 ps | 137 to 175 ps, 70 to 89 ps | Pass |
+| `skw_coef_store` | (2, 14) | 16,016 | 0 | 0 | +36 ps | +25 ps | +825 ps | +84 ps | 116 to 149 ps, 64 to 84 ps | Pass |
+| `skw_coarse_corr` | (2, 14) | 32,278 | 0 | 0 | +101 ps | +17 ps | +749 ps | +142 ps | 156 to 206 ps, 89 to 120 ps | Pass |
+| `skw_fine_corr` | (2, 14) | 47,474 | 0 | 0 | +8 ps | +14 ps | +552 ps | +114 ps | 206 to 280 ps, 121 to 164 ps | Pass |
 
-The other units, `skw_sched`, `skw_supervisor`, `skw_og_cal`, `skw_coarse_corr` and `skw_fine_corr` at (2, 12) and `skw_coef_banks`, `skw_coarse_corr` and `skw_fine_corr` at (2, 14), have not completed a layout under
-these constraints. Their last layouts, and those of the units above, were made with every port timed from a virtual
-clock with a source latency of 100 ps. That timed hold at the block's inputs and setup at its outputs 100 ps more
-loosely than the block constraints ask, and took one latency for the inner ports at both corners. Every unit passed
-under those constraints, at (2, 12) and, for the five units that the third-order term changes, at (2, 14), and those
-layouts are not repeated here.
+The table below gives the block assembled from the (2, 12) layouts above by `make pnr-block`, 126,122 cells with 2,680
+asynchronous reset pins checked. The block is not timed at (2, 14), where only five units are laid out.
+
+| Check | Worst slack | Worst path |
+| --- | --- | --- |
+| Setup, slow corner | +97 ps | Bank select of `skw_sched` through `skw_coef_store` into the coefficient banks, across three units |
+| Setup, fast corner | +1028 ps | The same path |
+| Hold, fast corner | +34 ps | Between the two flops of the reset synchronizer, which has no layout |
+| Hold, slow corner | +74 ps | The same path |
+| Hold between units, fast and slow corners | +224 ps and +446 ps | |
+| Recovery, worse corner | +1306 ps | From the reset synchronizer |
+| Removal, worse corner | +63 ps | From the reset synchronizer |
+
+Of the 96 buses that join two units, 94 carry a timed path. The two others, the done flags of the offset and gain unit
+and of the solver into the supervisor, are read only by its bound checker and have no load in the routed unit.
 
 `make netlist` synthesizes (2, 12) with the stock flow's synthesis step, or takes the netlist that `make synth` left,
 and simulates it in Icarus Verilog with the ASAP7 cell models. The netlist is reset from unknown state, and then each
@@ -450,10 +473,19 @@ failure at (2, 14) is given here only and fails that run.
   passes and the logs are identical, so this is X pessimism of the gate-level simulation, not a dependence of the
   design on its initial state. The logic is that of release 1.0, whose (2, 12) netlist passed. A reset on those flops
   would remove it but would change the 10- and 12-bit netlists, so it is not made.
-- The block is laid out only unit by unit (`make pnr`). Under the present port constraints seven units have passed at
-  (2, 12), `skw_coef_store` misses hold at the fast corner by 1 ps at (2, 14), and eight layouts have not been completed
-  (see Results). Five of the passing rows and the failing one were taken wholly or in part with earlier flow settings.
-  The span of the inner ports' clock latency is taken at both corners, so every hold check at the fast corner assumes
-  the slow corner's latest insertion and the hold buffers more than double the cells of the port-bound units. The whole
-  block has not been laid out at any configuration, no unit has been laid out at M = 16, and KLayout DRC and LVS have
-  not been run on the unit layouts.
+- The block is laid out only unit by unit (`make pnr`). Every unit passes at (2, 12) and the five units that the
+  third-order term changes pass at (2, 14), and the block assembled from the (2, 12) layouts passes with +97 ps of
+  setup slack on a path across three units (`make pnr-block`). That figure is of a top with no layout of its own, no
+  clock tree between the units and no wire of its own, and on a net that joins two units the receiving unit's wire is
+  left out, so a top layout would take part of the margin. The span of the inner ports' clock latency is taken at both
+  corners, so every hold check at the fast corner assumes the slow corner's latest insertion and the hold buffers more
+  than double the cells of the port-bound units. The block is not timed at (2, 14), the whole block has not been laid
+  out at any configuration, no unit has been laid out at M = 16, and KLayout DRC and LVS have not been run on the
+  unit layouts.
+- Of the requirements' later work only the third-order Taylor term is built. Bandwidth-mismatch correction,
+  tone-assisted fast acquisition, temperature-indexed coefficient interpolation and per-sub-ADC static nonlinearity
+  correction are not.
+- A line of `dv/tests/known_issues.txt` lists the union of the properties that fail at the configurations its glob
+  covers, so a property that fails at one of them is also accepted as known at the others. Properties are numbered by
+  their place in the case's list, so a case that gains or reorders a property needs its line rewritten, and until then
+  it fails.
