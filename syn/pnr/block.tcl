@@ -56,25 +56,9 @@ foreach cell [get_cells -hierarchical *] {
 puts "pnr cells $cells"
 
 # ============================================================================
-# Clock tree
+# Clock tree and worst paths
 # ============================================================================
-# insertion delay over the flops of every unit
-foreach scene {WC BC} {
-  puts "pnr clock latency $scene"
-  report_clock_latency -clocks clk -scenes $scene -digits 1
-}
-
-# ============================================================================
-# Worst paths
-# ============================================================================
-foreach {delay scene} {max WC min BC max BC min WC} {
-  puts "pnr path $delay $scene"
-  report_checks -path_delay $delay -scenes $scene -path_group clk -format full -digits 1
-}
-
-puts "pnr path max WC registers"
-report_checks -path_delay max -scenes WC -path_group clk -from [all_registers] -to [all_registers] -format full \
-  -digits 1
+report_clock_and_paths clk
 
 # ============================================================================
 # Paths between units

@@ -1,5 +1,5 @@
 # ============================================================================
-# checks.tcl : reset pin and unconstrained checks of a report
+# checks.tcl : checks shared by the unit and block reports
 # ============================================================================
 
 # recovery at max and removal at min, each with the pins it does not reach
@@ -30,4 +30,20 @@ proc report_unconstrained {} {
   puts "pnr unconstrained"
   check_setup -verbose -unconstrained_endpoints -no_input_delay -no_output_delay -no_clock
   puts "pnr end"
+}
+
+# insertion delay per corner, then setup and hold at both corners on the data
+# pins of the given path groups
+proc report_clock_and_paths {groups} {
+  foreach scene {WC BC} {
+    puts "pnr clock latency $scene"
+    report_clock_latency -clocks clk -scenes $scene -digits 1
+  }
+  foreach {delay scene} {max WC min BC max BC min WC} {
+    puts "pnr path $delay $scene"
+    report_checks -path_delay $delay -scenes $scene -path_group $groups -format full -digits 1
+  }
+  puts "pnr path max WC registers"
+  report_checks -path_delay max -scenes WC -path_group $groups -from [all_registers] -to [all_registers] \
+    -format full -digits 1
 }

@@ -37,25 +37,9 @@ puts "pnr cells $cells"
 puts "pnr nets $nets unrouted $unrouted routed_check [design_is_routed]"
 
 # ============================================================================
-# Clock tree
+# Clock tree and worst paths
 # ============================================================================
-# insertion delay, to compare with the port clock latency
-foreach scene {WC BC} {
-  puts "pnr clock latency $scene"
-  report_clock_latency -clocks clk -scenes $scene -digits 1
-}
-
-# ============================================================================
-# Worst paths
-# ============================================================================
-# setup and hold at both corners, on the data pins of the two clocks
-foreach {delay scene} {max WC min BC max BC min WC} {
-  puts "pnr path $delay $scene"
-  report_checks -path_delay $delay -scenes $scene -path_group {clk clk_port} -format full -digits 1
-}
-
-puts "pnr path max WC registers"
-report_checks -path_delay max -scenes WC -from [all_registers] -to [all_registers] -format full -digits 1
+report_clock_and_paths {clk clk_port}
 
 # ============================================================================
 # Recovery and removal
