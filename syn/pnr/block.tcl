@@ -103,20 +103,8 @@ dict for {bus pins} $buses {
 # the reset synchronizer, which the block constraints leave untimed from
 # rst_ni on purpose.
 set synchronizer [get_full_name [get_cells -filter "ref_name == skw_reset_sync" *]]
-set synchronizer_pins 0
-set reset_pins {}
-set tied 0
-foreach pin [all_registers -async_pins] {
-  set drivers [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"]
-  if {[llength $drivers] == 1 && [string match TIE* [get_property [get_cells -of_objects $drivers] ref_name]]} {
-    incr tied
-  } elseif {[string match $synchronizer/* [get_full_name $pin]]} {
-    incr synchronizer_pins
-  } else {
-    lappend reset_pins [get_full_name $pin]
-  }
-}
-puts "pnr async pins [llength $reset_pins] tied $tied synchronizer $synchronizer_pins"
+lassign [async_pin_groups $synchronizer/*] reset_pins tied synchronizer_pins
+puts "pnr async pins [llength $reset_pins] tied [llength $tied] synchronizer [llength $synchronizer_pins]"
 
 report_async_checks $reset_pins
 report_unconstrained

@@ -2,6 +2,25 @@
 # checks.tcl : checks shared by the unit and block reports
 # ============================================================================
 
+# Asynchronous pins of the flops as three lists: those to check, those tied to
+# a constant and those whose full name matches the skip pattern.
+proc async_pin_groups {skip} {
+  set checked {}
+  set tied {}
+  set skipped {}
+  foreach pin [all_registers -async_pins] {
+    set drivers [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"]
+    if {[llength $drivers] == 1 && [string match TIE* [get_property [get_cells -of_objects $drivers] ref_name]]} {
+      lappend tied [get_full_name $pin]
+    } elseif {$skip ne "" && [string match $skip [get_full_name $pin]]} {
+      lappend skipped [get_full_name $pin]
+    } else {
+      lappend checked [get_full_name $pin]
+    }
+  }
+  return [list $checked $tied $skipped]
+}
+
 # recovery at max and removal at min, each with the pins it does not reach
 proc report_async_checks {reset_pins} {
   foreach {delay scene} {max WC min BC max BC min WC} {

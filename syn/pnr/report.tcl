@@ -45,17 +45,8 @@ report_clock_and_paths {clk clk_port}
 # Recovery and removal
 # ============================================================================
 # asynchronous pins of the flops, less those tied to a constant
-set reset_pins {}
-set tied 0
-foreach pin [all_registers -async_pins] {
-  set drivers [get_pins -quiet -of_objects [get_nets -of_objects $pin] -filter "direction == output"]
-  if {[llength $drivers] == 1 && [string match TIE* [get_property [get_cells -of_objects $drivers] ref_name]]} {
-    incr tied
-  } else {
-    lappend reset_pins [get_full_name $pin]
-  }
-}
-puts "pnr async pins [llength $reset_pins] tied $tied"
+lassign [async_pin_groups ""] reset_pins tied
+puts "pnr async pins [llength $reset_pins] tied [llength $tied]"
 
 report_async_checks $reset_pins
 report_unconstrained
