@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, STORE_WIDTH, bank_value, direction, gain_update,
+from skw_model_arith import (GAIN_WIDTH, clog2, OFFSET_WIDTH, SKEW_WIDTH, STORE_WIDTH, bank_value, direction, gain_update,
                              in_range, judge_load, leading_one, mitchell, offset_update, power_exponent, round_shift,
                              skew_residue, solve_skew, store_norm, store_value)
 
@@ -23,6 +23,9 @@ RATES       = 3
 MISS_MAX    = 15
 REF_FRAC    = 15
 GUARD_SCALE = 8
+PREC_SHIFT  = 4
+KREF_FORGET = 16
+JUMP_SHIFT  = 2
 LOOPS       = ("skew", "offset", "gain")
 WIDTHS      = {"skew": SKEW_WIDTH, "offset": STORE_WIDTH, "gain": STORE_WIDTH}
 HOLD_BITS   = {"skew": 1 << 6, "offset": 1 << 7, "gain": 1 << 8}
@@ -113,11 +116,20 @@ class Supervisor:
     rise_run:         int = 0
     gear_run:         int = 0
     gear:             int = 0
-    vector:           list = None
     saturation_run:   int = 0
     snapshot_residue: int = 0
     guard:            bool = False
     guard_count:      int = 0
+    precision:        int = 0
+    precision_valid:  bool = False
+    kref:             int = 0
+    kref_count:       int = 0
+    saved_gear:       int = 0
+    saved_valid:      bool = False
+    last_vector:      list = None
+    last_valid:       bool = False
+    loop_precision:   list = field(default_factory=lambda: [None, None])
+    loop_signs:       list = field(default_factory=lambda: [None, None])
 
 
 @dataclass
@@ -145,6 +157,7 @@ class Decision:
     updates:      dict = None
     restart:      bool = False
     step_change:  bool = False
+    deficit:      bool = False
 
 
 # ============================================================================
@@ -156,7 +169,7 @@ class Loop:
         self.m = m
         self.store = Coefficients.zero(m)
         self.snapshot = Coefficients.zero(m)
-        self.supervisor = Supervisor(vector=[0] * m)
+        self.supervisor = Supervisor()
         self.history = [None] * RATES
         self.misses = [0] * RATES
 
@@ -205,10 +218,10 @@ class Loop:
     # Residue watch of an applied window
     # ------------------------------------------------------------------------
 
-    def watch(self, settings, residue, vector, others):
+    def watch(self, settings, residue, vector, previous, confirmed, restart):
         state = self.supervisor
         guarded = state.guard
-        snapshot, rollback, climb = self.residue_steps(settings, residue, vector, others)
+        snapshot, rollback, climb = self.residue_steps(settings, residue, vector, previous, confirmed, restart)
 
         # a window that does not climb counts toward the end of a guard that was on before it
         if guarded and state.guard:
@@ -217,22 +230,19 @@ class Loop:
                 state.guard, state.guard_count = False, 0
         return snapshot, rollback
 
-    def residue_steps(self, settings, residue, vector, others):
+    def residue_steps(self, settings, residue, vector, previous, confirmed, restart):
         state = self.supervisor
-        previous, state.vector = state.vector, list(vector)
         scaled = residue << REF_FRAC
         if not state.valid:
             state.reference, state.valid = scaled, True
             return False, False, False
         reference = state.reference
 
-        # growth also needs every compared entry of the other rates within the agreement factor of RES
+        # a window that restores the saved gear restarts REF as a jump does
         jump = scaled > reference << settings.growth_shift
-        consistent = not settings.intervention or all(
-            entry is None or entry[0] <= residue << settings.agree_shift for entry in others)
-        positive = direction(vector, previous) > 0
-        growth = jump and positive and consistent
-        if jump and not growth:
+        positive = previous is not None and direction(vector, previous) > 0
+        growth = jump and confirmed
+        if restart or (jump and not growth):
             state.reference = scaled
             state.good_run = state.growth_run = state.rise_run = 0
             return False, False, False
@@ -270,12 +280,80 @@ class Loop:
         state.reference = reference + ((scaled - reference + rounding) >> settings.ref_shift)
         return snapshot, rollback, climb
 
+    def precision_steps(self, settings, residue, vector, k):
+        """Skew precision watch of a ready window: (hold, confirmed, restart, previous vector)."""
+        state = self.supervisor
+        previous = state.last_vector if state.last_valid else None
+        state.last_vector, state.last_valid = list(vector), True
+        scaled = residue << REF_FRAC
+        if not state.precision_valid:
+            state.precision, state.precision_valid = scaled, True
+            state.kref, state.kref_count = k, 0
+            return False, False, False, previous
+
+        # deficit of the window against the precision reached and the best observability seen
+        level = (state.precision + (1 << REF_FRAC) - 1) >> REF_FRAC
+        deficit = max(0, clog2(residue) - clog2(level) - JUMP_SHIFT) + max(0, state.kref - k - 1)
+        confirmed = previous is not None and direction(vector, previous) > 0 and k >= state.kref - 1
+
+        # PREC falls by half its distance and rises by a sixteenth of itself
+        if scaled < state.precision:
+            state.precision -= (state.precision - scaled) >> 1
+        else:
+            state.precision = min(scaled, state.precision + (state.precision >> PREC_SHIFT))
+
+        # KREF is forgotten by one every KREF_FORGET ready windows below it, and the saved gear with it
+        if k >= state.kref:
+            state.kref, state.kref_count = k, 0
+        else:
+            state.kref_count += 1
+            if state.kref_count >= KREF_FORGET:
+                state.kref, state.kref_count = state.kref - 1, 0
+                state.saved_valid = False
+
+        hold = deficit > 0 and not confirmed
+        restart = False
+        if hold:
+            if not state.saved_valid:
+                state.saved_gear, state.saved_valid = state.gear, True
+            else:
+                limit = settings.skew_shift_max - settings.skew_shift
+                state.gear = max(state.gear, min(2 * (deficit + JUMP_SHIFT), limit))
+                state.gear_run = 0
+        elif deficit > 0 and state.saved_valid:
+            state.gear, state.gear_run, state.saved_valid = state.saved_gear, 0, False
+            restart = True
+        return hold, confirmed, restart, previous
+
+    def loop_precision_steps(self, settings, index, norm, update, others):
+        """Precision watch of the offset (index 0) or gain (index 1) loop: True holds the loop."""
+        state = self.supervisor
+        signs = [(v > 0) - (v < 0) for v in update]
+        previous, state.loop_signs[index] = state.loop_signs[index], signs
+        value = max(norm, 1)
+        scaled = value << REF_FRAC
+        level = state.loop_precision[index]
+        if level is None:
+            state.loop_precision[index] = scaled
+            return False
+        deficit = clog2(value) - clog2((level + (1 << REF_FRAC) - 1) >> REF_FRAC) - JUMP_SHIFT
+        shift = settings.agree_shift
+        confirmed = (len(others) == RATES - 1 and previous is not None
+                     and all(entry is not None and entry[1 + index] >> shift <= value <= entry[1 + index] << shift
+                             for entry in others)
+                     and sum(a * b for a, b in zip(signs, previous)) > 0)
+        level = scaled if scaled < level else min(scaled, level + (level >> PREC_SHIFT))
+        state.loop_precision[index] = level
+        return deficit > 0 and not confirmed
+
     def restart_supervisor(self, rollback):
         state = self.supervisor
         state.valid = False
         state.good_run = state.growth_run = state.rise_run = state.gear_run = state.gear = 0
         state.saturation_run = 0
         state.guard, state.guard_count = rollback, 0
+        state.precision_valid = state.saved_valid = state.last_valid = False
+        state.loop_precision, state.loop_signs = [None, None], [None, None]
         if not rollback:
             state.snapshot_residue = 0
         self.clear_history()
@@ -291,6 +369,7 @@ class Loop:
             self.clear_history()
         if step_change:
             state.gear = state.gear_run = 0
+            state.saved_valid = False
 
         solution = solve_skew(measurement.correlations, measurement.derivative, m, settings.skew_shift, state.gear,
                               settings.skew_shift_max)
@@ -320,6 +399,10 @@ class Loop:
         if accepted:
             norms = (solution["res"], store_norm(offsets), store_norm(gains))
             agree = self.agreement(settings, window % RATES, norms)
+            if settings.intervention:
+                for index, update in enumerate((offsets, gains)):
+                    if self.loop_precision_steps(settings, index, norms[1 + index], update, others):
+                        agree[1 + index] = False
             decision.norms = norms
             decision.holds = sum(HOLD_BITS[loop] for loop, agrees in zip(LOOPS, agree) if not agrees)
             self.history[window % RATES] = norms
@@ -330,10 +413,23 @@ class Loop:
         before = self.store.copy()
         snapshot = rollback = False
         ready = accepted and not load_pending and not settings.freeze and bool(settings.skew_enable) and agree[0]
-        decision.applied = ready and in_range(candidates["skew"], SKEW_WIDTH)
+        fits = in_range(candidates["skew"], SKEW_WIDTH) if candidates["skew"] else False
+        watched = False
+        if ready:
+            hold, confirmed, restart, previous = self.precision_steps(settings, solution["res"], solution["rho"],
+                                                                     solution["k"])
+            if hold:
+                # every loop holds, and the residue watch still sees the window
+                ready = False
+                agree = [False] * len(LOOPS)
+                decision.holds |= sum(HOLD_BITS.values())
+                decision.deficit = True
+            watched = fits
+        decision.applied = ready and fits
+        if watched:
+            snapshot, rollback = self.watch(settings, solution["res"], solution["rho"], previous, confirmed, restart)
         if decision.applied:
             state.saturation_run = 0
-            snapshot, rollback = self.watch(settings, solution["res"], solution["rho"], others)
         elif ready:
             # a skew update held by saturation in ROLL_RUN decisions orders a rollback
             state.saturation_run += 1
