@@ -6,9 +6,9 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from skw_model_arith import (GAIN_WIDTH, clog2, OFFSET_WIDTH, SKEW_WIDTH, STORE_WIDTH, bank_value, direction, gain_update,
-                             in_range, judge_load, leading_one, mitchell, offset_update, power_exponent, round_shift,
-                             skew_residue, solve_skew, store_norm, store_value)
+from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, STORE_WIDTH, bank_value, clog2, direction,
+                             gain_update, in_range, judge_load, leading_one, mitchell, offset_update, power_exponent,
+                             round_shift, skew_residue, solve_skew, store_norm, store_value)
 
 CAUSE_BAD_FRAME  = 1 << 0
 CAUSE_ROTATION   = 1 << 1
@@ -407,8 +407,6 @@ class Loop:
             decision.holds = sum(HOLD_BITS[loop] for loop, agrees in zip(LOOPS, agree) if not agrees)
             self.history[window % RATES] = norms
         self.count_miss(window % RATES, accepted)
-        if decision.holds:
-            decision.events.append("HOLD")
 
         before = self.store.copy()
         snapshot = rollback = False
@@ -426,6 +424,8 @@ class Loop:
                 decision.deficit = True
             watched = fits
         decision.applied = ready and fits
+        if decision.holds:
+            decision.events.append("HOLD")
         if watched:
             snapshot, rollback = self.watch(settings, solution["res"], solution["rho"], previous, confirmed, restart)
         if decision.applied:
