@@ -315,27 +315,27 @@ def test_supervisor():
           (True, 200 << REF_FRAC, 0))
     check("first window updates the store", (first.action, first.applied, loop.store.skew),
           ("update", True, [-603, 303, -3, 303]))
-    check("residue vector kept", loop.supervisor.vector, [-75, 50, -25, 50])
+    check("residue vector kept", (loop.supervisor.last_vector, loop.supervisor.last_valid), ([-75, 50, -25, 50], True))
 
     loop.decide(1, 1, skew_only, measurement([100, 300, 200, 400]), False, NO_LOAD)
     check("good run", loop.supervisor.good_run, 1)
     check("gear run", loop.supervisor.gear_run, 1)
     check("REF update", loop.supervisor.reference, 200 << REF_FRAC)
 
-    # a jump whose direction disagrees restarts REF and leaves the gear run alone
+    # a jump whose direction disagrees is a deficit hold, which restarts REF and leaves the gear run alone
     turned = measurement([-1000, -3000, -2000, -4000])
     decision = loop.decide(2, 2, skew_only, turned, False, NO_LOAD)
     check("jump without direction", (loop.supervisor.reference, loop.supervisor.good_run,
                                      loop.supervisor.growth_run, loop.supervisor.gear_run), (2000 << REF_FRAC, 0, 0, 1))
-    check("jump window applied", decision.applied, True)
+    check("jump window held", (decision.applied, decision.holds), (False, 0x1C0))
 
-    # a jump in the same direction is a growth window, which leaves the gear and the gear run alone
+    # a jump in the same direction confirms the change, restores the saved gear and restarts REF
     loop.supervisor.gear = 2
     grown = measurement([-10000, -30000, -20000, -40000])
     loop.decide(3, 3, skew_only, grown, False, NO_LOAD)
-    check("growth window", (loop.supervisor.growth_run, loop.supervisor.gear, loop.supervisor.gear_run,
-                            loop.supervisor.good_run, loop.supervisor.reference),
-          (1, 2, 1, 0, (2000 + (18000 >> 2)) << REF_FRAC))
+    check("confirmed window after a deficit hold", (loop.supervisor.growth_run, loop.supervisor.gear,
+                                                    loop.supervisor.gear_run, loop.supervisor.good_run,
+                                                    loop.supervisor.reference), (0, 0, 0, 0, 20000 << REF_FRAC))
 
     # gear run counts windows at or above REF whether consecutive or not
     counting = Loop(4)
@@ -519,21 +519,87 @@ def test_agreement():
 
 
 def test_growth_consistency():
-    # with intervention, growth also needs the other rates' skew norms at most RES << AGREE_SHIFT
+    # growth needs a confirmed jump, whatever the other rates' norms, and a window with a weaker S confirms nothing
     runs = {}
-    for label, scale in (("inconsistent", 45), ("consistent", 15)):
+    for label, derivative in (("confirmed", 2**20), ("weaker S", 2**16)):
         loop = Loop(4)
-        active = settings(offset_enable=0, gain_enable=0)
+        active = settings(offset_enable=0, gain_enable=0, intervention=0)
         for window in range(3):
             loop.decide(window, 0, active, measurement([100, 300, 200, 400]), False, NO_LOAD)
-        frozen = settings(offset_enable=0, gain_enable=0, freeze=1)
-        for window in (3, 4):
-            loop.decide(window, 0, frozen, measurement([100 * scale, 300 * scale, 200 * scale, 400 * scale]), False,
-                        NO_LOAD)
-        jump = loop.decide(5, 0, active, measurement([2000, 6000, 4000, 8000]), False, NO_LOAD)
-        runs[label] = (jump.applied, loop.supervisor.growth_run, loop.supervisor.reference)
-    check("other rate above RES << AGREE_SHIFT, a jump only", runs["inconsistent"], (True, 0, 4000 << REF_FRAC))
-    check("other rates within the factor, growth", runs["consistent"], (True, 1, (200 + (3800 >> 2)) << REF_FRAC))
+        jump = loop.decide(3, 0, active, measurement([2000, 6000, 4000, 8000], derivative=derivative), False, NO_LOAD)
+        runs[label] = (jump.applied, loop.supervisor.growth_run)
+    check("confirmed jump is growth", runs["confirmed"], (True, 1))
+    check("jump with a weaker S is held, no growth", runs["weaker S"], (False, 0))
+
+
+def test_precision_watch():
+    skew_only = settings(offset_enable=0, gain_enable=0, intervention=0, gear_run=15)
+    steady, turned = measurement([100, 300, 200, 400]), measurement([-1600, -4800, -3200, -6400])
+    loop = Loop(4)
+    state = loop.supervisor
+    loop.decide(0, 0, skew_only, steady, False, NO_LOAD)
+    check("first ready window sets PREC and KREF", (state.precision_valid, state.precision, state.kref),
+          (True, 200 << REF_FRAC, 20))
+    loop.decide(1, 0, skew_only, steady, False, NO_LOAD)
+
+    # RES 3200 against PREC 200 is a deficit of 2; turned against the last vector, so not confirmed
+    before = loop.store.copy()
+    first = loop.decide(2, 0, skew_only, turned, False, NO_LOAD)
+    check("deficit hold writes nothing", (first.applied, first.holds, "HOLD" in first.events, loop.store),
+          (False, 0x1C0, True, before))
+    check("first deficit saves the gear without raising it", (state.saved_valid, state.saved_gear, state.gear),
+          (True, 0, 0))
+    check("held window restarts REF through the residue watch", state.reference, 3200 << REF_FRAC)
+    check("PREC rises by a sixteenth", state.precision, (200 << REF_FRAC) + ((200 << REF_FRAC) >> 4))
+
+    # the same direction again confirms a real change, which restores the saved gear
+    confirmed = loop.decide(3, 0, skew_only, turned, False, NO_LOAD)
+    check("confirmed window applied and restores the gear", (confirmed.applied, state.saved_valid, state.gear),
+          (True, False, 0))
+    check("restoring window restarts REF", (state.reference, state.growth_run), (3200 << REF_FRAC, 0))
+
+    # a second unconfirmed deficit raises the gear to 2 * (deficit + 2)
+    raising = Loop(4)
+    for window in range(2):
+        raising.decide(window, 0, skew_only, steady, False, NO_LOAD)
+    raising.decide(2, 0, skew_only, turned, False, NO_LOAD)
+    flipped = measurement([1600, 4800, 3200, 6400])
+    raising.decide(3, 0, skew_only, flipped, False, NO_LOAD)
+    check("second deficit raises the gear", (raising.supervisor.gear, raising.supervisor.saved_gear), (8, 0))
+
+    # KREF is forgotten by one after 16 ready windows below it, and the saved gear with it, so the window that
+    # forgets saves the raised gear. S at 2^17 puts RES eight times higher and k three below KREF, a deficit of 3.
+    weak = Loop(4)
+    weak.decide(0, 0, skew_only, steady, False, NO_LOAD)
+    weak.decide(1, 0, skew_only, measurement([100, 300, 200, 400], derivative=2**17), False, NO_LOAD)
+    check("weaker S is a deficit", (weak.supervisor.saved_valid, weak.supervisor.kref), (True, 20))
+    for window in range(2, 17):
+        weak.decide(window, 0, skew_only, measurement([100, 300, 200, 400], derivative=2**17), False, NO_LOAD)
+    check("KREF forgotten, raised gear saved", (weak.supervisor.kref, weak.supervisor.kref_count,
+                                                weak.supervisor.saved_valid, weak.supervisor.saved_gear), (19, 0, True, 10))
+
+    # a STEP change drops the saved gear, a load clears the whole watch
+    loop.decide(4, 0, skew_only, steady, False, NO_LOAD)
+    loop.decide(5, 0, skew_only, turned, False, NO_LOAD)
+    loop.decide(6, 0, skew_only, steady, False, NO_LOAD, step_change=True)
+    check("STEP change drops the saved gear", state.saved_valid, False)
+    loop.decide(7, 0, skew_only, steady, True, [[0] * 4] * 3)
+    check("load clears the precision watch", (state.precision_valid, state.saved_valid, state.last_valid),
+          (False, False, False))
+
+
+def test_loop_precision():
+    # the offset loop holds a window whose norm is far above its level unless both other rates agree both ways
+    offsets = settings(skew_enable=0, gain_enable=0, hold_limit=0)
+    loop = Loop(4)
+    small, large = [64 << 10, 0, 0, 0], [4096 << 10, 0, 0, 0]
+    held = []
+    for window, sums in enumerate((small, small, small, large)):
+        decision = loop.decide(window, 0, offsets, measurement([100, 300, 200, 400], first_sums=sums), False,
+                               NO_LOAD)
+        held.append(bool(decision.holds & 0x80))
+    check("offset norm far above its level held", held, [True, True, False, True])
+    check("offset level follows the norm down at once", loop.supervisor.loop_precision[0] is not None, True)
 
 
 def test_rollback():
@@ -1218,7 +1284,7 @@ def test_package():
 def main():
     tests = [test_notation, test_capture_fill, test_capture_clip, test_formats, test_products, test_solver,
              test_offset_gain_loops, test_projection, test_measure, test_supervisor, test_gear_steps, test_agreement,
-             test_growth_consistency, test_rollback, test_saturation_run, test_hold_limit, test_ref_fraction,
+             test_growth_consistency, test_precision_watch, test_loop_precision, test_rollback, test_saturation_run, test_hold_limit, test_ref_fraction,
              test_climb, test_snapshot_guard, test_register_legality,
              test_apb_timing, test_visibility,
              test_main_path, test_scenario, test_third_order_readback, test_settings_change, test_package]
