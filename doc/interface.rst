@@ -234,8 +234,9 @@ that is stationary, or drifts by half a cycle per window, at one of the three pe
 per window at another. The agreement check of Section 9.7 uses this to hold a loop whose estimate is biased by such a
 tone. A tone that drifts by a fraction of a cycle per window keeps that fraction at every period, so the check alone
 leaves a bias of the order of the tone amplitude divided by pi times the largest drift. The dither moves the skip phase
-from window to window, but for a tone close to k*fs/M it turns the phase of that bias by little, so such a tone can
-still move the coefficients.
+from window to window, but for a tone close to k*fs/M it turns the phase of that bias by little. Once a loop has
+converged, the precision watch of Sections 9.7 and 10.2 holds such windows when their estimate lies far above the
+precision the loop has reached.
 
 6 Correction arithmetic
 =======================
@@ -690,7 +691,7 @@ holds until it has seen a window at each rate again. A load or rollback invalida
 written its own, so no entry stays valid.
 
 A loop that does not agree is held for the window and its hold bit in DIAG_CAUSE is set (Section 10.1). With
-intervention disabled for the window every loop agrees and no hold bit is set.
+intervention disabled for the window every loop agrees, and only a deficit hold (Section 10.2) can set a hold bit.
 
 An input can starve a rate. A tone stationary at one rate with S <= 0 there rejects every window of that rate, so the
 entry of that rate would never become valid and every loop would hold for as long as the tone plays. The supervisor
@@ -707,6 +708,38 @@ stationary-tone protection then lapses until a window of another rate is accepte
 Static mismatch gives the same estimate at every rate, and an estimate that shrinks while a loop converges stays
 inside the check. A tone stationary at one rate gives a large estimate at that rate and a small one at a rate where it
 drifts by whole cycles, so the loop is held in the window of the biased rate.
+
+.. rubric:: Offset and gain precision watch
+
+The offset and gain loops each have a precision watch, which holds a converged loop on windows far worse than the
+precision it has reached, as the precision watch of the skew loop does (Section 10.2). Each of the two loops keeps a
+precision level XPREC (OPREC for the offset loop, GPREC for the gain loop), unsigned with REF_FRAC fraction bits
+(Section 10.2) and 32 integer bits, and the signs of the update of the last window that went through its steps, one
+sign per sub-ADC, each -1, 0 or +1. The level and the signs have a valid flag each. Reset, a rollback and a
+carried-out host load make both invalid, the last two after the window's own steps, and nothing else does.
+
+With intervention enabled, every accepted window takes each of the two loops through the steps below, after the
+agreement check and whatever the loop enables, FREEZE and a pending host load. NX is the loop's norm (NO or NG) and
+dX its update (dO or dG) in the window. With intervention disabled nothing of this runs and the state stays as it is.
+
+1. ``N = max(NX, 1)``.
+2. The signs stored before the window are its previous signs. The signs of the entries of dX are then stored and
+   made valid.
+3. If XPREC is invalid, it is set to ``N << REF_FRAC`` and made valid, the loop is not held and the remaining steps
+   are skipped.
+4. The deficit of the window is ``d = clog2(N) - clog2((XPREC + 2^REF_FRAC - 1) >> REF_FRAC) - 2``. The window
+   confirms the loop when neither other rate is left out, the entries of both other rates are valid, the loop's norm
+   E in each of them satisfies ``E >> AGREE_SHIFT <= N <= E << AGREE_SHIFT``, the previous signs are valid and the
+   sum over m of the sign of dX_m times its previous sign is positive. The entries are those the agreement check
+   reads.
+5. When d > 0 and the window does not confirm the loop, the loop does not agree in the window. It is held and its hold
+   bit is set, as after a failed agreement check.
+6. XPREC is set to ``N << REF_FRAC`` when that is less than XPREC, and to
+   ``min(N << REF_FRAC, XPREC + (XPREC >> 4))`` otherwise.
+
+The watch only adds holds, so a loop that fails the agreement check stays held. A window confirms the loop when the
+two other rates measured a norm within the agreement factor of its own and its update keeps the direction of the
+previous one, as with a real change of the part.
 
 10 Supervisor
 =============
@@ -727,15 +760,17 @@ Bit    Cause        Condition
 5      DERIVATIVE   S <= 0, k < DEXP_MIN or k > DEXP_MAX
 =====  ===========  ==================================================================================
 
-Bits 6 to 8 of DIAG_CAUSE report the agreement check of Section 9.7 for an accepted window. They hold a loop but do
-not reject the window. The table below lists them.
+Bits 6 to 8 of DIAG_CAUSE report the holds of an accepted window. A loop is held when it fails the agreement check
+of Section 9.7 or, for the offset and gain loops, when the precision watch of that section holds it. A deficit hold of
+the precision watch of Section 10.2 holds all three loops. A hold keeps a loop's coefficients but does not reject the
+window. The table below lists the bits.
 
 =====  ===========  ==================================================================================
 Bit    Cause        Condition
 =====  ===========  ==================================================================================
-6      SKEW_HOLD    The skew loop does not agree
-7      OFS_HOLD     The offset loop does not agree
-8      GAIN_HOLD    The gain loop does not agree
+6      SKEW_HOLD    The skew loop does not agree, or a deficit hold
+7      OFS_HOLD     The offset loop does not agree or its precision watch holds it, or a deficit hold
+8      GAIN_HOLD    The gain loop does not agree or its precision watch holds it, or a deficit hold
 =====  ===========  ==================================================================================
 
 A rejected window has bits 6 to 8 clear.
@@ -743,32 +778,92 @@ A rejected window has bits 6 to 8 clear.
 Under silence the power check rejects every window, and under full-scale clipping the clip check does, so no
 coefficient moves.
 
-10.2 Residue watch
-------------------
+10.2 Precision and residue watch
+--------------------------------
 
-The supervisor keeps a reference residue REF with a valid flag, a good run, a growth run, a rise run, a gear run, a
-gear, the residue vector of the last applied window, the snapshot residue SNAP_RES and the snapshot guard with its
-count. After reset they are zero, REF is invalid and the guard is off. The skew update
-of a window is applied when the window is accepted, no host load is pending, FREEZE is clear, SKEW_EN is set, the skew
-loop agrees (Section 9.7) and the skew update does not saturate (Section 9.4). Only applied windows change these
-values. Each of them goes through the steps below in order, and every comparison uses REF as it stood before the
-window. REF is unsigned with REF_FRAC = 15 fraction bits, and in the steps below ``R = RES << REF_FRAC`` stands for the
-residue at that scale. Step 7 rounds toward R, so a steady residue is reached exactly.
+The supervisor watches the residue of the skew loop. A precision watch holds windows whose estimate is far worse than
+the precision the loop has reached, and a residue watch sets the gear, takes snapshots and orders rollbacks. A window
+is ready when it is accepted, no host load is pending, FREEZE is clear, SKEW_EN is set and the skew loop agrees
+(Section 9.7). Every ready window goes through the precision watch, with intervention enabled or disabled. A ready
+window whose skew update would not saturate is watched, and it then goes through the residue watch whether its update
+is applied or held by the deficit. Saturation is judged by the range of Section 9.4 also for a window held by the
+deficit, which sets no SATURATE. The skew update of a window is applied when the window is ready, is not held by the
+deficit and its update does not saturate. Both watches compare the residue at the scale ``R = RES << REF_FRAC``, with
+REF_FRAC = 15 fraction bits.
+
+.. rubric:: Precision watch
+
+The precision watch keeps the state listed in the table below. Reset makes every valid flag invalid and clears KREF
+and its count.
+
+==========  =================================  ==============================================================
+State       Format                             Meaning
+==========  =================================  ==============================================================
+PREC        As REF, with a valid flag          Precision reached by the residue
+KREF        6 bits, as k in DIAG_DERIV         Highest derivative exponent of recent ready windows
+KREF count  4 bits                             Ready windows with k < KREF since KREF was last set or lowered
+SAVED       Gear, with a valid flag            Gear in effect before deficit holds raised it
+LAST        Residue vector, with a valid flag  Residue vector rho of the last ready window (Section 9.3)
+==========  =================================  ==============================================================
+
+Every ready window goes through the steps below in order. Steps 3 and 4 use PREC and KREF as they stood before the
+window. Step 7 uses SAVED as step 6 leaves it and the gear that the solver of the window uses.
+
+1. The vector in LAST is the previous vector of the window when LAST is valid, and otherwise the window has no
+   previous vector. The window's own residue vector then becomes LAST, which is made valid.
+2. If PREC is invalid, PREC is set to R and made valid, KREF is set to k and its count to zero, and the remaining
+   steps are skipped. The window is then neither held nor confirmed, and it does not restart the residue watch.
+3. The deficit of the window is ``d = max(0, clog2(RES) - clog2(P) - 2) + max(0, KREF - k - 1)``, where
+   ``P = (PREC + 2^REF_FRAC - 1) >> REF_FRAC`` is PREC rounded up to an integer.
+4. The window is confirmed when it has a previous vector, the direction product D of its residue vector with the
+   previous vector is positive (Section 9.3) and ``k >= KREF - 1``.
+5. PREC is set to ``PREC - ((PREC - R) >> 1)`` when R < PREC, and to ``min(R, PREC + (PREC >> 4))`` otherwise.
+6. When k >= KREF, KREF is set to k and its count to zero. Otherwise one is added to the count, and when the count
+   would reach 16, KREF falls by one, the count returns to zero and SAVED becomes invalid.
+7. A window with d > 0 that is not confirmed is held by the deficit. If SAVED is invalid, the gear is copied into
+   SAVED, which is made valid, and the gear stays as it is. If SAVED is valid, the gear becomes
+   ``max(gear, min(2 * (d + 2), SKEW_SHIFT_MAX - SKEW_SHIFT))`` and the gear run returns to zero. A confirmed window
+   with d > 0 restores the gear when SAVED is valid. The gear then takes the value of SAVED, the gear run returns to
+   zero, SAVED becomes invalid and the window restarts the residue watch.
+
+A deficit hold holds all three loops in the window, so none of their updates is applied, and it sets hold bits 6 to 8
+of DIAG_CAUSE (Section 10.1). The window is accepted, not rejected, and the saturation run is left alone. A rollback
+and a carried-out host load make PREC, SAVED and LAST invalid after the window's own steps, and the first ready window
+after them sets PREC and KREF again at step 2. A change of any STEP field makes SAVED invalid when it returns the gear
+to zero (Section 8.1). FREEZE, the loop enables and the other settings leave the state of the precision watch alone.
+
+A converged loop knows its coefficients to the precision its residue has reached. A window whose residue lies far
+above that precision, or whose derivative term is much weaker than the best seen recently, carries nothing the loop can
+use at its step. Wideband noise after a tone, a weak tone and a tone near an interleaving spur whose bias the agreement
+check lets through (Section 5.2) all give such windows, and they are held unless their direction confirms a real change
+of the part. The first held window only saves the gear. Further held windows raise it, so that the estimator noise of
+the new input stays below the precision reached. A confirmed change restores the saved gear and restarts REF, so the
+loop follows the change at its former step.
+
+.. rubric:: Residue watch
+
+The residue watch keeps a reference residue REF with a valid flag, a good run, a growth run, a rise run, a gear run, a
+gear, the snapshot residue SNAP_RES and the snapshot guard with its count. After reset they are zero, REF is invalid
+and the guard is off. REF is unsigned with REF_FRAC fraction bits. Every watched window goes through the steps below in
+order, after the precision watch. Every comparison uses REF as it stood before the window, and the gear and the gear
+run are those that step 7 of the precision watch leaves. The last step rounds toward R, so a steady residue is reached
+exactly.
 
 1. If REF is invalid, REF is set to R and made valid, and the remaining steps are skipped.
-2. The window is a jump when ``R > REF << GROWTH_SHIFT``. It is a growth window when it is a jump, the direction
-   product D of its residue vector with that of the last applied window is positive (Section 9.3), and, with
-   intervention enabled, the skew norm of each other rate's valid history entry that is not left out (Section 9.7)
-   is at most ``RES << AGREE_SHIFT``.
-3. A jump that is not a growth window sets REF to R, clears the good run, the growth run and the rise run, and
-   skips the remaining steps. The gear and the gear run are left alone.
-4. The window is a climb window when ``R > REF + (REF >> 3)`` and D is positive, and a rise window when it is a climb
-   window with ``R > REF + (REF >> 1)``. A good window has ``R <= REF << 1`` and is not a climb window. While the
-   snapshot guard is on, a good window must also have ``REF <= SNAP_RES << (REF_FRAC + 1)``. A good window adds one
-   to the good run, and any other clears it. When the good run reaches SNAP_RUN, the store values in effect during
-   the window are copied into the snapshot, SNAP_RES is set to REF as it stood before the window, rounded up to an
-   integer, ``min((REF + 2^REF_FRAC - 1) >> REF_FRAC, 2^32 - 1)``, the guard turns off, SNAPSHOT is set and the good
-   run restarts from zero.
+2. The window is a jump when ``R > REF << GROWTH_SHIFT``. It is a growth window when it is a jump and the precision
+   watch confirmed it.
+3. A window that restarts the residue watch (step 7 of the precision watch), and a jump that is not a growth window,
+   set REF to R, clear the good run, the growth run and the rise run, and skip the remaining steps. They leave the
+   gear and the gear run as the precision watch left them.
+4. The window is a climb window when ``R > REF + (REF >> 3)`` and the direction product D of its residue vector with
+   its previous vector (step 1 of the precision watch) is positive. A window without a previous vector is not a climb
+   window. It is a rise window when it is a climb window with ``R > REF + (REF >> 1)``. A good window has
+   ``R <= REF << 1`` and is not a climb window. While the snapshot guard is on, a good window must also have
+   ``REF <= SNAP_RES << (REF_FRAC + 1)``. A good window adds one to the good run, and any other clears it. When the
+   good run reaches SNAP_RUN, the store values in effect during the window are copied into the snapshot, SNAP_RES is
+   set to REF as it stood before the window, rounded up to an integer,
+   ``min((REF + 2^REF_FRAC - 1) >> REF_FRAC, 2^32 - 1)``, the guard turns off, SNAPSHOT is set and the good run
+   restarts from zero.
 5. A growth window adds one to the growth run, and any other window clears it. A rise window adds one to the rise run,
    and any other window clears it. When the growth run reaches ROLL_RUN or the rise run reaches ``ROLL_RUN << 1``, a
    rollback is ordered and both runs restart from zero. A growth window leaves the gear and the gear run alone.
@@ -779,21 +874,19 @@ residue at that scale. Step 7 rounds toward R, so a steady residue is reached ex
 7. REF is updated as ``REF = REF + ((R - REF + 2^REF_SHIFT - 1) >>> REF_SHIFT)`` when R > REF and as
    ``REF = REF + ((R - REF) >>> REF_SHIFT)`` otherwise, at full width.
 
-Every applied window keeps its residue vector as the last applied one, including a window that stops at step 1 or 3.
-
 A rollback turns the snapshot guard on and clears its count, a rollback during the guard included. While the guard is
-on, every applied window that is not a climb window adds one to the count, a window that stops at step 1 or 3
-included. The guard turns off after the steps of an applied window in which the count, after that window's own
+on, every watched window that is not a climb window adds one to the count, a window that stops at step 1 or 3
+included. The guard turns off after the steps of a watched window in which the count, after that window's own
 addition, is at least ``8 << REF_SHIFT`` (32 at the reset value), so lowering REF_SHIFT ends a longer guard at the
-next applied window. A rollback ordered by that window turns it on again with its count at zero. The guard also turns
+next watched window. A rollback ordered by that window turns it on again with its count at zero. The guard also turns
 off when a snapshot is taken, at a carried-out host load and at reset. The count is 19 bits wide. The comparison of
 step 4 is made at full width, REF with its fraction bits against SNAP_RES shifted left by REF_FRAC + 1, 48 bits.
 SNAP_RES is an unsigned 32-bit value that only a snapshot of step 4, a carried-out host load and reset write, the
-last two with zero. A window that is not applied leaves the guard and its count alone, and so do FREEZE, the loop
+last two with zero. A window that is not watched leaves the guard and its count alone, and so do FREEZE, the loop
 enables and a change of any setting. No register shows the guard or SNAP_RES.
 
-The supervisor also keeps a saturation run. A decision in which the skew loop would apply its update but is held by
-saturation (Section 9.4) adds one to it, a decision that applies the skew update clears it, and other decisions leave
+The supervisor also keeps a saturation run. A ready window that is not held by the deficit and whose skew update
+saturates (Section 9.4) adds one to it, a decision that applies the skew update clears it, and other decisions leave
 it alone. When it reaches ROLL_RUN, a rollback is ordered (Section 11) and the run restarts from zero. The decision
 of that rollback sets ROLLBACK and not SATURATE, and SAT_CNT does not count. Followed growth that drives the skew
 updates into saturation therefore ends at the edge of the skew range with a return to the latest snapshot. Input skews
@@ -805,9 +898,12 @@ invalid and the good run, the growth run, the rise run, the gear run and the gea
 run also return to zero after reset and at a change of any STEP field (Section 8.1). The solver of a window uses the
 gear left by the previous decision, after any such return to zero.
 
-A window whose skew update is not applied changes none of these values, because its residue did not fall only
-because nothing moved. A residue jump without a consistent direction, such as a change from a clean tone to wideband
-input, therefore restarts REF without dropping the gear.
+Only watched windows go through the residue watch. A rejected window, a window in which the skew loop fails the
+agreement check, and a window under FREEZE, with SKEW_EN clear or with a host load pending change none of its values.
+Neither does a ready window whose skew update would saturate, apart from the gear and the gear run that step 7 of the
+precision watch sets. A window held by the deficit whose update would not saturate goes through the residue watch as
+an applied window does, so REF follows the residue of the input while the precision watch holds the loop. A jump that
+is not confirmed, such as a change from a clean tone to wideband input, restarts REF without dropping the gear.
 
 A residue that grows by a steady factor r per applied window settles at ``(r - 1 + a) / a`` times REF, with
 ``a = 2^-REF_SHIFT``. At the reset values that stays below the growth factor for every r that the agreement check lets
@@ -824,7 +920,7 @@ faster than the input, and the rise run or, at the edge of the skew range, the s
 snapshot.
 
 The guard keeps the snapshot there after a rollback during growth that goes on. The rollback makes REF invalid, the
-next applied window sets REF to its own residue, far above the level held with the snapshot, and the residue then
+next watched window sets REF to its own residue, far above the level held with the snapshot, and the residue then
 falls for several windows while the loop catches up with the grown skews. Without the guard those windows would
 complete a good run and take a snapshot from within the growth. With the guard, they are good only once REF has come
 down to twice SNAP_RES. SNAP_RES is REF at the snapshot, not the RES of one window, because the RES of one window
@@ -840,10 +936,9 @@ the snapshot, and the next good run takes a snapshot. When the residue settles h
 a shorter LOG2_L or on a noisier input, the guard turns off after ``8 << REF_SHIFT`` counted windows. By then less
 than a thousandth of REF's distance from the residue at the rollback is left, and a fault that no longer orders
 rollbacks is taken as the new state of the part. After reset or a carried-out host load SNAP_RES is zero, so a
-rollback before the first snapshot holds the loaded or reset values for the whole guard. When every applied window
+rollback before the first snapshot holds the loaded or reset values for the whole guard. When every watched window
 after the first one that follows the rollback is good, the next snapshot is taken within ``(8 << REF_SHIFT) +
-SNAP_RUN`` applied windows of the rollback. Rejected windows and windows whose skew update is held or not applied do
-not count.
+SNAP_RUN`` watched windows of the rollback. Windows that are not watched do not count.
 
 11 Decision order
 =================
@@ -852,15 +947,18 @@ At the decision frame of every window the action is chosen in the order below. T
 
 1. A host load is pending. The load of Section 9.6 is carried out or refused, the window's own update is discarded,
    and the pending request is cleared. LOAD_DONE or LOAD_REFUSED is set. A carried-out load also makes REF invalid,
-   returns the gear to zero, clears the agreement history and SNAP_RES and turns the snapshot guard off.
-2. FREEZE is set, or SKEW_EN, OFS_EN and GAIN_EN are all clear. Nothing changes, and the snapshot guard and its
-   count stay as they are.
+   returns the gear to zero, clears the agreement history and SNAP_RES, turns the snapshot guard off and clears
+   the precision watches (Sections 9.7 and 10.2).
+2. FREEZE is set, or SKEW_EN, OFS_EN and GAIN_EN are all clear. No coefficient changes, and the snapshot guard and
+   its count stay as they are. The agreement history and the offset and gain precision watch still take an accepted
+   window (Section 9.7).
 3. A rollback was ordered by this window, by the residue watch or the saturation run (Section 10.2). The snapshot is
    written to the store and the shadow bank. ROLLBACK is set. REF becomes invalid, the gear returns to zero, the
-   agreement history is cleared and the snapshot guard turns on with its count at zero (Section 10.2). SNAP_RES
-   keeps the residue of the restored snapshot.
-4. The window was accepted. Each loop whose enable bit is set and that agrees (Section 9.7) applies its update,
-   subject to Section 9.4. A snapshot ordered by this window copies the store before the update.
+   agreement history and the precision watches are cleared and the snapshot guard turns on with its count at
+   zero (Section 10.2). SNAP_RES keeps the residue of the restored snapshot.
+4. The window was accepted. Each loop whose enable bit is set and whose hold bit is clear (Section 10.1) applies its
+   update, subject to Section 9.4. A window held by the deficit (Section 10.2) therefore applies no update. A snapshot
+   ordered by this window copies the store before the update.
 5. Otherwise nothing changes.
 
 A host load is therefore the only thing that moves a coefficient while the loop is frozen. WIN_DONE is set at every
@@ -1010,7 +1108,7 @@ Bit  Name          Set by                                                 Action
 9    LOAD_REFUSED  A host load refused by the rules of Section 9.6        Nothing changes, REFUSED_CNT
 10   ROLLBACK      A rollback                                             Snapshot restored, ROLLBACK_CNT
 11   SNAPSHOT      A snapshot taken                                       Snapshot updated
-12   HOLD          A loop held by the agreement check                     That loop keeps its coefficients
+12   HOLD          A hold bit of DIAG_CAUSE set (Section 10.1)            That loop keeps its coefficients
 ===  ============  =====================================================  ===============================================
 
 A STATUS bit and its counter show an event at most 8 clocks after the clock of the lane word, frame, beat or decision
