@@ -1180,3 +1180,127 @@ showed. A later mend must meet every row.
      - Medium
      - None. A mend that holds noise windows must restate Section 10.2 for them.
      - ``make test``: the cases named, on the candidate model (study runs).
+
+13 The precision watch
+======================
+
+Two faults stayed in the design after Section 12. Wideband input after a converged tone threw the skews by one
+window's estimator noise, because the tone left the gear at zero, and tones at or near the interleaving spurs moved the
+skews, offsets or gains in windows that the agreement check let through. Per-window dumps of the transaction model on
+the failing cases showed three mechanisms. The noise windows carry estimates about fifty times the converged error at
+L = 2^10. The -20 dBFS tones of the stillness cases lower the derivative exponent k by 6 to 10 against the sinusoid
+the loop converged on, so their normalized residue is large, or at least as large as the converged one while the
+estimate it carries is far less reliable. The offset and gain estimates of a tone near a spur are biased at every rate,
+and the least biased rate passes the one-sided agreement check.
+
+The mend is the precision watch of the specification (Sections 9.7 and 10.2). The supervisor keeps the precision the
+skew residue has reached (PREC), the best recent derivative exponent (KREF), and for the offset and gain loops the
+level their norms have reached. A window far above that precision, or with a much weaker derivative term, is held
+unless its direction confirms a real change of the part. The second such window raises the gear to keep the new
+input's estimator noise under the precision reached, and a confirmed change restores the gear that the first one
+saved. Held windows still go through the residue watch, so snapshots and rollbacks go on. The rules were chosen in the
+transaction model on the 52 top-level cases at all seven configurations, where they mend 67 of the 85 listed failures
+and break no passing run (study runs that no make target repeats; `make test` holds the result). The table below lists
+what the measurements showed on the way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - Q1
+     - Low-passed noise at L = 2^10 after a tone at 0.2966 fs that left the gear at 0 took the skews from 8,546 to
+       227,830 store LSB rms at (16, 12), worse than no correction.
+     - High
+     - A window whose residue exceeds four times PREC is held, and the second raises the gear to twice the deficit
+       plus four.
+     - ``make test``: ``loop_noise_converged``, ``loop_noise_spread``.
+   * - Q2
+     - A -20 dBFS tone stationary at the skip period after convergence (k 21 against 31) moved the skews through the
+       rates that the agreement check passes, to 37,711 against 8,416 store LSB rms at (16, 12).
+     - High
+     - The deficit also counts KREF - k - 1, and a window with k below KREF - 1 confirms nothing.
+     - ``make test``: ``loop_stationary_late``, ``loop_tone_period``, ``loop_tone_bins``, ``loop_rates_left_out``.
+   * - Q3
+     - A held window that skipped the residue watch stopped the snapshots on noise (``loop_snapshots`` at every
+       configuration) and starved the residue watch (finding P5).
+     - Medium
+     - A window held by the deficit whose update would not saturate goes through the residue watch.
+     - ``make test``: ``loop_snapshots``, ``loop_starved_rate``.
+   * - Q4
+     - With the gear raised by the bad input, a 0.002 Ts skew step after it closed only 26 to 30% in 11 windows.
+     - High
+     - The first deficit window saves the gear, and a confirmed deficit window restores it and restarts REF.
+     - ``make test``: ``loop_tone_*`` (step after the bad input), ``loop_starved_rate``.
+   * - Q5
+     - A confirmation that also asked for the cross-rate norm agreement failed on a loop converging after a step,
+       because RES halves each window and the older entries are four times larger, so the gear stayed at 6.
+     - Medium
+     - Confirmation asks for a positive direction product and k >= KREF - 1 only.
+     - ``make test``: ``loop_tone_midbins``, ``loop_tone_bins``.
+   * - Q6
+     - In 100 windows of noise after a tone at M = 2, KREF fell back to the noise's k, one window in two was
+       confirmed, and the saved gear 0 came back, throwing the skews to 319,000 against 84,000 store LSB
+       uncorrected (study run of ``loop_noise_converged`` lengthened, no make target).
+     - High
+     - The saved gear is dropped when KREF is forgotten.
+     - None in CI, the run is longer than the case.
+   * - Q7
+     - Offsets moved by up to 2,685 LSB at (16, 12) on the stationary and creeping tones, in windows of the rate whose
+       norm was five times below the others.
+     - High
+     - The offset and gain precision watch, confirmed only by norms within the agreement factor both ways at both
+       other rates and a positive sign product of the updates.
+     - ``make test``: ``loop_stationary``, ``loop_tone_creep``, ``loop_tone_half``.
+
+Forms tried and not taken: applying a deficit window at the raised gear, which needs the gear before the solver forms
+its product and still moved the skews by 30 to 80 store LSB rms a window at the top gear, and a split of each window
+into even and odd frames as a noise measure, in which the twice-frequency term of a clean tone alternates from frame
+to frame and reads as noise.
+
+One fresh reviewer read the requirements, the plan and the rules and worked cases through the transaction model. The
+table below lists the findings. None of them is mended, and each is listed among the known issues with its failing
+case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - A tone converges, six windows of noise raise the gear to 11, and the tone returns with a 0.002 Ts skew step
+       and an 8 LSB offset step. The residue of the returning tone is within four times PREC, so no window has a
+       deficit, nothing restores the saved gear, and after 67 windows the skew error is still 33,100 of 34,600 store
+       LSB (M = 16).
+     - High
+     - None. Restoring the gear when the residue comes back within the level saved with it broke
+       ``loop_snapshots`` at (2, 14).
+     - ``make test``: ``loop_noise_then_step`` (fails, listed).
+   * - R2
+     - The converged tone drops 13 dB. k falls from 31 to 27 while the residue falls, every loop is held for about 50
+       windows, and a skew step in that time is not followed.
+     - High
+     - None. The KREF term cannot tell a weaker clean input from a weak biased one.
+     - ``make test``: ``loop_level_drop`` (fails, listed).
+   * - R3
+     - A tone at amplitude 0.2 converges, then noise at the same k follows. A noise window has a positive direction
+       product with the previous one half the time, so one is confirmed and restores gear 0, and the skews reach
+       307,000 store LSB rms at M = 16 against 205,000 uncorrected (415,000 with the rules before the watch, and
+       worse than those rules at M = 2 to 8).
+     - High
+     - None. A cosine test and two confirmations in a row were measured and break passing cases or leave M = 2.
+     - ``make test``: ``loop_noise_same_level`` (fails, listed).
+   * - R4
+     - The creeping tone of ``loop_tone_creep`` at full scale keeps k, its biased windows point the same way and are
+       confirmed, and the skews move from 1,008 to 15,356 store LSB rms at M = 8, as with the rules before the watch.
+     - Medium
+     - None.
+     - ``make test``: ``loop_tone_creep_full`` (fails, listed).
