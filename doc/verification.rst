@@ -215,11 +215,12 @@ correlator loses the same products and the tone leaves no bias.
 
 Some loop cases fail on the RTL as it stands. Their result lines are listed in ``dv/tests/known_issues.txt`` with
 the properties that fail and the reason for each, so ``make test`` reports them as known issues while they fail in
-those properties and in nothing else. ``loop_stationary``,
-``loop_noise_spread``, ``loop_tone_period``, ``loop_tone_half``, ``loop_tone_creep``, ``loop_tone_bins``,
-``loop_tone_midbins``, ``loop_noise_converged``, ``loop_stationary_late`` and ``loop_rates_left_out`` fail at every
-configuration, ``loop_tone_start`` fails at (16, 12), (16, 10) and (16, 14), and ``loop_bin_skew_only`` fails at
-every configuration but (2, 12) and (16, 14).
+those properties and in nothing else. At (16, 10) the ``loop_tone_*`` cases other than ``loop_tone_start``, and
+``loop_tone_period`` at (2, 14), fail only their spur check, on the bank that the last converged window decides
+before the bad input. ``loop_tone_start`` fails at (16, 12), (16, 10) and (16, 14), and ``loop_stationary`` at
+(16, 10) and (2, 14), where its tones play from reset. ``loop_noise_then_step``, ``loop_level_drop``,
+``loop_noise_same_level`` and ``loop_tone_creep_full`` hold the inputs of the review of the precision watch (design
+review, Section 13) and fail where the known-issue list says.
 ``loop_growth_climb`` fails at (4, 12), (8, 12), (16, 12), (16, 10), (16, 14) and (2, 14) on the model and the RTL
 alike, because the growth orders no rollback there and, once the skews are far past the store's range, good runs take
 snapshots from within it. ``loop_rates`` fails at (2, 14), whose part has small skews that the loop has mostly
