@@ -19,7 +19,7 @@ module skw_solver
     input  skw_window_t                              sched_loop_window_q,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [ GEAR_W-1:0]                sup_solver_gear,
-    input  logic                                     sup_solver_applied,
+    input  logic                                     sup_solver_ready,
     output logic                                     solver_sup_done_q,
     output logic                                     solver_sup_deriv_pos_q,
     output logic        [  EXP_W-1:0]                solver_sup_deriv_exp_q,
@@ -486,13 +486,13 @@ module skw_solver
 
   // magnitude and direction operands
   logic [    M-1:0][DIR_W-1:0] rho_current_q;
-  logic [    M-1:0][DIR_W-1:0] rho_applied_q;
+  logic [    M-1:0][DIR_W-1:0] rho_reference_q;
   logic                        mag_valid_q;
   logic                        mag_first_q;
   logic                        mag_last_q;
   logic [RHO_W-1:0]            mag_q;
   logic [DIR_W-1:0]            mag_rho_q;
-  logic [DIR_W-1:0]            mag_applied_q;
+  logic [DIR_W-1:0]            mag_reference_q;
   logic [RHO_W-1:0]            rho_negated;
   logic [DIR_W-1:0]            rho_entry;
 
@@ -509,11 +509,11 @@ module skw_solver
 
   always_ff @(posedge clk_i) begin
     if (rho_valid_q) begin
-      mag_first_q   <= rho_first_q;
-      mag_last_q    <= rho_last_q;
-      mag_q         <= rho_q[RHO_W-1] ? rho_negated : rho_q;
-      mag_rho_q     <= rho_entry;
-      mag_applied_q <= rho_applied_q[rho_entry_index_q];
+      mag_first_q     <= rho_first_q;
+      mag_last_q      <= rho_last_q;
+      mag_q           <= rho_q[RHO_W-1] ? rho_negated : rho_q;
+      mag_rho_q       <= rho_entry;
+      mag_reference_q <= rho_reference_q[rho_entry_index_q];
     end
   end
 
@@ -523,12 +523,12 @@ module skw_solver
     end
   end
 
-  // applied vector as reference
+  // vector of the last ready window as reference
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rho_applied_q <= '0;
-    end else if (sup_solver_applied) begin
-      rho_applied_q <= rho_current_q;
+      rho_reference_q <= '0;
+    end else if (sup_solver_ready) begin
+      rho_reference_q <= rho_current_q;
     end
   end
 
@@ -566,7 +566,7 @@ module skw_solver
       .last_i (mag_last_q),
       .tag_i  (1'b0),
       .a_i    (mag_rho_q),
-      .b_i    (mag_applied_q),
+      .b_i    (mag_reference_q),
       .done_q (dir_done_q),
       // The direction sum carries no entry index, so its tag stays open
       // verilator lint_off PINCONNECTEMPTY

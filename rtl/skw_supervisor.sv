@@ -40,7 +40,7 @@ module skw_supervisor
     // verdict and feedback
     output skw_decision_t                    sup_store_decision_q,
     output logic          [      GEAR_W-1:0] sup_solver_gear,
-    output logic                             sup_solver_applied,
+    output logic                             sup_solver_ready,
     // registers
     output logic                             sup_reg_window_done,
     output logic                             sup_reg_reject,
@@ -423,6 +423,7 @@ module skw_supervisor
   logic [     LOOP_NUM-1:0] apply_ready;
   logic [     LOOP_NUM-1:0] apply_held;
   logic [     LOOP_NUM-1:0] apply;
+  logic                     skew_ready;
   logic                     skew_applied;
   logic                     skew_held;
   logic                     loops_open;
@@ -444,6 +445,7 @@ module skw_supervisor
   assign apply_ready  = (loops_open ? loop_en : '0) & agree_q;
   assign apply_held   = apply_ready & store_sup_saturate;
   assign apply        = apply_ready & ~store_sup_saturate;
+  assign skew_ready   = apply_ready[LOOP_SKEW];
   assign skew_applied = apply[LOOP_SKEW];
   assign skew_held    = apply_held[LOOP_SKEW];
 
@@ -732,14 +734,14 @@ module skw_supervisor
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sup_store_decision_q <= '0;
-      sup_solver_applied   <= 1'b0;
+      sup_solver_ready     <= 1'b0;
       sup_reg_window_done  <= 1'b0;
       sup_reg_reject       <= 1'b0;
       sup_reg_hold         <= 1'b0;
       sup_reg_snapshot     <= 1'b0;
     end else begin
       sup_store_decision_q <= sched_store_decide ? verdict : '0;
-      sup_solver_applied   <= sched_store_decide && skew_applied;
+      sup_solver_ready     <= sched_store_decide && skew_ready;
       sup_reg_window_done  <= sched_store_decide;
       sup_reg_reject       <= sched_store_decide && !accepted;
       sup_reg_hold         <= sched_store_decide && (|hold);

@@ -140,7 +140,7 @@ module skw_top
   logic           [             2:0]                 store_sup_saturate;
   skw_decision_t                                     sup_store_decision_q;
   logic           [      GEAR_W-1:0]                 sup_solver_gear;
-  logic                                              sup_solver_applied;
+  logic                                              sup_solver_ready;
   logic                                              sup_reg_window_done;
   logic                                              sup_reg_reject;
   logic                                              sup_reg_hold;
@@ -315,7 +315,7 @@ module skw_top
       .corr_solver_deriv_q   (corr_solver_deriv_q),
       .sched_loop_window_q   (sched_loop_window_q),
       .sup_solver_gear       (sup_solver_gear),
-      .sup_solver_applied    (sup_solver_applied),
+      .sup_solver_ready      (sup_solver_ready),
       .solver_sup_done_q     (solver_sup_done_q),
       .solver_sup_deriv_pos_q(solver_sup_deriv_pos_q),
       .solver_sup_deriv_exp_q(solver_sup_deriv_exp_q),
@@ -351,7 +351,7 @@ module skw_top
       .store_sup_saturate    (store_sup_saturate),
       .sup_store_decision_q  (sup_store_decision_q),
       .sup_solver_gear       (sup_solver_gear),
-      .sup_solver_applied    (sup_solver_applied),
+      .sup_solver_ready      (sup_solver_ready),
       .sup_reg_window_done   (sup_reg_window_done),
       .sup_reg_reject        (sup_reg_reject),
       .sup_reg_hold          (sup_reg_hold),
