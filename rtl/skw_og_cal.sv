@@ -19,12 +19,15 @@ module skw_og_cal
     input  skw_window_t                                   sched_loop_window_q,
     // verilator lint_on UNUSEDSIGNAL
     input  logic        [     GEAR_W-1:0]                 sup_og_gear,
+    input  logic                                          sup_og_compared,
     output skw_frame_t                                    og_coarse_frame_q,
     output logic        [          M-1:0][       Y_W-1:0] og_coarse_y_q,
     output logic                                          og_sup_done_q,
     output logic signed [POWER_EXP_W-1:0]                 og_sup_power_exp_q,
     output logic        [     NORM_W-1:0]                 og_sup_norm_ofs_q,
     output logic        [     NORM_W-1:0]                 og_sup_norm_gain_q,
+    output logic                                          og_sup_ofs_dir_pos_q,
+    output logic                                          og_sup_gain_dir_pos_q,
     output logic        [          M-1:0][ OFS_UPD_W-1:0] og_store_ofs_update_q,
     output logic        [          M-1:0][GAIN_UPD_W-1:0] og_store_gain_update_q
 );
@@ -217,6 +220,7 @@ module skw_og_cal
       .sched_loop_ofs_shift  (sched_loop_window_q.loop.ofs_shift),
       .sched_loop_gain_shift (sched_loop_window_q.loop.gain_shift),
       .sup_loop_gear         (sup_og_gear),
+      .sup_loop_compared     (sup_og_compared),
       .stats_loop_valid_q    (stats_loop_valid_q),
       .stats_loop_sum1_q     (stats_loop_sum1_q),
       .stats_loop_sum2_q     (stats_loop_sum2_q),
@@ -224,6 +228,8 @@ module skw_og_cal
       .og_sup_power_exp_q    (og_sup_power_exp_q),
       .og_sup_norm_ofs_q     (og_sup_norm_ofs_q),
       .og_sup_norm_gain_q    (og_sup_norm_gain_q),
+      .og_sup_ofs_dir_pos_q  (og_sup_ofs_dir_pos_q),
+      .og_sup_gain_dir_pos_q (og_sup_gain_dir_pos_q),
       .og_store_ofs_update_q (og_store_ofs_update_q),
       .og_store_gain_update_q(og_store_gain_update_q)
   );

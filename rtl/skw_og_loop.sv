@@ -15,6 +15,7 @@ module skw_og_loop
     input  logic        [            3:0]                 sched_loop_ofs_shift,
     input  logic        [            3:0]                 sched_loop_gain_shift,
     input  logic        [     GEAR_W-1:0]                 sup_loop_gear,
+    input  logic                                          sup_loop_compared,
     input  logic                                          stats_loop_valid_q,
     input  logic        [          M-1:0][    SUM1_W-1:0] stats_loop_sum1_q,
     input  logic        [          M-1:0][    SUM2_W-1:0] stats_loop_sum2_q,
@@ -22,6 +23,8 @@ module skw_og_loop
     output logic signed [POWER_EXP_W-1:0]                 og_sup_power_exp_q,
     output logic        [     NORM_W-1:0]                 og_sup_norm_ofs_q,
     output logic        [     NORM_W-1:0]                 og_sup_norm_gain_q,
+    output logic                                          og_sup_ofs_dir_pos_q,
+    output logic                                          og_sup_gain_dir_pos_q,
     output logic        [          M-1:0][ OFS_UPD_W-1:0] og_store_ofs_update_q,
     output logic        [          M-1:0][GAIN_UPD_W-1:0] og_store_gain_update_q
 );
@@ -64,6 +67,8 @@ module skw_og_loop
   localparam int PASS_TAIL   = 4;
   localparam int STEP_W      = $clog2(M + PASS_TAIL);
   localparam int POWER_POS_W = $clog2(POWER_W);
+  localparam int INDEX_W     = (LM > 0) ? LM : 1;
+  localparam int MATCH_W     = LM + 2;
   // verilog_format: on
 
   // Neither norm reaches 2^32 after the shift at any configuration, so their
@@ -398,6 +403,76 @@ module skw_og_loop
       norm_gain_part_q       <= gain_magnitude[NG_W-1:LOW_W];
       og_store_ofs_update_q  <= {ofs_clamped, og_store_ofs_update_q[M-1:1]};
       og_store_gain_update_q <= {gain_clamped, og_store_gain_update_q[M-1:1]};
+    end
+  end
+
+  // ==========================================================================
+  // Update signs
+  // ==========================================================================
+  // The third stage also keeps the sign of each update entry and adds its
+  // product with the sign of the same entry in the last compared window,
+  // which the supervisor marks after its decision.
+  typedef struct packed {
+    logic negative;
+    logic nonzero;
+  } sign_t;
+
+  sign_t [      M-1:0] ofs_sign_q;
+  sign_t [      M-1:0] gain_sign_q;
+  sign_t [      M-1:0] ofs_compared_q;
+  sign_t [      M-1:0] gain_compared_q;
+  sign_t               ofs_sign;
+  sign_t               gain_sign;
+  logic  [INDEX_W-1:0] sign_index_q;
+  logic  [MATCH_W-1:0] ofs_match_q;
+  logic  [MATCH_W-1:0] gain_match_q;
+
+  // sign product with the compared entry, -1, 0 or +1
+  function automatic logic [MATCH_W-1:0] sign_product(input sign_t current, input sign_t compared);
+    if (!current.nonzero || !compared.nonzero) begin
+      return '0;
+    end
+    return (current.negative == compared.negative) ? MATCH_W'(1) : '1;
+  endfunction
+
+  assign ofs_sign.negative  = ofs_negative;
+  assign ofs_sign.nonzero   = |ofs_delta_q;
+  assign gain_sign.negative = gain_negative;
+  assign gain_sign.nonzero  = |gain_delta_second_q;
+
+  always_ff @(posedge clk_i) begin
+    if (stats_loop_valid_q) begin
+      sign_index_q <= '0;
+      ofs_match_q  <= '0;
+      gain_match_q <= '0;
+    end else if (second_q.valid && (second_q.pass == PASS_UPDATE)) begin
+      sign_index_q <= sign_index_q + INDEX_W'(1);
+      ofs_match_q  <= ofs_match_q + sign_product(ofs_sign, ofs_compared_q[sign_index_q]);
+      gain_match_q <= gain_match_q + sign_product(gain_sign, gain_compared_q[sign_index_q]);
+      ofs_sign_q   <= {ofs_sign, ofs_sign_q[M-1:1]};
+      gain_sign_q  <= {gain_sign, gain_sign_q[M-1:1]};
+    end
+  end
+
+  // signs of the last compared window
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ofs_compared_q  <= '0;
+      gain_compared_q <= '0;
+    end else if (sup_loop_compared) begin
+      ofs_compared_q  <= ofs_sign_q;
+      gain_compared_q <= gain_sign_q;
+    end
+  end
+
+  // positive sums, ready with the norms
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      og_sup_ofs_dir_pos_q  <= 1'b0;
+      og_sup_gain_dir_pos_q <= 1'b0;
+    end else if (pass_end && (pass_q == PASS_UPDATE)) begin
+      og_sup_ofs_dir_pos_q  <= !ofs_match_q[MATCH_W-1] && (ofs_match_q != '0);
+      og_sup_gain_dir_pos_q <= !gain_match_q[MATCH_W-1] && (gain_match_q != '0);
     end
   end
 

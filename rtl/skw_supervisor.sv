@@ -1,5 +1,5 @@
 // ============================================================================
-// skw_supervisor.sv : window acceptance, agreement check and residue watch
+// skw_supervisor.sv : window acceptance, agreement, precision and residue watch
 // ============================================================================
 module skw_supervisor
   import skw_pkg::*;
@@ -31,6 +31,8 @@ module skw_supervisor
     // verilator lint_on UNUSEDSIGNAL
     input  logic                             solver_sup_deriv_pos_q,
     input  logic                             solver_sup_dir_pos_q,
+    input  logic                             og_sup_ofs_dir_pos_q,
+    input  logic                             og_sup_gain_dir_pos_q,
     input  logic          [       EXP_W-1:0] solver_sup_deriv_exp_q,
     input  logic          [       RES_W-1:0] solver_sup_residue_q,
     input  logic signed   [ POWER_EXP_W-1:0] og_sup_power_exp_q,
@@ -41,6 +43,7 @@ module skw_supervisor
     output skw_decision_t                    sup_store_decision_q,
     output logic          [      GEAR_W-1:0] sup_solver_gear,
     output logic                             sup_solver_ready,
+    output logic                             sup_og_compared,
     // registers
     output logic                             sup_reg_window_done,
     output logic                             sup_reg_reject,
@@ -69,6 +72,14 @@ module skw_supervisor
   localparam int POWER_EXP_MAX = 2 * N + 2;
   localparam int POWER_EXP_MIN = -(LOG2_L_MAX + $clog2(M));
   localparam int GUARD_SCALE   = 8;
+  localparam int PREC_SHIFT    = 4;
+  localparam int KREF_COUNT_W  = 4;
+  localparam int EXP_SUM_W     = EXP_W + 1;
+  localparam int LEVEL_TOP_W   = $clog2(REF_W);
+  localparam int VALUE_TOP_W   = $clog2(NORM_W);
+  localparam int GROWN_REF_W   = REF_W + 1;
+  localparam int GROW_LO_W     = 24;
+  localparam int GROW_HI_W     = GROWN_REF_W - GROW_LO_W;
   // verilog_format: on
 
   // power exponent range within DIAG_POWER
@@ -299,39 +310,6 @@ module skw_supervisor
   end
 
   // ==========================================================================
-  // Growth agreement
-  // ==========================================================================
-  // An applied skew update with intervention enabled agreed with every entry
-  // that is not left out, so the entries compared here are valid.
-  logic [BOUND_W-1:0] res_bound;
-  logic               res_bound_over_q;
-  logic [ NORM_W-1:0] res_bound_low_q;
-  logic [        1:0] res_bound_ok;
-  logic               res_steady_q;
-
-  assign res_bound = BOUND_W'(residue) << cfg.agree_shift;
-
-  // RES << AGREE_SHIFT as overflow and low word
-  always_ff @(posedge clk_i) begin
-    res_bound_over_q <= |res_bound[BOUND_W-1:NORM_W];
-    res_bound_low_q  <= res_bound[NORM_W-1:0];
-  end
-
-  // other skew norms within the bound
-  for (genvar k = 0; k < 2; k++) begin : g_res_other
-    assign res_bound_ok[k] = other_left_out[k] || res_bound_over_q ||
-        (history_norm_q[other_rate[k]][LOOP_SKEW] <= res_bound_low_q);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      res_steady_q <= 1'b0;
-    end else begin
-      res_steady_q <= !sched_loop_window_q.intv_en || (&res_bound_ok);
-    end
-  end
-
-  // ==========================================================================
   // Gear run limit
   // ==========================================================================
   // GEAR_RUN << gear is kept at full width for any 4-bit gear. Gear and run
@@ -415,18 +393,307 @@ module skw_supervisor
   end
 
   // ==========================================================================
+  // Precision levels
+  // ==========================================================================
+  // Each loop keeps a level in REF format: PREC of the skew residue and the
+  // levels of the offset and gain norms. The value compared with a level is
+  // RES for the skew loop and max(norm, 1) for the others.
+  //
+  // clog2(ceil(X / 2^REF_FRAC)) equals max(0, clog2(X) - REF_FRAC), and clog2
+  // is the leading one plus one when a lower bit is set, so neither the
+  // rounded level nor a decrement is formed. The levels change only at a
+  // decision, so their exponents and growth are registered from them well
+  // before the next decision.
+  typedef logic [LOOP_NUM-1:0][REF_W-1:0] level_set_t;
+
+  level_set_t                               level_q;
+  logic       [LOOP_NUM-1:0]                level_valid_q;
+  level_set_t                               level_step_q;
+  norm_set_t                                value;
+  logic       [LOOP_NUM-1:0][EXP_SUM_W-1:0] value_gap_q;
+
+  always_comb begin
+    value[LOOP_SKEW] = residue;
+    value[LOOP_OFS] = {
+      og_sup_norm_ofs_q[NORM_W-1:1], og_sup_norm_ofs_q[0] || (og_sup_norm_ofs_q == '0)
+    };
+    value[LOOP_GAIN] = {
+      og_sup_norm_gain_q[NORM_W-1:1], og_sup_norm_gain_q[0] || (og_sup_norm_gain_q == '0)
+    };
+  end
+
+  for (genvar l = 0; l < LOOP_NUM; l++) begin : g_level
+    logic [      REF_W-1:0] value_scaled;
+    logic [LEVEL_TOP_W-1:0] level_top;
+    logic                   level_lower;
+    logic [LEVEL_TOP_W-1:0] level_top_q;
+    logic                   level_lower_q;
+    logic [  EXP_SUM_W-1:0] level_sum_q;
+    logic [  EXP_SUM_W-1:0] level_plus_one_q;
+    logic [  EXP_SUM_W-1:0] level_plus_two_q;
+    logic [VALUE_TOP_W-1:0] value_top;
+    logic                   value_lower;
+    logic [VALUE_TOP_W-1:0] value_top_q;
+    logic                   value_lower_q;
+    logic [  EXP_SUM_W-1:0] value_bound;
+    logic [    GROW_LO_W:0] grown_low;
+    logic [  GROW_HI_W-1:0] grown_high;
+    logic [  GROW_LO_W-1:0] grown_low_q;
+    logic                   grown_carry_q;
+    logic [GROWN_REF_W-1:0] grown_q;
+    logic                   value_below_q;
+    logic                   grown_cap_q;
+
+    assign value_scaled = {value[l], REF_FRAC'(0)};
+
+    // exponent of the level plus one and plus two
+    skw_leading_one #(
+        .WIDTH(REF_W)
+    ) u_level_log (
+        .value_i   (level_q[l]),
+        .position_o(level_top),
+        .lower_o   (level_lower)
+    );
+
+    always_ff @(posedge clk_i) begin
+      level_top_q   <= level_top;
+      level_lower_q <= level_lower;
+      level_sum_q   <= EXP_SUM_W'(level_top_q) + EXP_SUM_W'(level_lower_q);
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (level_sum_q > EXP_SUM_W'(REF_FRAC)) begin
+        level_plus_one_q <= level_sum_q - EXP_SUM_W'(REF_FRAC - 1);
+        level_plus_two_q <= level_sum_q - EXP_SUM_W'(REF_FRAC - 2);
+      end else begin
+        level_plus_one_q <= EXP_SUM_W'(1);
+        level_plus_two_q <= EXP_SUM_W'(2);
+      end
+    end
+
+    // clog2(value) - clog2(level) - 2 as the leading one less the bound
+    skw_leading_one #(
+        .WIDTH(NORM_W)
+    ) u_value_log (
+        .value_i   (value[l]),
+        .position_o(value_top),
+        .lower_o   (value_lower)
+    );
+
+    always_ff @(posedge clk_i) begin
+      value_top_q   <= value_top;
+      value_lower_q <= value_lower;
+    end
+
+    assign value_bound = value_lower_q ? level_plus_one_q : level_plus_two_q;
+
+    always_ff @(posedge clk_i) begin
+      value_gap_q[l] <= EXP_SUM_W'(value_top_q) - value_bound;
+    end
+
+    // level + (level >> PREC_SHIFT), split at GROW_LO_W with a registered
+    // carry, and the upper half added from the level, which is stable
+    assign grown_low = {1'b0, level_q[l][GROW_LO_W-1:0]} +
+        {1'b0, level_q[l][GROW_LO_W+PREC_SHIFT-1:PREC_SHIFT]};
+    assign grown_high = GROW_HI_W'(level_q[l][REF_W-1:GROW_LO_W]) +
+        GROW_HI_W'(level_q[l][REF_W-1:GROW_LO_W+PREC_SHIFT]) + GROW_HI_W'(grown_carry_q);
+
+    always_ff @(posedge clk_i) begin
+      grown_low_q   <= grown_low[GROW_LO_W-1:0];
+      grown_carry_q <= grown_low[GROW_LO_W];
+      grown_q       <= {grown_high, grown_low_q};
+    end
+
+    // value << REF_FRAC below the level, and the grown level at or above it
+    always_ff @(posedge clk_i) begin
+      value_below_q <= {value[l], 1'b0} < {level_q[l][REF_W-1:REF_FRAC], |level_q[l][REF_FRAC-1:0]};
+      grown_cap_q <= grown_q[GROWN_REF_W-1:REF_FRAC] >= {1'b0, value[l]};
+    end
+
+    // The skew level falls by half its distance, rounded toward the level,
+    // as (level + value << REF_FRAC + 1) >> 1. The others fall to the value.
+    if (l == LOOP_SKEW) begin : g_half
+      logic [RES_W:0] mean_high_q;
+      logic [REF_FRAC-2:0] mean_low_q;
+
+      always_ff @(posedge clk_i) begin
+        mean_high_q <= {1'b0, level_q[l][REF_W-1:REF_FRAC]} + {1'b0, value[l]} +
+            (RES_W + 1)'(&level_q[l][REF_FRAC-1:0]);
+        mean_low_q <= (REF_FRAC - 1)'((level_q[l][REF_FRAC-1:0] + REF_FRAC'(1)) >> 1);
+      end
+
+      always_ff @(posedge clk_i) begin
+        if (value_below_q) begin
+          level_step_q[l] <= {mean_high_q, mean_low_q};
+        end else begin
+          level_step_q[l] <= grown_cap_q ? value_scaled : grown_q[REF_W-1:0];
+        end
+      end
+    end else begin : g_drop
+      always_ff @(posedge clk_i) begin
+        level_step_q[l] <= (value_below_q || grown_cap_q) ? value_scaled : grown_q[REF_W-1:0];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Skew deficit and confirmation
+  // ==========================================================================
+  // d = max(0, clog2(RES) - clog2(level) - 2) + max(0, KREF - k - 1), and a
+  // ready window is confirmed by D > 0 against the last ready window with
+  // k >= KREF - 1. The raised gear below is five registers from RES and k,
+  // so it settles within the 8 clocks by which they lead the decision.
+  logic [       EXP_W-1:0] deriv_exp;
+  logic [       EXP_W-1:0] kref_q;
+  logic [KREF_COUNT_W-1:0] kref_count_q;
+  logic [   EXP_SUM_W-1:0] kref_gap_q;
+  logic                    kref_up_q;
+  logic                    last_valid_q;
+  logic                    dir_pos;
+  logic                    skew_confirmed_q;
+  logic                    skew_deficit_q;
+  logic [   EXP_SUM_W-1:0] deficit_sum_q;
+  logic [   EXP_SUM_W-1:0] residue_part;
+  logic [   EXP_SUM_W-1:0] kref_part;
+
+  assign deriv_exp = solver_sup_deriv_exp_q;
+  assign dir_pos   = last_valid_q && solver_sup_dir_pos_q;
+
+  // KREF - k - 1 and k >= KREF
+  always_ff @(posedge clk_i) begin
+    kref_gap_q <= {1'b0, kref_q} + ~{1'b0, deriv_exp};
+    kref_up_q  <= deriv_exp >= kref_q;
+  end
+
+  assign residue_part = value_gap_q[LOOP_SKEW][EXP_SUM_W-1] ? '0 : value_gap_q[LOOP_SKEW];
+  assign kref_part    = kref_gap_q[EXP_SUM_W-1] ? '0 : kref_gap_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skew_confirmed_q <= 1'b0;
+      skew_deficit_q   <= 1'b0;
+    end else begin
+      skew_confirmed_q <= dir_pos && (kref_part == '0);
+      skew_deficit_q   <= (residue_part != '0) || (kref_part != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    deficit_sum_q <= residue_part + kref_part;
+  end
+
+  // ==========================================================================
+  // Raised gear
+  // ==========================================================================
+  // max(gear, min(2 * (d + 2), SKEW_SHIFT_MAX - SKEW_SHIFT)) with its room
+  // and its run limit after one window. 2 * (d + 2) stays within the limit
+  // exactly when d <= (limit >> 1) - 2, which is compared instead.
+  logic [GEAR_W-1:0] shift_limit_q;
+  logic [GEAR_W-1:0] raise_span_q;
+  logic              raise_open_q;
+  logic [GEAR_W-1:0] raise_target_q;
+  logic [GEAR_W-1:0] raise_gear_q;
+  logic              raise_room_q;
+  logic              raise_reach_q;
+  logic [GEAR_W-1:0] shift_half;
+
+  assign shift_half = shift_limit_q >> 1;
+
+  always_ff @(posedge clk_i) begin
+    shift_limit_q <= (cfg.skew_shift_max > cfg.skew_shift) ? (cfg.skew_shift_max - cfg.skew_shift) : '0;
+    raise_open_q <= shift_half >= GEAR_W'(2);
+    raise_span_q <= shift_half - GEAR_W'(2);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (raise_open_q && (deficit_sum_q <= EXP_SUM_W'(raise_span_q))) begin
+      raise_target_q <= {deficit_sum_q[GEAR_W-2:0] + (GEAR_W - 1)'(2), 1'b0};
+    end else begin
+      raise_target_q <= shift_limit_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    raise_gear_q <= (raise_target_q > gear_base) ? raise_target_q : gear_base;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raise_room_q  <= 1'b0;
+      raise_reach_q <= 1'b0;
+    end else begin
+      raise_room_q <= (gear_base < shift_limit_q) && (raise_target_q < shift_limit_q);
+      raise_reach_q <= (cfg.gear_run == '0) ||
+          ((cfg.gear_run == RUN_LEN_W'(1)) && (gear_base == '0) && (raise_target_q == '0));
+    end
+  end
+
+  // ==========================================================================
+  // Offset and gain precision holds
+  // ==========================================================================
+  // A loop is confirmed when both other rates are compared and valid, the
+  // value lies within AGREE_SHIFT of each of their entries, and its update
+  // signs agree with those of the last compared window.
+  logic [LOOP_GAIN:LOOP_OFS] sign_valid_q;
+  logic [LOOP_GAIN:LOOP_OFS] og_dir_pos;
+  logic [      LOOP_NUM-1:0] precision_hold;
+  logic                      others_compared;
+
+  assign og_dir_pos[LOOP_OFS] = og_sup_ofs_dir_pos_q;
+  assign og_dir_pos[LOOP_GAIN] = og_sup_gain_dir_pos_q;
+  assign precision_hold[LOOP_SKEW] = 1'b0;
+  assign others_compared = !(|other_left_out) && history_valid[other_rate[0]] &&
+      history_valid[other_rate[1]];
+
+  for (genvar l = LOOP_OFS; l <= LOOP_GAIN; l++) begin : g_loop_hold
+    logic [1:0] span_ok_q;
+    logic       confirmed_q;
+    logic       hold_q;
+
+    for (genvar k = 0; k < 2; k++) begin : g_other
+      logic [NORM_W-1:0] floor_q;
+
+      // entry >> AGREE_SHIFT <= value <= entry << AGREE_SHIFT
+      always_ff @(posedge clk_i) begin
+        floor_q <= history_norm_q[other_rate[k]][l] >> cfg.agree_shift;
+        span_ok_q[k] <= (bound_over_q[l][k] || (value[l] <= bound_low_q[l][k])) && (floor_q <= value[l]);
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        confirmed_q <= 1'b0;
+        hold_q      <= 1'b0;
+      end else begin
+        confirmed_q <= others_compared && (&span_ok_q) && sign_valid_q[l] && og_dir_pos[l];
+        hold_q      <= sched_loop_window_q.intv_en && level_valid_q[l] &&
+            !value_gap_q[l][EXP_SUM_W-1] && (value_gap_q[l] != '0) && !confirmed_q;
+      end
+    end
+
+    assign precision_hold[l] = hold_q;
+  end
+
+  // ==========================================================================
   // Verdict
   // ==========================================================================
+  // A ready window is one whose skew update the loop would take, before the
+  // precision watch and the saturation check. A deficit hold holds every loop
+  // and is neither a reject nor a saturation.
   logic [REJECT_CAUSES-1:0] reject_cause;
   logic                     accepted;
+  logic                     loops_open;
+  logic                     loops_compared;
+  logic                     skew_ready;
+  logic                     skew_watched;
+  logic                     deficit_hold;
+  logic [     LOOP_NUM-1:0] agree;
   logic [     LOOP_NUM-1:0] hold;
   logic [     LOOP_NUM-1:0] apply_ready;
   logic [     LOOP_NUM-1:0] apply_held;
   logic [     LOOP_NUM-1:0] apply;
-  logic                     skew_ready;
   logic                     skew_applied;
   logic                     skew_held;
-  logic                     loops_open;
 
   always_comb begin
     reject_cause[CAUSE_BAD_FRAME]  = stat_bad_q;
@@ -437,17 +704,46 @@ module skw_supervisor
     reject_cause[CAUSE_DERIVATIVE] = deriv_q;
   end
 
-  assign accepted     = !(|reject_cause);
-  assign hold         = accepted ? ~agree_q : '0;
-  assign loops_open   = accepted && !reg_store_load_pending && !cfg.freeze && any_loop_en;
+  assign accepted       = !(|reject_cause);
+  assign loops_open     = accepted && !reg_store_load_pending && !cfg.freeze && any_loop_en;
+  assign loops_compared = accepted && sched_loop_window_q.intv_en;
+  assign skew_ready     = loops_open && cfg.skew_en && agree_q[LOOP_SKEW];
+  assign skew_watched   = skew_ready && !store_sup_saturate[LOOP_SKEW];
+  assign agree          = deficit_hold ? '0 : (agree_q & ~precision_hold);
+  assign hold           = accepted ? ~agree : '0;
 
   // apply or hold on saturation
-  assign apply_ready  = (loops_open ? loop_en : '0) & agree_q;
-  assign apply_held   = apply_ready & store_sup_saturate;
-  assign apply        = apply_ready & ~store_sup_saturate;
-  assign skew_ready   = apply_ready[LOOP_SKEW];
-  assign skew_applied = apply[LOOP_SKEW];
-  assign skew_held    = apply_held[LOOP_SKEW];
+  assign apply_ready    = (loops_open ? loop_en : '0) & agree;
+  assign apply_held     = apply_ready & store_sup_saturate;
+  assign apply          = apply_ready & ~store_sup_saturate;
+  assign skew_applied   = apply[LOOP_SKEW];
+  assign skew_held      = apply_held[LOOP_SKEW];
+
+  // ==========================================================================
+  // Precision watch of a ready window
+  // ==========================================================================
+  // KREF is forgotten by one after 16 ready windows below it, which also
+  // drops SAVED before the window reads it.
+  logic [GEAR_W-1:0] saved_gear_q;
+  logic              saved_valid_q;
+  logic              precision_steps;
+  logic              skew_confirmed;
+  logic              kref_forget;
+  logic              saved_base;
+  logic              saved_kept;
+  logic              gear_save;
+  logic              gear_raise;
+  logic              gear_restore;
+
+  assign precision_steps = skew_ready && level_valid_q[LOOP_SKEW];
+  assign skew_confirmed  = level_valid_q[LOOP_SKEW] && skew_confirmed_q;
+  assign deficit_hold    = precision_steps && skew_deficit_q && !skew_confirmed_q;
+  assign kref_forget     = precision_steps && !kref_up_q && (kref_count_q == '1);
+  assign saved_base      = saved_valid_q && !sched_loop_window_q.step_changed;
+  assign saved_kept      = saved_base && !kref_forget;
+  assign gear_save       = deficit_hold && !saved_kept;
+  assign gear_raise      = deficit_hold && saved_kept;
+  assign gear_restore    = precision_steps && skew_deficit_q && skew_confirmed_q && saved_kept;
 
   // ==========================================================================
   // Residue watch
@@ -481,9 +777,12 @@ module skw_supervisor
   logic                  snapshot;
   logic                  rollback;
   logic                  climb_window;
+  logic                  gear_run_reach;
+  logic                  gear_run_room;
+  logic [GEAR_RUN_W-1:0] gear_run_count;
 
-  assign growth         = res_jump_q && solver_sup_dir_pos_q && res_steady_q;
-  assign climb          = res_climb_q && solver_sup_dir_pos_q;
+  assign growth         = res_jump_q && skew_confirmed;
+  assign climb          = res_climb_q && dir_pos;
   assign rise           = climb && res_rise_q;
   assign good           = res_good_q && !climb && (!guard_q || ref_guard_ok_q);
   assign good_count     = good ? ({1'b0, good_run_q} + 1'b1) : '0;
@@ -495,6 +794,11 @@ module skw_supervisor
   assign saturate_count = {1'b0, saturate_run_q} + 1'b1;
   assign saturate_reach = skew_held && (saturate_count >= {1'b0, cfg.roll_run});
   assign shift_sum      = {1'b0, cfg.skew_shift} + {1'b0, gear_base};
+
+  // a raised gear starts its run at the window that raises it
+  assign gear_run_reach = gear_raise ? raise_reach_q : gear_reach_q;
+  assign gear_run_room  = gear_raise ? raise_room_q : (shift_sum < {1'b0, cfg.skew_shift_max});
+  assign gear_run_count = gear_raise ? GEAR_RUN_W'(1) : gear_count_q[GEAR_RUN_W-1:0];
 
   always_comb begin
     ref_next        = ref_q;
@@ -508,11 +812,21 @@ module skw_supervisor
     rollback        = 1'b0;
     climb_window    = 1'b0;
 
-    if (skew_applied) begin
+    // gear raised by a deficit hold or restored by a confirmed window
+    if (gear_raise) begin
+      gear_next     = raise_gear_q;
+      gear_run_next = '0;
+    end else if (gear_restore) begin
+      gear_next     = saved_gear_q;
+      gear_run_next = '0;
+    end
+
+    // A window that restores the gear restarts REF as a jump does.
+    if (skew_watched) begin
       if (!ref_valid_q) begin
         ref_next       = residue_scaled;
         ref_valid_next = 1'b1;
-      end else if (res_jump_q && !growth) begin
+      end else if (gear_restore || (res_jump_q && !growth)) begin
         ref_next        = residue_scaled;
         good_run_next   = '0;
         growth_run_next = '0;
@@ -530,13 +844,13 @@ module skw_supervisor
 
         // gear run and gear
         if (!growth && res_not_below_q) begin
-          if (gear_reach_q) begin
+          if (gear_run_reach) begin
             gear_run_next = '0;
-            if (shift_sum < {1'b0, cfg.skew_shift_max}) begin
-              gear_next = gear_base + 1'b1;
+            if (gear_run_room) begin
+              gear_next = gear_next + 1'b1;
             end
           end else begin
-            gear_run_next = gear_count_q[GEAR_RUN_W-1:0];
+            gear_run_next = gear_run_count;
           end
         end
 
@@ -608,6 +922,73 @@ module skw_supervisor
   end
 
   // ==========================================================================
+  // Precision watch state
+  // ==========================================================================
+  // A rollback and a carried-out load invalidate every level, SAVED, LAST and
+  // the stored update signs. A STEP change drops SAVED with the gear.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      level_valid_q <= '0;
+      sign_valid_q  <= '0;
+      last_valid_q  <= 1'b0;
+      saved_valid_q <= 1'b0;
+      saved_gear_q  <= '0;
+      kref_q        <= '0;
+      kref_count_q  <= '0;
+    end else if (sched_store_decide) begin
+      if (rollback) begin
+        level_valid_q <= '0;
+        sign_valid_q  <= '0;
+        last_valid_q  <= 1'b0;
+        saved_valid_q <= 1'b0;
+      end else begin
+        if (skew_ready) begin
+          level_valid_q[LOOP_SKEW] <= 1'b1;
+          last_valid_q             <= 1'b1;
+        end
+        if (loops_compared) begin
+          level_valid_q[LOOP_GAIN:LOOP_OFS] <= '1;
+          sign_valid_q                      <= '1;
+        end
+        saved_valid_q <= gear_save || (saved_kept && !gear_restore);
+      end
+
+      if (gear_save) begin
+        saved_gear_q <= gear_base;
+      end
+
+      // KREF follows k up at once and comes down by one per 16 windows
+      if (skew_ready) begin
+        if (!level_valid_q[LOOP_SKEW] || kref_up_q) begin
+          kref_q       <= deriv_exp;
+          kref_count_q <= '0;
+        end else if (kref_forget) begin
+          kref_q       <= kref_q - 1'b1;
+          kref_count_q <= '0;
+        end else begin
+          kref_count_q <= kref_count_q + 1'b1;
+        end
+      end
+    end else if (store_reg_load_done) begin
+      level_valid_q <= '0;
+      sign_valid_q  <= '0;
+      last_valid_q  <= 1'b0;
+      saved_valid_q <= 1'b0;
+    end
+  end
+
+  // The levels need no reset because every use is qualified by their flags.
+  always_ff @(posedge clk_i) begin
+    if (sched_store_decide) begin
+      for (int l = 0; l < LOOP_NUM; l++) begin
+        if ((l == LOOP_SKEW) ? skew_ready : loops_compared) begin
+          level_q[l] <= level_valid_q[l] ? level_step_q[l] : {value[l], REF_FRAC'(0)};
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Snapshot guard
   // ==========================================================================
   // The guard clears its count whenever it turns off, so the count is zero
@@ -628,7 +1009,7 @@ module skw_supervisor
       snap_res_next = ref_level_q;
     end
 
-    if (skew_applied && guard_q) begin
+    if (skew_watched && guard_q) begin
       if (snapshot || (climb_window ? guard_full_q : guard_reach_q)) begin
         guard_next       = 1'b0;
         guard_count_next = '0;
@@ -735,6 +1116,7 @@ module skw_supervisor
     if (!rst_ni) begin
       sup_store_decision_q <= '0;
       sup_solver_ready     <= 1'b0;
+      sup_og_compared      <= 1'b0;
       sup_reg_window_done  <= 1'b0;
       sup_reg_reject       <= 1'b0;
       sup_reg_hold         <= 1'b0;
@@ -742,6 +1124,7 @@ module skw_supervisor
     end else begin
       sup_store_decision_q <= sched_store_decide ? verdict : '0;
       sup_solver_ready     <= sched_store_decide && skew_ready;
+      sup_og_compared      <= sched_store_decide && loops_compared;
       sup_reg_window_done  <= sched_store_decide;
       sup_reg_reject       <= sched_store_decide && !accepted;
       sup_reg_hold         <= sched_store_decide && (|hold);

@@ -135,12 +135,15 @@ module skw_top
   logic signed    [ POWER_EXP_W-1:0]                 og_sup_power_exp_q;
   logic           [      NORM_W-1:0]                 og_sup_norm_ofs_q;
   logic           [      NORM_W-1:0]                 og_sup_norm_gain_q;
+  logic                                              og_sup_ofs_dir_pos_q;
+  logic                                              og_sup_gain_dir_pos_q;
   logic           [           M-1:0][ OFS_UPD_W-1:0] og_store_ofs_update_q;
   logic           [           M-1:0][GAIN_UPD_W-1:0] og_store_gain_update_q;
   logic           [             2:0]                 store_sup_saturate;
   skw_decision_t                                     sup_store_decision_q;
   logic           [      GEAR_W-1:0]                 sup_solver_gear;
   logic                                              sup_solver_ready;
+  logic                                              sup_og_compared;
   logic                                              sup_reg_window_done;
   logic                                              sup_reg_reject;
   logic                                              sup_reg_hold;
@@ -229,10 +232,13 @@ module skw_top
       .og_coarse_y_q         (og_coarse_y_q),
       .sched_loop_window_q   (sched_loop_window_q),
       .sup_og_gear           (sup_solver_gear),
+      .sup_og_compared       (sup_og_compared),
       .og_sup_done_q         (og_sup_done_q),
       .og_sup_power_exp_q    (og_sup_power_exp_q),
       .og_sup_norm_ofs_q     (og_sup_norm_ofs_q),
       .og_sup_norm_gain_q    (og_sup_norm_gain_q),
+      .og_sup_ofs_dir_pos_q  (og_sup_ofs_dir_pos_q),
+      .og_sup_gain_dir_pos_q (og_sup_gain_dir_pos_q),
       .og_store_ofs_update_q (og_store_ofs_update_q),
       .og_store_gain_update_q(og_store_gain_update_q)
   );
@@ -348,10 +354,13 @@ module skw_top
       .og_sup_power_exp_q    (og_sup_power_exp_q),
       .og_sup_norm_ofs_q     (og_sup_norm_ofs_q),
       .og_sup_norm_gain_q    (og_sup_norm_gain_q),
+      .og_sup_ofs_dir_pos_q  (og_sup_ofs_dir_pos_q),
+      .og_sup_gain_dir_pos_q (og_sup_gain_dir_pos_q),
       .store_sup_saturate    (store_sup_saturate),
       .sup_store_decision_q  (sup_store_decision_q),
       .sup_solver_gear       (sup_solver_gear),
       .sup_solver_ready      (sup_solver_ready),
+      .sup_og_compared       (sup_og_compared),
       .sup_reg_window_done   (sup_reg_window_done),
       .sup_reg_reject        (sup_reg_reject),
       .sup_reg_hold          (sup_reg_hold),
