@@ -1,5 +1,5 @@
 # ============================================================================
-# loop_tone_creep_full.py : a full-scale tone creeping near fs/M
+# loop_tone_creep_full.py : a full-scale tone creeping near k*fs/M
 # ============================================================================
 
 from fractions import Fraction
@@ -17,5 +17,6 @@ def build(m, n, seed):
     length = 1 << run.LOG2_L
     period = length // m
     drift = CREEP / ((length + 256) * m)
-    tone = Tone(Fraction(1, m) + Fraction(1, m * m * period) + drift, amplitude=0.891, phase=0.5)
+    k = max(1, round(0.31 * m))
+    tone = Tone(Fraction(k, m) + Fraction(k, m * m * period) + drift, amplitude=0.891, phase=0.5)
     return run.bad_input_run(m, n, seed, [("full-scale tone creeping 0.05 cycle per window", tone, 12)])
