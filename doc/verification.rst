@@ -181,6 +181,14 @@ Case                      Purpose
                           (2, 14) (design review, rows B4 and H1)
 ``loop_bin_skew_only``    A -20 dBFS tone at 3*fs/M after a tone at 0.37 fs, with only the skew loop and
                           intervention enabled and M*PERIOD = L/4
+``loop_noise_then_step``  Six windows of low-passed noise after a converged tone, then the tone again with a 0.002 Ts
+                          skew step that the skews must follow (design review, R1)
+``loop_level_drop``       A converged tone that drops 13 dB, then a skew step that must be followed while offsets and
+                          gains keep converging (design review, R2)
+``loop_noise_same_level`` Low-passed noise after a tone at amplitude 0.2, at the same derivative exponent, the skew
+                          spread held as in ``loop_noise_converged`` (design review, R3)
+``loop_tone_creep_full``  The creeping tone of ``loop_tone_creep`` at -1 dBFS near the bin of the sinusoid, with its
+                          checks (design review, R4)
 ``loop_rates``            PHASE at or above the shorter periods and a LOG2_PERIOD write during the run
 ``loop_deriv``            A tone at fs/8 at several phases, the derivative sum positive in every window
 ``loop_host_write``       Host loads of skews while the loop adapts
