@@ -28,6 +28,14 @@ HOLD_LIMIT_MAX = 15
 MISS_MAX = 15
 REF_FRAC = 15
 GUARD_SCALE = 8
+PREC_SHIFT = 4
+KREF_FORGET = 16
+JUMP_SHIFT = 2
+DERIV_EXP = 30
+
+
+def clog2(value):
+    return 0 if value <= 1 else (value - 1).bit_length()
 
 
 # ============================================================================
@@ -82,18 +90,21 @@ class Window:
     power_exp: int = 16
     norm_ofs: int = 100
     norm_gain: int = 100
+    ofs_dir_pos: int = 0
+    gain_dir_pos: int = 0
     saturate: int = 0
     expected: dict = field(default_factory=dict)
 
 
 EXPECTED = ("exp_solver_gear", "exp_gear_before", "exp_valid", "exp_rollback", "exp_snapshot", "exp_saturate",
             "exp_skew", "exp_ofs", "exp_gain", "exp_applied", "exp_reject", "exp_hold", "exp_cause",
-            "exp_deriv_exp", "exp_deriv_pos", "exp_residue", "exp_power_exp", "exp_gear")
+            "exp_deriv_exp", "exp_deriv_pos", "exp_residue", "exp_power_exp", "exp_gear", "exp_ready",
+            "exp_og_compared")
 
 SETTING_NAMES = tuple(f.name for f in fields(Settings))
 WINDOW_NAMES = ("kind", "rate", "restart", "step_changed", "load_pending", "load_carried", "clip_count", "stuck",
                 "bad", "rot_fault", "deriv_pos", "deriv_exp", "residue", "dir_pos", "power_exp", "norm_ofs",
-                "norm_gain", "saturate")
+                "norm_gain", "ofs_dir_pos", "gain_dir_pos", "saturate")
 RECORD_NAMES = SETTING_NAMES + WINDOW_NAMES + EXPECTED
 
 
@@ -127,6 +138,15 @@ class Supervisor:
         self.guard_count = 0
         self.history = [None] * RATES
         self.misses = [0] * RATES
+        self.precision = 0
+        self.precision_valid = False
+        self.kref = 0
+        self.kref_count = 0
+        self.saved_gear = 0
+        self.saved_valid = False
+        self.last_valid = False
+        self.loop_precision = [None, None]
+        self.signs_valid = [False, False]
 
     # the miss counts are left alone, since the input, not the loop, starves a rate
     def restart_watch(self, rollback):
@@ -140,6 +160,13 @@ class Supervisor:
         self.guard, self.guard_count = rollback, 0
         if not rollback:
             self.snapshot_residue = 0
+        if self.precision_valid or self.saved_valid or self.last_valid:
+            self.cover("precision_cleared_by_rollback" if rollback else "precision_cleared_by_load")
+        if any(level is not None for level in self.loop_precision) or any(self.signs_valid):
+            self.cover("loop_precision_cleared_by_rollback" if rollback else "loop_precision_cleared_by_load")
+        self.precision_valid = self.saved_valid = self.last_valid = False
+        self.loop_precision = [None, None]
+        self.signs_valid = [False, False]
 
     def cover(self, name):
         self.coverage[name] = self.coverage.get(name, 0) + 1
@@ -205,32 +232,16 @@ class Supervisor:
             self.cover("miss_count_saturated")
         self.misses[rate] = min(self.misses[rate] + 1, MISS_MAX)
 
-    # with intervention, the skew norm of each compared entry of the other rates within RES << AGREE_SHIFT
-    def steady(self, window):
-        s = window.settings
-        if not s.intv_en:
-            return True
-        bound = window.residue << s.agree_shift
-        return all(self.history[rate][0] <= bound for rate in range(RATES)
-                   if rate != window.rate and self.history[rate] is not None and not self.left_out(window, rate))
-
-    def cover_steady(self, window, jump):
-        s = window.settings
-        if not (jump and window.dir_pos):
+    # growth needs the confirmation of the precision watch, whatever the history holds
+    def cover_growth(self, window, jump, confirmed):
+        if not jump:
             return
-        bound = window.residue << s.agree_shift
-        norms = [self.history[rate][0] for rate in range(RATES)
-                 if rate != window.rate and self.history[rate] is not None]
-        over = sum(norm > bound for norm in norms)
-        if not s.intv_en:
-            if over:
+        if window.dir_pos and not confirmed:
+            self.cover("jump_direction_unconfirmed")
+        if confirmed and window.settings.intv_en:
+            bound = window.residue << window.settings.agree_shift
+            if any(entry is not None and entry[0] > bound for entry in self.history):
                 self.cover("growth_history_ignored")
-        elif over == 0:
-            self.cover("growth_history_within")
-            if bound in norms:
-                self.cover("growth_history_bound_met")
-        else:
-            self.cover("growth_history_over_one" if over == 1 else "growth_history_over_both")
 
     def cover_rise(self, window, rise, climb, bounds):
         scaled = window.residue << REF_FRAC
@@ -258,9 +269,9 @@ class Supervisor:
                 self.cover("ref_small_rise")
 
     # a guard that was on before the window counts it, whichever step it stops at
-    def watch(self, window):
+    def watch(self, window, confirmed, restart, previous):
         guarded = self.guard
-        snapshot, rollback, climb = self.residue_steps(window)
+        snapshot, rollback, climb = self.residue_steps(window, confirmed, restart, previous)
         if guarded and self.guard:
             if climb:
                 self.cover("guard_climb_not_counted")
@@ -273,7 +284,7 @@ class Supervisor:
                 self.guard, self.guard_count = False, 0
         return snapshot, rollback
 
-    def residue_steps(self, window):
+    def residue_steps(self, window, confirmed, restart, previous):
         s = window.settings
         scaled = window.residue << REF_FRAC
         if not self.reference_valid:
@@ -283,19 +294,23 @@ class Supervisor:
 
         reference = self.reference
         jump = scaled > (reference << s.growth_shift)
-        growth = jump and bool(window.dir_pos) and self.steady(window)
-        self.cover_steady(window, jump)
-        if jump and not growth:
+        growth = jump and confirmed
+        self.cover_growth(window, jump, confirmed)
+        if restart or (jump and not growth):
             if self.rise_run:
                 self.cover("rise_run_cleared_by_jump")
             self.reference, self.good_run, self.growth_run, self.rise_run = scaled, 0, 0, 0
-            self.cover("jump_without_direction" if self.gear == 0 else "jump_without_direction_gear_kept")
+            if restart:
+                self.cover("restore_restarts_reference")
+            else:
+                self.cover("jump_without_direction" if self.gear == 0 else "jump_without_direction_gear_kept")
             return False, False, False
 
         # a climb window is above REF + (REF >> 3) with a positive direction, a rise window above REF + (REF >> 1)
         climb_bound = reference + (reference >> 3)
         rise_bound = reference + (reference >> 1)
-        climb = scaled > climb_bound and bool(window.dir_pos)
+        positive = previous and bool(window.dir_pos)
+        climb = scaled > climb_bound and positive
         rise = climb and scaled > rise_bound
         self.cover_rise(window, rise, climb, (rise_bound, climb_bound))
         good = scaled <= reference << 1 and not climb
@@ -373,6 +388,112 @@ class Supervisor:
             self.reference = reference + ((scaled - reference) >> s.ref_shift)
         return snapshot, rollback, climb
 
+    # ------------------------------------------------------------------------
+    # Skew precision watch of a ready window
+    # ------------------------------------------------------------------------
+    def precision_steps(self, window):
+        s = window.settings
+        k = window.deriv_exp
+        previous = self.last_valid
+        self.last_valid = True
+        scaled = window.residue << REF_FRAC
+        if not self.precision_valid:
+            self.precision, self.precision_valid = scaled, True
+            self.kref, self.kref_count = k, 0
+            self.cover("prec_set")
+            return False, False, False, previous
+
+        # deficit against the precision reached and the best derivative exponent seen
+        level = (self.precision + (1 << REF_FRAC) - 1) >> REF_FRAC
+        residue_deficit = max(0, clog2(window.residue) - clog2(level) - JUMP_SHIFT)
+        exponent_deficit = max(0, self.kref - k - 1)
+        deficit = residue_deficit + exponent_deficit
+        confirmed = previous and bool(window.dir_pos) and k >= self.kref - 1
+        if residue_deficit and exponent_deficit:
+            self.cover("deficit_both")
+        elif exponent_deficit:
+            self.cover("deficit_exponent")
+
+        # PREC falls by half its distance and rises by at most a sixteenth
+        if scaled < self.precision:
+            self.precision -= (self.precision - scaled) >> 1
+            self.cover("prec_fall")
+        elif scaled > self.precision + (self.precision >> PREC_SHIFT):
+            self.precision += self.precision >> PREC_SHIFT
+            self.cover("prec_rise_limited")
+        else:
+            if scaled > self.precision:
+                self.cover("prec_rise_to_residue")
+            self.precision = scaled
+
+        # KREF forgotten by one after KREF_FORGET ready windows below it, and SAVED with it
+        if k >= self.kref:
+            if k > self.kref:
+                self.cover("kref_raised")
+            self.kref, self.kref_count = k, 0
+        else:
+            self.kref_count += 1
+            if self.kref_count >= KREF_FORGET:
+                self.kref, self.kref_count = self.kref - 1, 0
+                self.cover("kref_forget")
+                if self.saved_valid:
+                    self.cover("kref_forget_drops_saved")
+                self.saved_valid = False
+
+        hold = deficit > 0 and not confirmed
+        restart = False
+        if hold:
+            if not self.saved_valid:
+                self.saved_gear, self.saved_valid = self.gear, True
+                self.cover("deficit_saves_gear")
+            else:
+                limit = s.skew_shift_max - s.skew_shift
+                raised = max(self.gear, min(2 * (deficit + JUMP_SHIFT), limit))
+                self.cover("deficit_raises_gear" if raised > self.gear else "deficit_gear_kept")
+                if 2 * (deficit + JUMP_SHIFT) > limit:
+                    self.cover("deficit_gear_at_limit")
+                self.gear, self.gear_run = raised, 0
+        elif deficit > 0 and self.saved_valid:
+            self.cover("deficit_restores_gear" if self.saved_gear != self.gear else "deficit_restores_same_gear")
+            self.gear, self.gear_run, self.saved_valid = self.saved_gear, 0, False
+            restart = True
+        elif deficit > 0:
+            self.cover("deficit_confirmed")
+        return hold, confirmed, restart, previous
+
+    # ------------------------------------------------------------------------
+    # Offset (loop 1) and gain (loop 2) precision watch: True holds the loop
+    # ------------------------------------------------------------------------
+    def loop_precision_steps(self, window, loop, checked):
+        s = window.settings
+        index = loop - 1
+        norm = (window.norm_ofs, window.norm_gain)[index]
+        direction = (window.ofs_dir_pos, window.gain_dir_pos)[index]
+        previous = self.signs_valid[index]
+        self.signs_valid[index] = True
+        value = max(norm, 1)
+        scaled = value << REF_FRAC
+        level = self.loop_precision[index]
+        if level is None:
+            self.loop_precision[index] = scaled
+            return False
+        deficit = clog2(value) - clog2((level + (1 << REF_FRAC) - 1) >> REF_FRAC) - JUMP_SHIFT
+        entries = [self.history[rate] for rate in checked]
+        within = (len(checked) == RATES - 1 and
+                  all(entry is not None and entry[loop] >> s.agree_shift <= value <= entry[loop] << s.agree_shift
+                      for entry in entries))
+        confirmed = within and previous and bool(direction)
+        self.loop_precision[index] = scaled if scaled < level else min(scaled, level + (level >> PREC_SHIFT))
+        name = LOOPS[loop]
+        if deficit > 0:
+            if confirmed:
+                self.cover(f"{name}_precision_confirmed")
+            elif within and previous:
+                self.cover(f"{name}_precision_hold")
+            elif not within:
+                self.cover(f"{name}_precision_hold_unchecked")
+        return deficit > 0 and not confirmed
+
     def decide(self, window):
         s = window.settings
         expected = {"exp_gear_before": self.gear}
@@ -381,7 +502,10 @@ class Supervisor:
         if window.step_changed:
             if self.gear:
                 self.cover("gear_reset_on_step")
+            if self.saved_valid:
+                self.cover("step_change_drops_saved")
             self.gear, self.gear_run = 0, 0
+            self.saved_valid = False
         if window.restart:
             if any(entry is not None for entry in self.history):
                 self.cover("history_restart")
@@ -393,10 +517,21 @@ class Supervisor:
         if causes and (causes & (causes - 1)) == 0:
             self.cover(f"cause_alone_{causes.bit_length() - 1}")
         agrees = self.agreement(window)
-        holds = [accepted and not agree for agree in agrees]
-        for loop, held in enumerate(holds):
-            if held:
+        for loop, agree in enumerate(agrees):
+            if accepted and not agree:
                 self.cover(f"hold_{LOOPS[loop]}")
+
+        # offset and gain precision watch, after the agreement check and before the window's own entry
+        compared = accepted and bool(s.intv_en)
+        if compared:
+            checked = [rate for rate in range(RATES) if rate != window.rate and not self.left_out(window, rate)]
+            for loop in (1, 2):
+                if self.loop_precision_steps(window, loop, checked):
+                    if agrees[loop]:
+                        self.cover(f"{LOOPS[loop]}_precision_adds_hold")
+                    agrees[loop] = False
+            if s.freeze or window.load_pending or not (s.ofs_en and s.gain_en):
+                self.cover("loop_precision_while_still")
         if accepted and not s.intv_en:
             self.cover("intervention_off")
 
@@ -405,14 +540,38 @@ class Supervisor:
         frozen = bool(s.freeze) or not any(enables)
         ready = [accepted and not window.load_pending and not frozen and bool(enables[loop]) and agrees[loop]
                  for loop in range(len(LOOPS))]
+        skew_ready = ready[0]
+
+        # precision watch of a ready window, then the residue watch unless the skew update would saturate
+        deficit = watched = False
+        confirmed = restart = previous = False
+        if skew_ready:
+            deficit, confirmed, restart, previous = self.precision_steps(window)
+            watched = not saturate[0]
+            if deficit:
+                ready = [False] * len(LOOPS)
+                agrees = [False] * len(LOOPS)
+                self.cover("deficit_hold_watched" if watched else "deficit_hold_saturated")
+                if not s.intv_en:
+                    self.cover("deficit_hold_intervention_off")
+                if self.guard:
+                    self.cover("deficit_hold_in_guard")
+        holds = [accepted and not agree for agree in agrees]
         skew_applied = ready[0] and not saturate[0]
 
         snapshot = rollback = False
+        if watched:
+            snapshot, rollback = self.watch(window, confirmed, restart, previous)
+            if deficit and snapshot:
+                self.cover("deficit_hold_snapshot")
+            if deficit and rollback:
+                self.cover("deficit_hold_rollback")
         if skew_applied:
             if self.saturation_run:
                 self.cover("saturation_run_cleared")
             self.saturation_run = 0
-            snapshot, rollback = self.watch(window)
+        elif deficit and self.saturation_run:
+            self.cover("deficit_keeps_saturation_run")
         elif ready[0]:
             self.saturation_run += 1
             if self.saturation_run >= s.roll_run:
@@ -447,7 +606,7 @@ class Supervisor:
         if held:
             self.cover("saturation_held")
 
-        if self.guard and not skew_applied:
+        if self.guard and not watched:
             self.cover("guard_kept_frozen" if s.freeze else "guard_kept_rejected" if not accepted else
                        "guard_kept_unapplied")
         if accepted:
@@ -473,6 +632,10 @@ class Supervisor:
             "exp_residue": window.residue,
             "exp_power_exp": window.power_exp & 0x3F,
             "exp_gear": self.gear,
+            "exp_ready": int(skew_ready),
+            "exp_og_compared": int(compared),
+            "deficit": int(deficit),
+            "watched": int(watched),
         })
 
         # a carried-out load is reported by the store some clocks later
@@ -509,10 +672,12 @@ class Sequence:
         if self.previous is not None:
             step_changed = int(any(getattr(s, name) != getattr(self.previous, name) for name in STEP_FIELDS))
             restart = int(step_changed or s.log2_l != self.previous.log2_l or s.intv_en != self.previous.intv_en)
+        # a steady derivative exponent, so that good windows carry no deficit
         window = Window(settings=replace(s), rate=self.index % RATES, restart=restart, step_changed=step_changed,
                         rot_fault=self.rot_fault, clip_count=self.rng.randint(0, s.clip_max),
-                        deriv_exp=self.rng.randint(s.dexp_min, s.dexp_max),
-                        power_exp=self.rng.randint(s.pwr_min_exp, 30))
+                        deriv_exp=min(max(DERIV_EXP - self.rng.randint(0, 1), s.dexp_min), s.dexp_max),
+                        power_exp=self.rng.randint(s.pwr_min_exp, 30),
+                        ofs_dir_pos=self.rng.randint(0, 1), gain_dir_pos=self.rng.randint(0, 1))
         window.residue = self.near_reference(window)
         window.norm_ofs = self.agreeing_norm(window, 1)
         window.norm_gain = self.agreeing_norm(window, 2)
@@ -750,8 +915,10 @@ class Sequence:
         self.rise_run_to(5)
         self.expect_rollback(False, "broken rise run rolled back")
 
-        # a jump without direction clears the rise run
+        # a jump without direction clears the rise run. It is held by the deficit and saves the gear, so the
+        # first rise window after it restores the gear and restarts REF.
         self.emit(self.growth_window(0))
+        self.rise_run_to(1)
         self.rise_run_to(5)
         self.expect_rollback(False, "rise run not cleared by a jump")
         self.rise_run_to(1)
@@ -798,6 +965,7 @@ class Sequence:
         self.settings.ref_shift = 0
         self.settings.growth_shift = 7
         self.emit(self.window(residue=WORD_MAX - 5))
+        self.emit(self.window(residue=WORD_MAX - 5, dir_pos=1))
         self.emit(self.window(residue=WORD_MAX, dir_pos=1))
         self.settings.ref_shift = RESET.ref_shift
         self.settings.growth_shift = RESET.growth_shift
@@ -844,25 +1012,41 @@ class Sequence:
         if self.supervisor.gear == 0 or self.supervisor.gear_run == 0:
             raise SystemExit("FAIL supervisor vectors: gear and gear run not raised before the growth windows")
 
-        # both within, one at the bound exactly, one over, both over
+        # the other rates' skew norms within, at and over the bound: a confirmed jump grows whatever they hold
+        self.settings.roll_run = ROLL_RUN_MAX
         self.history_growth_window((4, 4), True)
         self.history_growth_window((2, 3), True)
-        self.history_growth_window((-1, 2), False)
-        self.history_growth_window((3, -1), False)
-        self.history_growth_window((-1, -1), False)
+        self.history_growth_window((-1, 2), True)
+        self.history_growth_window((3, -1), True)
+        self.history_growth_window((-1, -1), True)
 
-        # intervention off ignores the history, and the growth orders a rollback at once
+        # with intervention off, a jump with a positive direction and k two below KREF is not confirmed, so it
+        # is held and restarts REF. The next confirmed jump restores the saved gear and restarts REF again.
         self.settings.intv_en = 0
+        self.run(4)
+        growth = self.supervisor.coverage.get("growth", 0)
+        window = self.growth_window(1)
+        window.deriv_exp = self.supervisor.kref - 2
+        self.emit(window)
+        self.expect_field("exp_hold", 1, "an unconfirmed jump was not held")
+        self.emit(self.growth_window(1))
+        if self.supervisor.coverage.get("growth", 0) != growth:
+            raise SystemExit("FAIL supervisor vectors: an unconfirmed jump or a restoring window grew")
+        self.expect("restore_restarts_reference", before)
+
+        # The windows near REF that follow are held while PREC catches up, and a STEP change drops the gear they
+        # saved, so the next confirmed jump grows and orders a rollback at once.
         self.settings.roll_run = 1
         self.run(4)
+        self.settings.ofs_shift += 1
         self.history_growth_window((-1, -1), True)
+        self.settings.ofs_shift = RESET.ofs_shift
         if self.records[-1].expected["exp_rollback"] != 1:
             raise SystemExit("FAIL supervisor vectors: growth with intervention off did not roll back")
         self.settings.roll_run = RESET.roll_run
         self.settings.gear_run = RESET.gear_run
         self.run(3)
-        for name in ("growth_history_within", "growth_history_bound_met", "growth_history_over_one",
-                     "growth_history_over_both", "growth_history_ignored", "growth_keeps_gear",
+        for name in ("growth_history_ignored", "jump_direction_unconfirmed", "growth_keeps_gear",
                      "growth_keeps_gear_run"):
             self.expect(name, before)
         self.reset()
@@ -901,8 +1085,13 @@ class Sequence:
             self.counted_window()
         raise SystemExit(f"FAIL supervisor vectors: gear {gear} not reached in {limit} windows")
 
+    # a carried-out load clears the precision watch, so PREC starts again at the residue of the next window
+    def clear_precision(self):
+        self.emit(self.window(load_pending=1, load_carried=1))
+
     def gears(self):
         before = self.mark()
+        self.clear_precision()
         self.settings.gear_run = 1
         self.settings.skew_shift = 2
         self.settings.skew_shift_max = 5
@@ -1028,8 +1217,9 @@ class Sequence:
         if any(window.expected.get(field) for window in self.records[first:] if window.kind == 0):
             raise SystemExit(f"FAIL supervisor vectors: {what}")
 
-    # one window, rejected by its derivative when its rate is starved, with norms that agree with the rates that
-    # are checked and exceed twice those of the rates left out
+    # One window, rejected by its derivative when its rate is starved, with norms that agree with the rates that
+    # are checked and exceed twice those of the rates left out. The norms stay as low as that allows, so the
+    # precision watches hold nothing.
     def starved_window(self, starved, **changes):
         if self.index % RATES in starved:
             changes.setdefault("deriv_pos", 0)
@@ -1039,9 +1229,13 @@ class Sequence:
         for loop, name in enumerate(("residue", "norm_ofs", "norm_gain")):
             if name in changes:
                 continue
-            checked = [entry[loop] << window.settings.agree_shift for rate, entry in enumerate(supervisor.history)
-                       if entry is not None and rate != window.rate and not supervisor.left_out(window, rate)]
-            value = min(checked) if checked else self.rng.randint(1000, 4000)
+            entries = [(rate, entry[loop]) for rate, entry in enumerate(supervisor.history)
+                       if entry is not None and rate != window.rate]
+            checked = [norm for rate, norm in entries if not supervisor.left_out(window, rate)]
+            left = [2 * norm + 1 for rate, norm in entries if supervisor.left_out(window, rate)]
+            value = max([min(checked)] + left) if checked else max([2000] + left)
+            if checked:
+                value = min(value, min(checked) << window.settings.agree_shift)
             setattr(window, name, min(WORD_MAX, max(value, 3)))
         self.emit(window)
 
@@ -1265,6 +1459,7 @@ class Sequence:
 
     # a snapshot with REF exactly at the given residue, then a rise run, or a saturation run, that rolls back to it
     def guarded_rollback(self, residue, saturation=False):
+        self.clear_precision()
         self.settings.ref_shift = 0
         self.settings.snap_run = 1
         self.steady_run(2, residue)
@@ -1413,6 +1608,264 @@ class Sequence:
         self.reset()
 
     # ------------------------------------------------------------------------
+    # Precision watches
+    # ------------------------------------------------------------------------
+    def expect_state(self, condition, what):
+        if not condition:
+            raise SystemExit(f"FAIL supervisor vectors: {what}")
+
+    def expect_deficit_hold(self, held, what):
+        window = self.records[-1]
+        hold_bits = 0x7 << CAUSE_HOLD
+        if held:
+            self.expect_state(window.expected["exp_cause"] & hold_bits == hold_bits and
+                              not (window.expected["exp_skew"] or window.expected["exp_ofs"] or
+                                   window.expected["exp_gain"] or window.expected["exp_saturate"]), what)
+        else:
+            self.expect_state(window.expected["exp_cause"] & hold_bits == 0, what)
+
+    # the residue at which a ready window just carries a residue deficit, or just does not
+    def deficit_edge(self, over):
+        level = (self.supervisor.precision + (1 << REF_FRAC) - 1) >> REF_FRAC
+        edge = 1 << (clog2(level) + JUMP_SHIFT)
+        return edge + 1 if over else edge
+
+    def settle(self, count, residue):
+        for _ in range(count):
+            self.emit(self.window(residue=residue, dir_pos=0))
+
+    def deficit_gears(self):
+        self.reset()
+        before = self.mark()
+        self.settings.intv_en = 0
+        self.settings.skew_shift, self.settings.skew_shift_max = 1, 12
+
+        # a gear of 2 or more, then held there
+        self.settings.gear_run = 1
+        self.settle(6, 1000)
+        self.settings.gear_run = GEAR_RUN_MAX
+        gear = self.supervisor.gear
+        self.expect_state(gear >= 2, "the gear did not rise before the deficit windows")
+
+        # the first deficit window saves the gear and keeps it, the second raises it
+        self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
+        self.expect_deficit_hold(True, "the first deficit window was not held")
+        self.expect_field("exp_gear", gear, "the first deficit window changed the gear")
+        self.expect_field("exp_ready", 1, "a deficit window did not load the solver's reference")
+        level = (self.supervisor.precision + (1 << REF_FRAC) - 1) >> REF_FRAC
+        residue = 64 * level
+        deficit = clog2(residue) - clog2(level) - JUMP_SHIFT
+        self.emit(self.window(residue=residue, dir_pos=0))
+        self.expect_deficit_hold(True, "the second deficit window was not held")
+        raised = max(gear, min(2 * (deficit + JUMP_SHIFT), self.settings.skew_shift_max - self.settings.skew_shift))
+        self.expect_field("exp_gear", raised, "the second deficit window did not raise the gear")
+
+        # a confirmed window with a deficit restores the saved gear and restarts REF
+        residue = self.deficit_edge(True) * 8
+        self.emit(self.window(residue=residue, dir_pos=1))
+        self.expect_deficit_hold(False, "a confirmed window was held")
+        self.expect_field("exp_gear", gear, "a confirmed window did not restore the saved gear")
+        self.expect_field("exp_applied", 1, "a confirmed window was not applied")
+        self.expect_state(self.supervisor.reference == residue << REF_FRAC, "a restoring window did not restart REF")
+
+        # the residue edge of the deficit, below and above
+        self.settle(4, 1000)
+        self.emit(self.window(residue=self.deficit_edge(False), dir_pos=0))
+        self.expect_deficit_hold(False, "a window at the deficit edge was held")
+        self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
+        self.expect_deficit_hold(True, "a window past the deficit edge was not held")
+
+        # a deficit window whose skew update saturates is held but not watched, and REF stays
+        reference = self.supervisor.reference
+        self.emit(self.window(residue=self.deficit_edge(True) * 4, dir_pos=0, saturate=7))
+        self.expect_deficit_hold(True, "a saturating deficit window was not held")
+        self.expect_state(self.supervisor.reference == reference, "a saturating deficit window moved REF")
+
+        # the raise is limited to SKEW_SHIFT_MAX - SKEW_SHIFT
+        self.settings.skew_shift_max = 4
+        self.settle(3, 1000)
+        self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
+        self.emit(self.window(residue=WORD_MAX, dir_pos=0))
+        self.expect_field("exp_gear", 3, "the deficit raise passed SKEW_SHIFT_MAX - SKEW_SHIFT")
+        self.settings.skew_shift_max = RESET.skew_shift_max
+        self.settings.gear_run = RESET.gear_run
+        self.settings.intv_en = 1
+        self.run(3)
+        for name in ("deficit_saves_gear", "deficit_raises_gear", "deficit_restores_gear",
+                     "restore_restarts_reference", "deficit_hold_watched", "deficit_hold_saturated",
+                     "deficit_gear_at_limit", "deficit_hold_intervention_off", "step_change_drops_saved"):
+            self.expect(name, before)
+        self.reset()
+
+    def derivative_references(self):
+        self.reset()
+        before = self.mark()
+        self.settings.intv_en = 0
+
+        # KREF follows the highest k, and a window two below it is held
+        self.settle(3, 1000)
+        self.emit(self.window(residue=1000, deriv_exp=40))
+        self.emit(self.window(residue=1000, deriv_exp=39, dir_pos=1))
+        self.expect_deficit_hold(False, "a window one below KREF was held")
+        self.emit(self.window(residue=1000, deriv_exp=38, dir_pos=1))
+        self.expect_deficit_hold(True, "a window two below KREF was not held")
+        self.expect_state(self.supervisor.saved_valid, "the first deficit window saved no gear")
+
+        # 16 ready windows below KREF forget it by one, and SAVED with it
+        count = self.supervisor.kref_count
+        for number in range(count, KREF_FORGET):
+            self.expect_state(self.supervisor.kref == 40 and self.supervisor.saved_valid,
+                              f"KREF or SAVED dropped after {number} windows below it")
+            self.emit(self.window(residue=1000, deriv_exp=39))
+            self.expect_deficit_hold(False, "a window one below KREF was held")
+        self.expect_state(self.supervisor.kref == 39 and not self.supervisor.saved_valid,
+                          "KREF was not forgotten by one after 16 windows below it")
+
+        # so the next deficit window saves the gear again
+        gear = self.supervisor.gear
+        self.emit(self.window(residue=1000, deriv_exp=37, dir_pos=1))
+        self.expect_deficit_hold(True, "a window two below the lowered KREF was not held")
+        self.expect_field("exp_gear", gear, "a deficit window after the forgetting raised the gear")
+        self.emit(self.window(residue=1000, deriv_exp=37, dir_pos=1))
+        self.expect_field("exp_gear", max(gear, 2 * (1 + JUMP_SHIFT)), "the exponent deficit raised the gear wrongly")
+        self.settle(3, 1000)
+        self.settings.intv_en = 1
+        for name in ("kref_raised", "kref_forget", "kref_forget_drops_saved", "deficit_exponent"):
+            self.expect(name, before)
+        self.reset()
+
+    def precision_levels(self):
+        self.reset()
+        before = self.mark()
+        self.settings.intv_en = 0
+
+        # PREC set by the first ready window, falling by half its distance and rising by a sixteenth at most;
+        # each level is read back through the deficit edge of the next window
+        self.emit(self.window(residue=1000))
+        for residue in (400, 390, None, 2000, 5000, 100, None, 101, 3):
+            if residue is None:
+                residue = (self.supervisor.precision + (self.supervisor.precision >> 5)) >> REF_FRAC
+            self.emit(self.window(residue=residue))
+            over = self.rng.randint(0, 1)
+            self.emit(self.window(residue=self.deficit_edge(over), dir_pos=0))
+            self.expect_deficit_hold(over, f"deficit edge after a residue of {residue}")
+            if over:
+                self.emit(self.window(residue=self.deficit_edge(0), dir_pos=1))
+        self.emit(self.window(residue=0))
+        self.emit(self.window(residue=WORD_MAX, dir_pos=0))
+        self.expect_deficit_hold(True, "a full-scale residue after a zero one was not held")
+        self.settle(4, 1000)
+        self.settings.intv_en = 1
+        for name in ("prec_set", "prec_fall", "prec_rise_limited", "prec_rise_to_residue"):
+            self.expect(name, before)
+        self.reset()
+
+    def precision_clearing(self):
+        self.reset()
+        before = self.mark()
+        self.settings.intv_en = 0
+
+        # a STEP change drops SAVED, so the next deficit window saves the gear instead of raising it
+        self.settings.gear_run = GEAR_RUN_MAX
+        self.settle(4, 1000)
+        self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
+        self.expect_state(self.supervisor.saved_valid, "no gear saved")
+        self.settings.gain_shift += 1
+        self.settle(1, 1000)
+        self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
+        self.expect_deficit_hold(True, "a deficit window after a STEP change was not held")
+        self.expect_field("exp_gear", 0, "a deficit window after a STEP change raised the gear")
+        self.settings.gain_shift = RESET.gain_shift
+        self.settings.gear_run = RESET.gear_run
+
+        # a carried-out load clears PREC, SAVED and LAST: the next window sets PREC and is not held
+        self.settle(2, 1000)
+        self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
+        self.emit(self.window(residue=1000, load_pending=1, load_carried=1))
+        self.emit(self.window(residue=WORD_MAX >> 4, dir_pos=1))
+        self.expect_deficit_hold(False, "the first window after a load was held")
+        self.expect_state(not self.supervisor.saved_valid, "a load kept SAVED")
+        self.settle(2, WORD_MAX >> 4)
+
+        # a refused load leaves them
+        self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
+        self.emit(self.window(residue=1000, load_pending=1, load_carried=0))
+        self.expect_state(self.supervisor.saved_valid and self.supervisor.precision_valid, "a refused load cleared")
+
+        # a rollback, here by the saturation run, clears them
+        self.settings.roll_run = 1
+        self.settle(3, 1000)
+        self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
+        self.expect_state(self.supervisor.saved_valid, "no gear saved before the rollback")
+        self.emit(self.window(residue=1000, saturate=1))
+        self.expect_rollback(True, "a saturating window did not roll back at ROLL_RUN 1")
+        self.expect_state(not (self.supervisor.precision_valid or self.supervisor.saved_valid or
+                               self.supervisor.last_valid), "a rollback kept the precision watch")
+        self.emit(self.window(residue=WORD_MAX >> 2, dir_pos=1))
+        self.expect_deficit_hold(False, "the first window after a rollback was held")
+        self.settings.roll_run = RESET.roll_run
+        self.settle(3, 1000)
+        self.settings.intv_en = 1
+        for name in ("precision_cleared_by_load", "precision_cleared_by_rollback", "step_change_drops_saved"):
+            self.expect(name, before)
+        self.reset()
+
+    def loop_precisions(self):
+        self.reset()
+        before = self.mark()
+        self.settings.intv_en = 1
+        self.settings.agree_shift = 15
+        self.settings.hold_limit = 0
+        for _ in range(6):
+            self.emit(self.window(residue=1000, norm_ofs=100, norm_gain=100, ofs_dir_pos=1, gain_dir_pos=1))
+
+        # a norm far above its level holds that loop alone unless the direction and the other rates confirm it
+        for loop, name in ((1, "norm_ofs"), (2, "norm_gain")):
+            other = "norm_gain" if loop == 1 else "norm_ofs"
+            direction = ("ofs_dir_pos", "gain_dir_pos")[loop - 1]
+            self.emit(self.window(residue=1000, **{name: 100000, other: 100, direction: 0}))
+            self.expect_field("exp_cause", 1 << (CAUSE_HOLD + loop), f"{LOOPS[loop]} precision hold")
+            self.emit(self.window(residue=1000, **{name: 100000, other: 100, direction: 1}))
+            self.expect_field("exp_cause", 0, f"{LOOPS[loop]} confirmed change held")
+            for _ in range(40):
+                self.emit(self.window(residue=1000, norm_ofs=100, norm_gain=100))
+
+        # other rates whose norms lie more than the agreement factor above, and a left-out rate, confirm nothing
+        self.settings.agree_shift = 2
+        self.run(3, residue=1000, norm_ofs=100, norm_gain=100)
+        while self.index % RATES != 1:
+            self.emit(self.window(residue=1000, norm_ofs=100, norm_gain=100))
+        self.run(2, residue=1000, norm_ofs=100, norm_gain=100000)
+        self.emit(self.window(residue=1000, norm_ofs=100, norm_gain=2000, gain_dir_pos=1))
+        self.expect_field("exp_cause", 1 << (CAUSE_HOLD + 2), "a gain norm below the agreement factor confirmed")
+        for _ in range(30):
+            self.emit(self.window(residue=1000, norm_ofs=100, norm_gain=100))
+        self.settings.agree_shift = 15
+        self.settings.hold_limit = 2
+        for _ in range(9):
+            self.starved_window({1}, norm_ofs=100, norm_gain=100)
+        for _ in range(3):
+            self.starved_window({1}, norm_ofs=100000, norm_gain=100, ofs_dir_pos=1)
+
+        # frozen and pending-load windows still compare, and intervention off leaves the state alone
+        self.settings.freeze = 1
+        self.run(3, residue=1000, norm_ofs=100, norm_gain=100)
+        self.settings.freeze = 0
+        self.settings.intv_en = 0
+        self.run(3, residue=1000, norm_ofs=1 << 30, norm_gain=1 << 30)
+        self.settings.intv_en = 1
+        self.run(3, residue=1000, norm_ofs=100, norm_gain=100)
+        self.emit(self.window(residue=1000, norm_ofs=0, norm_gain=0))
+        self.settings.agree_shift = RESET.agree_shift
+        self.settings.hold_limit = RESET.hold_limit
+        self.run(3)
+        for name in ("ofs_precision_hold", "ofs_precision_confirmed", "gain_precision_hold", "gain_precision_confirmed",
+                     "ofs_precision_adds_hold", "gain_precision_adds_hold", "ofs_precision_hold_unchecked",
+                     "loop_precision_while_still"):
+            self.expect(name, before)
+        self.reset()
+
+    # ------------------------------------------------------------------------
     # Random windows
     # ------------------------------------------------------------------------
     def random_settings(self):
@@ -1494,6 +1947,8 @@ class Sequence:
             window.power_exp = rng.randint(min(s.pwr_min_exp, 30), 30)
         if rng.random() < 0.04:
             window.deriv_pos, window.deriv_exp = 0, 0
+        elif rng.random() < 0.1:
+            window.deriv_exp = min(max(self.supervisor.kref + rng.randint(-3, 2), s.dexp_min), s.dexp_max)
         elif rng.random() < 0.04 and s.dexp_min > 0:
             window.deriv_exp = rng.randint(0, s.dexp_min - 1)
         elif rng.random() < 0.04 and s.dexp_max < 63:
@@ -1534,8 +1989,7 @@ class Sequence:
 COVERAGE = ["cause_alone_%d" % bit for bit in range(6)] + [
     "case_load_carried", "case_load_refused", "case_frozen", "case_disabled", "case_rollback", "case_update",
     "case_rejected", "case_accepted_nothing_applied", "snapshot", "growth", "growth_keeps_gear",
-    "growth_keeps_gear_run", "growth_history_within", "growth_history_bound_met", "growth_history_over_one",
-    "growth_history_over_both", "growth_history_ignored",
+    "growth_keeps_gear_run", "growth_history_ignored",
     "jump_without_direction", "jump_without_direction_gear_kept", "gear_up", "gear_up_doubled", "gear_at_limit",
     "gear_up_longest", "gear_limit_lowered",
     "gear_reset_on_step", "history_restart", "hold_skew", "hold_ofs", "hold_gain", "intervention_off",
@@ -1549,7 +2003,16 @@ COVERAGE = ["cause_alone_%d" % bit for bit in range(6)] + [
     "saturation_run_limit_lowered", "saturation_rollback_over_updates", "load_clears_saturation_run",
     "guard_blocks_good", "guard_bound_met", "guard_snapshot", "guard_expired", "guard_limit_lowered",
     "guard_restarted", "guard_load_clears", "guard_kept_frozen", "guard_kept_rejected", "guard_kept_unapplied",
-    "guard_climb_not_counted", "guard_limit_meets_rollback"]
+    "guard_climb_not_counted", "guard_limit_meets_rollback", "prec_set", "prec_fall", "prec_rise_limited",
+    "prec_rise_to_residue", "kref_raised", "kref_forget", "kref_forget_drops_saved", "deficit_exponent", "deficit_both",
+    "deficit_saves_gear", "deficit_raises_gear", "deficit_gear_kept", "deficit_gear_at_limit", "deficit_restores_gear",
+    "deficit_confirmed", "restore_restarts_reference", "deficit_hold_watched", "deficit_hold_saturated",
+    "deficit_hold_intervention_off", "deficit_hold_in_guard", "deficit_hold_snapshot", "deficit_keeps_saturation_run",
+    "step_change_drops_saved", "precision_cleared_by_load", "precision_cleared_by_rollback",
+    "loop_precision_cleared_by_load", "loop_precision_cleared_by_rollback", "jump_direction_unconfirmed",
+    "ofs_precision_hold", "ofs_precision_confirmed",
+    "ofs_precision_hold_unchecked", "ofs_precision_adds_hold", "gain_precision_hold", "gain_precision_confirmed",
+    "gain_precision_hold_unchecked", "gain_precision_adds_hold", "loop_precision_while_still"]
 
 
 def build(m, n, seed, windows):
@@ -1570,6 +2033,11 @@ def build(m, n, seed, windows):
     sequence.climbs()
     sequence.saturation_runs()
     sequence.guards()
+    sequence.deficit_gears()
+    sequence.derivative_references()
+    sequence.precision_levels()
+    sequence.precision_clearing()
+    sequence.loop_precisions()
     sequence.reset()
     sequence.random_run(windows)
     return sequence

@@ -45,10 +45,13 @@ module skw_supervisor_tb
   logic signed   [ POWER_EXP_W-1:0] power_exp;
   logic          [      NORM_W-1:0] norm_ofs;
   logic          [      NORM_W-1:0] norm_gain;
+  logic                             ofs_dir_pos;
+  logic                             gain_dir_pos;
   logic          [             2:0] saturate;
   skw_decision_t                    decision;
   logic          [      GEAR_W-1:0] solver_gear;
-  logic                             applied;
+  logic                             ready;
+  logic                             og_compared;
   logic                             window_done;
   logic                             reject;
   logic                             hold;
@@ -84,10 +87,13 @@ module skw_supervisor_tb
       .og_sup_power_exp_q    (power_exp),
       .og_sup_norm_ofs_q     (norm_ofs),
       .og_sup_norm_gain_q    (norm_gain),
+      .og_sup_ofs_dir_pos_q  (ofs_dir_pos),
+      .og_sup_gain_dir_pos_q (gain_dir_pos),
       .store_sup_saturate    (saturate),
       .sup_store_decision_q  (decision),
       .sup_solver_gear       (solver_gear),
-      .sup_solver_applied    (applied),
+      .sup_solver_ready      (ready),
+      .sup_og_compared       (og_compared),
       .sup_reg_window_done   (window_done),
       .sup_reg_reject        (reject),
       .sup_reg_hold          (hold),
@@ -199,9 +205,11 @@ module skw_supervisor_tb
       residue   = $urandom;
     end
     if (!og_done) begin
-      power_exp = POWER_EXP_W'($urandom);
-      norm_ofs  = $urandom;
-      norm_gain = $urandom;
+      power_exp    = POWER_EXP_W'($urandom);
+      norm_ofs     = $urandom;
+      norm_gain    = $urandom;
+      ofs_dir_pos  = 1'($urandom);
+      gain_dir_pos = 1'($urandom);
     end
     if (!(solver_done && og_done)) begin
       saturate = 3'($urandom);
@@ -269,10 +277,12 @@ module skw_supervisor_tb
         residue     = RES_W'(value("residue"));
       end
       if (c == og_at) begin
-        og_done   = 1'b1;
-        power_exp = POWER_EXP_W'(value("power_exp"));
-        norm_ofs  = NORM_W'(value("norm_ofs"));
-        norm_gain = NORM_W'(value("norm_gain"));
+        og_done      = 1'b1;
+        power_exp    = POWER_EXP_W'(value("power_exp"));
+        norm_ofs     = NORM_W'(value("norm_ofs"));
+        norm_gain    = NORM_W'(value("norm_gain"));
+        ofs_dir_pos  = 1'(value("ofs_dir_pos"));
+        gain_dir_pos = 1'(value("gain_dir_pos"));
       end
       if (solver_done && og_done) begin
         saturate = 3'(value("saturate"));
@@ -341,7 +351,8 @@ module skw_supervisor_tb
     if (decision.skew != 1'(value("exp_skew"))) mismatch = {mismatch, " skew"};
     if (decision.ofs != 1'(value("exp_ofs"))) mismatch = {mismatch, " ofs"};
     if (decision.gain != 1'(value("exp_gain"))) mismatch = {mismatch, " gain"};
-    if (applied != 1'(value("exp_applied"))) mismatch = {mismatch, " applied"};
+    if (ready != 1'(value("exp_ready"))) mismatch = {mismatch, " ready"};
+    if (og_compared != 1'(value("exp_og_compared"))) mismatch = {mismatch, " og_compared"};
     if (reject != 1'(value("exp_reject"))) mismatch = {mismatch, " reject"};
     if (hold != 1'(value("exp_hold"))) mismatch = {mismatch, " hold"};
     if (snapshot != 1'(value("exp_snapshot"))) mismatch = {mismatch, " reg_snapshot"};
@@ -387,7 +398,8 @@ module skw_supervisor_tb
     #(HALF_PERIOD / 2);
     rst_n = 1'b0;
     idle($urandom_range(1, 3));
-    check((decision == '0) && !window_done && !applied && (reg_gear == '0) && (solver_gear == '0),
+    check((decision == '0) && !window_done && !ready && !og_compared && (reg_gear == '0) &&
+          (solver_gear == '0),
           "outputs idle in reset");
     rot_fault    = 1'b0;
     load_pending = 1'b0;
