@@ -14,7 +14,7 @@ module skw_solver_checker
     input logic                              corr_solver_valid_q,
     input logic [      M-1:0][   CORR_W-1:0] corr_solver_sum_q,
     input logic [DERIV_W-1:0]                corr_solver_deriv_q,
-    input logic                              sup_solver_applied,
+    input logic                              sup_solver_ready,
     input logic                              solver_sup_done_q,
     input logic                              solver_sup_deriv_pos_q,
     input logic [  EXP_W-1:0]                solver_sup_deriv_exp_q,
@@ -95,9 +95,9 @@ module skw_solver_checker
   ))
   else report_failure("solver: done fell without new window sums");
 
-  a_applied_while_done :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_solver_applied |-> solver_sup_done_q)
-  else report_failure("solver: applied pulse without window results");
+  a_ready_while_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_solver_ready |-> solver_sup_done_q)
+  else report_failure("solver: ready pulse without window results");
 
   a_results_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) solver_sup_done_q && $past(
@@ -224,7 +224,7 @@ bind skw_solver skw_solver_checker #(
     .corr_solver_valid_q   (corr_solver_valid_q),
     .corr_solver_sum_q     (corr_solver_sum_q),
     .corr_solver_deriv_q   (corr_solver_deriv_q),
-    .sup_solver_applied    (sup_solver_applied),
+    .sup_solver_ready      (sup_solver_ready),
     .solver_sup_done_q     (solver_sup_done_q),
     .solver_sup_deriv_pos_q(solver_sup_deriv_pos_q),
     .solver_sup_deriv_exp_q(solver_sup_deriv_exp_q),

@@ -24,6 +24,7 @@ GAIN_UPDATE_WIDTH = 34
 STORE_EXTRA = 16
 NORM_LIMIT = 2**32 - 1
 GEAR_LIMIT = 14
+COMPARED_SHARE = 0.75
 
 
 class Writer:
@@ -41,8 +42,9 @@ class Writer:
     def frames(self, repeat, measured, rotation, words, event=0):
         self.file.write(f"F {repeat} {int(measured)} {rotation} {event} " + " ".join(map(str, words)) + "\n")
 
-    def expected(self, result):
-        values = [result["power"], result["norm_offset"], result["norm_gain"], *result["offset"], *result["gain"]]
+    def expected(self, result, directions, compared):
+        values = [result["power"], result["norm_offset"], result["norm_gain"], *result["offset"], *result["gain"],
+                  *directions, int(compared)]
         self.file.write("X " + " ".join(map(str, values)) + "\n")
 
     def reset(self):
@@ -104,6 +106,41 @@ def window_result(words, rotations, coefficients, bank, m, settings):
                    or any(abs(d) >= 1 << (GAIN_UPDATE_WIDTH - 1) for d in gain),
         "log_power": clog2(int(second_sums.sum())),
     }
+
+
+# ============================================================================
+# Signs of the last compared window
+# ============================================================================
+# A window whose decision pulses the compared input stores the signs of its
+# updates. The direction bits of a later window are the sums over m of its
+# signs times the stored ones, compared with zero. After reset no signs are
+# stored, and the bits are not checked until a window has stored them.
+
+def signs(values):
+    return [(v > 0) - (v < 0) for v in values]
+
+
+class Signs:
+    def __init__(self):
+        self.offset = None
+        self.gain = None
+        self.checked = 0
+        self.positive = [0, 0]
+
+    def directions(self, result):
+        if self.offset is None:
+            return 0, 0, 0
+        forward = [sum(a * b for a, b in zip(signs(result[key]), stored)) > 0
+                   for key, stored in (("offset", self.offset), ("gain", self.gain))]
+        self.checked += 1
+        self.positive = [p + int(f) for p, f in zip(self.positive, forward)]
+        return 1, int(forward[0]), int(forward[1])
+
+    def store(self, result):
+        self.offset, self.gain = signs(result["offset"]), signs(result["gain"])
+
+    def clear(self):
+        self.offset = self.gain = None
 
 
 # ============================================================================
@@ -187,6 +224,7 @@ def main():
     kinds = ["uniform", "small", "tone", "silence", "single"]
     plan = [kinds[i % len(kinds)] for i in range(arguments.windows)]
     resets = {7: "measured", 13: "gap"}
+    stored = Signs()
     checked = clamped = 0
     low_power = high_power = 0
     geared = 0
@@ -199,7 +237,7 @@ def main():
         settings = (log2_length, offset_shift, gain_shift, window_gear(rng, index))
         bank = int(rng.integers(0, 2))
         words, rotations, coefficients = stimulus(rng, kind, m, n, length)
-        write_window(writer, rng, m, n, words, rotations, coefficients, bank, settings, resets.get(index))
+        write_window(writer, rng, m, n, words, rotations, coefficients, bank, settings, resets.get(index), stored)
         if index not in resets:
             result = window_result(words, rotations, coefficients, bank, m, settings)
             checked += 1
@@ -217,7 +255,7 @@ def main():
         words, coefficients = extreme_stimulus(m, n, rotation, polarity)
         words = np.tile(words, (length, 1))
         rotations = np.full(length, rotation)
-        write_window(writer, rng, m, n, words, rotations, coefficients, 0, settings, None, chunk=length)
+        write_window(writer, rng, m, n, words, rotations, coefficients, 0, settings, None, stored, chunk=length)
         result = window_result(words, rotations, coefficients, 0, m, settings)
         checked += 1
         clamped += result["clamped"]
@@ -225,10 +263,14 @@ def main():
         geared += settings[3] > 0
     writer.close()
     print(f"reference: {checked} windows checked, {geared} with a gear above 0, {clamped} with a clamped update, "
-          f"{low_power} with zero power, {high_power} with a power sum past 32 bits, {len(resets)} resets")
+          f"{low_power} with zero power, {high_power} with a power sum past 32 bits, {len(resets)} resets, "
+          f"{stored.checked} with direction bits checked, {stored.positive[0]} and {stored.positive[1]} positive")
+    if not (0 < stored.positive[0] < stored.checked and 0 < stored.positive[1] < stored.checked):
+        print("FAIL reference: the direction bits are not checked at both values")
+        sys.exit(1)
 
 
-def write_window(writer, rng, m, n, words, rotations, coefficients, bank, settings, reset, chunk=1):
+def write_window(writer, rng, m, n, words, rotations, coefficients, bank, settings, reset, stored, chunk=1):
     low, high = -(1 << (n - 1)), (1 << (n - 1)) - 1
     length = len(words)
     writer.window(settings, bank, coefficients)
@@ -241,11 +283,13 @@ def write_window(writer, rng, m, n, words, rotations, coefficients, bank, settin
     for start in range(0, length, chunk):
         if reset == "measured" and start == length // 2:
             writer.reset()
+            stored.clear()
             return
         writer.frames(min(chunk, length - start), True, int(rotations[start]), words[start])
     if reset == "gap":
         idle(int(rng.integers(0, 40)))
         writer.reset()
+        stored.clear()
         return
     # other settings and another gear while the passes run, which the loops
     # must not see
@@ -255,7 +299,10 @@ def write_window(writer, rng, m, n, words, rotations, coefficients, bank, settin
                    int(rng.integers(1, 15, endpoint=True)), other_gear), bank, coefficients)
     idle(DECIDE_OFFSET - SETTINGS_CHANGE)
     result = window_result(words, rotations, coefficients, bank, m, settings)
-    writer.expected(result)
+    compared = rng.random() < COMPARED_SHARE
+    writer.expected(result, stored.directions(result), compared)
+    if compared:
+        stored.store(result)
     writer.frames(1, False, int(rng.integers(0, m)), rng.integers(low, high, m, endpoint=True), event=1)
     idle(GAP_FRAMES - DECIDE_OFFSET - 1)
 

@@ -35,10 +35,13 @@ module skw_og_tb
   logic        [          M-1:0][       Y_W-1:0] og_coarse_y_q;
   skw_window_t                                   sched_loop_window_q;
   logic        [     GEAR_W-1:0]                 sup_og_gear;
+  logic                                          sup_og_compared;
   logic                                          og_sup_done_q;
   logic signed [POWER_EXP_W-1:0]                 og_sup_power_exp_q;
   logic        [     NORM_W-1:0]                 og_sup_norm_ofs_q;
   logic        [     NORM_W-1:0]                 og_sup_norm_gain_q;
+  logic                                          og_sup_ofs_dir_pos_q;
+  logic                                          og_sup_gain_dir_pos_q;
   logic        [          M-1:0][ OFS_UPD_W-1:0] og_store_ofs_update_q;
   logic        [          M-1:0][GAIN_UPD_W-1:0] og_store_gain_update_q;
 
@@ -55,10 +58,13 @@ module skw_og_tb
       .og_coarse_y_q         (og_coarse_y_q),
       .sched_loop_window_q   (sched_loop_window_q),
       .sup_og_gear           (sup_og_gear),
+      .sup_og_compared       (sup_og_compared),
       .og_sup_done_q         (og_sup_done_q),
       .og_sup_power_exp_q    (og_sup_power_exp_q),
       .og_sup_norm_ofs_q     (og_sup_norm_ofs_q),
       .og_sup_norm_gain_q    (og_sup_norm_gain_q),
+      .og_sup_ofs_dir_pos_q  (og_sup_ofs_dir_pos_q),
+      .og_sup_gain_dir_pos_q (og_sup_gain_dir_pos_q),
       .og_store_ofs_update_q (og_store_ofs_update_q),
       .og_store_gain_update_q(og_store_gain_update_q)
   );
@@ -139,6 +145,10 @@ module skw_og_tb
   longint expected_norm_gain;
   longint expected_ofs[M];
   longint expected_gain[M];
+  longint expected_known;
+  longint expected_ofs_dir;
+  longint expected_gain_dir;
+  longint expected_compared;
 
   task automatic compare();
     longint seen_ofs;
@@ -155,6 +165,14 @@ module skw_og_tb
           "window %0d: NO %0d, expected %0d", windows, og_sup_norm_ofs_q, expected_norm_ofs));
     check(longint'(og_sup_norm_gain_q) == expected_norm_gain, $sformatf(
           "window %0d: NG %0d, expected %0d", windows, og_sup_norm_gain_q, expected_norm_gain));
+    if (expected_known != 0) begin
+      check(longint'(og_sup_ofs_dir_pos_q) == expected_ofs_dir, $sformatf(
+            "window %0d: offset direction %0b, expected %0d", windows, og_sup_ofs_dir_pos_q,
+            expected_ofs_dir));
+      check(longint'(og_sup_gain_dir_pos_q) == expected_gain_dir, $sformatf(
+            "window %0d: gain direction %0b, expected %0d", windows, og_sup_gain_dir_pos_q,
+            expected_gain_dir));
+    end
     for (int m = 0; m < M; m++) begin
       seen_ofs  = longint'($signed(og_store_ofs_update_q[m]));
       seen_gain = longint'($signed(og_store_gain_update_q[m]));
@@ -170,7 +188,9 @@ module skw_og_tb
   // ==========================================================================
   // Each line starts with a letter: W window settings, gear and bank, C both
   // banks' offsets and gains, X expected results, F frames (repeat count,
-  // measured, rotation, decision mark, words), R a reset, Q the end.
+  // measured, rotation, decision mark, words), R a reset, Q the end. The
+  // compared pulse follows a decision frame by one clock, as the supervisor
+  // registers it.
   initial begin : stimulus
     string  path;
     int     file;
@@ -182,6 +202,7 @@ module skw_og_tb
     longint rotation;
     longint decision;
     longint words        [M];
+    logic   compare_next;
 
     if (!$value$plusargs("stimulus=%s", path)) begin
       $display("FAIL no +stimulus= file given");
@@ -198,6 +219,8 @@ module skw_og_tb
     window_gain_shift = 4'd1;
     window_gear       = '0;
     window_bank       = 1'b0;
+    sup_og_compared   = 1'b0;
+    compare_next      = 1'b0;
     set_window();
     idle_inputs();
     for (int b = 0; b < 2; b++) begin
@@ -249,7 +272,11 @@ module skw_og_tb
           count += $fscanf(file, "%d", expected_norm_gain);
           for (int m = 0; m < M; m++) count += $fscanf(file, "%d", expected_ofs[m]);
           for (int m = 0; m < M; m++) count += $fscanf(file, "%d", expected_gain[m]);
-          check(count == 3 + 2 * M, "malformed X line");
+          count += $fscanf(file, "%d", expected_known);
+          count += $fscanf(file, "%d", expected_ofs_dir);
+          count += $fscanf(file, "%d", expected_gain_dir);
+          count += $fscanf(file, "%d", expected_compared);
+          check(count == 7 + 2 * M, "malformed X line");
         end
         "F": begin
           count = $fscanf(file, "%d", repeat_count);
@@ -260,18 +287,25 @@ module skw_og_tb
           check(count == 4 + M, "malformed F line");
           for (longint r = 0; r < repeat_count; r++) begin
             @(negedge clk);
-            cap_og_frame_q = frame(measured != 0, int'(rotation));
+            sup_og_compared = compare_next;
+            compare_next    = 1'b0;
+            cap_og_frame_q  = frame(measured != 0, int'(rotation));
             for (int p = 0; p < M; p++) begin
               cap_og_word_q[p] = N'(words[p]);
             end
-            if (decision != 0) compare();
+            if (decision != 0) begin
+              compare();
+              compare_next = expected_compared != 0;
+            end
           end
         end
         "R": begin
           count = $fscanf(file, "%d", value);
           check(count == 1, "malformed R line");
           @(negedge clk);
-          rst_ni = 1'b0;
+          rst_ni          = 1'b0;
+          sup_og_compared = 1'b0;
+          compare_next    = 1'b0;
           idle_inputs();
           repeat (int'(value)) @(negedge clk);
           check(og_sup_done_q == 1'b0, "done set in reset");

@@ -32,7 +32,7 @@ GEAR_LIMIT          = 15
 # product. The same arithmetic is also written out here from the specification
 # and must agree. RES is limited to 2^32 - 1.
 
-def solve(correlations, derivative, m, skew_shift, skew_shift_max, gear, applied):
+def solve(correlations, derivative, m, skew_shift, skew_shift_max, gear, reference):
     differences = [correlations[i] - correlations[i - 1] for i in range(m)]
     positive = derivative > 0
     exponent = clog2(derivative) if positive else 0
@@ -50,8 +50,8 @@ def solve(correlations, derivative, m, skew_shift, skew_shift_max, gear, applied
         assert model["k"] == exponent and model["E"] == scaled and model["v"] == update
         assert model["rho"] == residues
         assert model["res"] == residue
-        forward = direction(model["rho"], applied)
-        assert forward == sum(a * b for a, b in zip(short, applied))
+        forward = direction(model["rho"], reference)
+        assert forward == sum(a * b for a, b in zip(short, reference))
     else:
         forward = 0
 
@@ -167,7 +167,7 @@ def window_cases(m, n, windows, seed):
     derivative_width = 2 * n + 26
     store = {"skew": [0] * m, "offset": [0] * m, "gain": [0] * m}
     snapshot = {key: list(value) for key, value in store.items()}
-    applied = [0] * m
+    reference = [0] * m
     cases = []
 
     for window in range(windows):
@@ -175,7 +175,7 @@ def window_cases(m, n, windows, seed):
         if reset:
             store = {"skew": [0] * m, "offset": [0] * m, "gain": [0] * m}
             snapshot = {key: list(value) for key, value in store.items()}
-            applied = [0] * m
+            reference = [0] * m
 
         skew_shift = int(rng.integers(0, STEP_LIMIT + 1))
         skew_shift_max = int(rng.integers(0, STEP_LIMIT + 1))
@@ -184,7 +184,7 @@ def window_cases(m, n, windows, seed):
         exponent = clog2(derivative) if derivative > 0 else 0
         step = min(skew_shift + gear, skew_shift_max)
         correlations = random_correlations(rng, m, correlation_width, exponent + clog2(m) - 20, step)
-        solution = solve(correlations, derivative, m, skew_shift, skew_shift_max, gear, applied)
+        solution = solve(correlations, derivative, m, skew_shift, skew_shift_max, gear, reference)
 
         offset_scale = float(rng.choice([0.0, 4.0, 3e4, 3e6, 1e8]))
         gain_scale = float(rng.choice([0.0, 4.0, 3e4, 3e6, 1e8]))
@@ -213,7 +213,7 @@ def window_cases(m, n, windows, seed):
         staged = random_staged(rng, m)
         decision = {"valid": True, "rollback": False, "snapshot": False, "saturate": False,
                     "skew": False, "offset": False, "gain": False}
-        outcome = {"load_done": False, "load_refused": False, "written": False, "applied": False}
+        outcome = {"load_done": False, "load_refused": False, "written": False, "ready": False}
 
         if load_pending:
             projected, legal = judge_load(staged, m)
@@ -225,12 +225,17 @@ def window_cases(m, n, windows, seed):
             else:
                 outcome["load_refused"] = True
         elif solution["positive"]:
+            # a ready window loads the direction reference whether its update is applied, saturates, is held by
+            # the deficit or is overridden by a rollback
             choice = rng.integers(0, 10)
             if choice == 0:
                 decision["rollback"] = True
                 store = {key: list(value) for key, value in snapshot.items()}
                 outcome["written"] = True
-            elif choice >= 2:
+                outcome["ready"] = bool(rng.integers(0, 2))
+            elif choice == 1:
+                outcome["ready"] = bool(rng.integers(0, 2))
+            else:
                 decision["snapshot"] = rng.integers(0, 4) == 0
                 if decision["snapshot"]:
                     snapshot = {key: list(value) for key, value in store.items()}
@@ -243,10 +248,10 @@ def window_cases(m, n, windows, seed):
                         decision[key] = True
                         store[key] = [v + u for v, u in zip(store[key], updates[key])]
                         outcome["written"] = True
-                outcome["applied"] = decision["skew"]
+                outcome["ready"] = wanted["skew"]
 
-        if outcome["applied"]:
-            applied = list(solution["short"])
+        if outcome["ready"]:
+            reference = list(solution["short"])
 
         cases.append({
             "reset": reset, "load_pending": load_pending, "gear": gear, "skew_shift": skew_shift,
@@ -290,7 +295,7 @@ def write_cases(path, cases, n):
             words += [field(s, SKEW_WIDTH) for s in case["staged"][0]]
             words += [field(s, OFFSET_WIDTH) for s in case["staged"][1]]
             words += [field(s, GAIN_WIDTH) for s in case["staged"][2]]
-            words += [decision_word(case["decision"]), int(outcome["applied"])]
+            words += [decision_word(case["decision"]), int(outcome["ready"])]
             words += [int(solution["positive"]), solution["exponent"], field(solution["residue"], RESIDUE_WIDTH),
                       int(solution["direction"])]
             words += [field(v, UPDATE_WIDTH) for v in solution["update"]]

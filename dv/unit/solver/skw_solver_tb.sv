@@ -44,7 +44,7 @@ module skw_solver_tb
   logic          [DERIV_W-1:0]                 corr_solver_deriv_q;
   skw_window_t                                 sched_loop_window_q;
   logic          [ GEAR_W-1:0]                 sup_solver_gear;
-  logic                                        sup_solver_applied;
+  logic                                        sup_solver_ready;
   logic                                        solver_sup_done_q;
   logic                                        solver_sup_deriv_pos_q;
   logic          [  EXP_W-1:0]                 solver_sup_deriv_exp_q;
@@ -87,7 +87,7 @@ module skw_solver_tb
       .corr_solver_deriv_q   (corr_solver_deriv_q),
       .sched_loop_window_q   (sched_loop_window_q),
       .sup_solver_gear       (sup_solver_gear),
-      .sup_solver_applied    (sup_solver_applied),
+      .sup_solver_ready      (sup_solver_ready),
       .solver_sup_done_q     (solver_sup_done_q),
       .solver_sup_deriv_pos_q(solver_sup_deriv_pos_q),
       .solver_sup_deriv_exp_q(solver_sup_deriv_exp_q),
@@ -202,7 +202,7 @@ module skw_solver_tb
     logic [M-1:0][OFS_W-1:0]        stage_ofs;
     logic [M-1:0][GAIN_W-1:0]       stage_gain;
     skw_decision_t                  decision;
-    bit                             applied;
+    bit                             ready;
     bit                             positive;
     logic [EXP_W-1:0]               exponent;
     logic [RES_W-1:0]               residue;
@@ -243,7 +243,7 @@ module skw_solver_tb
     for (int m = 0; m < M; m++) c.stage_ofs[m] = OFS_W'(next_word());
     for (int m = 0; m < M; m++) c.stage_gain[m] = GAIN_W'(next_word());
     c.decision  = skw_decision_t'(next_word());
-    c.applied   = next_word() != 0;
+    c.ready     = next_word() != 0;
     c.positive  = next_word() != 0;
     c.exponent  = EXP_W'(next_word());
     c.residue   = RES_W'(next_word());
@@ -398,10 +398,10 @@ module skw_solver_tb
     sched_store_decide     = 1'b0;
     reg_store_load_pending = 1'b0;
     sup_store_decision_q   = c.decision;
-    sup_solver_applied     = c.applied;
+    sup_solver_ready       = c.ready;
     @(negedge clk);
     sup_store_decision_q = '0;
-    sup_solver_applied   = 1'b0;
+    sup_solver_ready     = 1'b0;
 
     // swap frame
     repeat (SWAP_DELAY - 2) @(negedge clk);
@@ -479,7 +479,7 @@ module skw_solver_tb
     corr_solver_deriv_q    = '0;
     sched_loop_window_q    = '0;
     sup_solver_gear        = '0;
-    sup_solver_applied     = 1'b0;
+    sup_solver_ready       = 1'b0;
     sched_store_decide     = 1'b0;
     sched_store_swap       = 1'b0;
     sched_reg_bank         = 1'b0;
