@@ -34,7 +34,7 @@ module skw_store_formal
     input logic          [DERIV_W-1:0]                 corr_solver_deriv_q,
     input skw_window_t                                 sched_loop_window_q,
     input logic          [ GEAR_W-1:0]                 sup_solver_gear,
-    input logic                                        sup_solver_applied
+    input logic                                        sup_solver_ready
 );
 
   // verilog_format: off
@@ -87,7 +87,7 @@ module skw_store_formal
         .corr_solver_deriv_q   (corr_solver_deriv_q),
         .sched_loop_window_q   (sched_loop_window_q),
         .sup_solver_gear       (sup_solver_gear),
-        .sup_solver_applied    (sup_solver_applied),
+        .sup_solver_ready      (sup_solver_ready),
         .solver_sup_done_q     (solver_sup_done_q),
         .solver_sup_deriv_pos_q(),
         .solver_sup_deriv_exp_q(),

@@ -22,11 +22,13 @@ module skw_supervisor_checker
     input logic          [  LOOP_NUM-1:0]                               store_sup_saturate,
     input logic          [     RES_W-1:0]                               solver_sup_residue_q,
     input logic                                                         solver_sup_dir_pos_q,
+    input logic          [     EXP_W-1:0]                               solver_sup_deriv_exp_q,
     input logic          [    NORM_W-1:0]                               og_sup_norm_ofs_q,
     input logic          [    NORM_W-1:0]                               og_sup_norm_gain_q,
     input skw_decision_t                                                sup_store_decision_q,
     input logic          [    GEAR_W-1:0]                               sup_solver_gear,
-    input logic                                                         sup_solver_applied,
+    input logic                                                         sup_solver_ready,
+    input logic                                                         sup_og_compared,
     input logic                                                         sup_reg_window_done,
     input logic                                                         sup_reg_reject,
     input logic                                                         sup_reg_hold,
@@ -42,7 +44,6 @@ module skw_supervisor_checker
     input logic          [     REF_W-1:0]                               ref_average_q,
     input logic                                                         res_climb_q,
     input logic                                                         res_rise_q,
-    input logic                                                         res_steady_q,
     input logic          [ RUN_LEN_W-1:0]                               good_run_q,
     input logic          [RISE_RUN_W-1:0]                               rise_run_q,
     input logic          [ RUN_LEN_W-1:0]                               saturate_run_q,
@@ -58,7 +59,15 @@ module skw_supervisor_checker
     input logic          [  RATE_NUM-1:0]                               left_out_q,
     input logic          [  RATE_NUM-1:0][    LOOP_NUM-1:0][NORM_W-1:0] history_norm_q,
     input logic          [  RATE_NUM-1:0]                               history_valid_q,
-    input logic          [  LOOP_NUM-1:0]                               agree_q
+    input logic          [  LOOP_NUM-1:0]                               agree_q,
+    // precision watch of the skew loop
+    input logic          [     REF_W-1:0]                               prec_q,
+    input logic                                                         prec_valid_q,
+    input logic          [     EXP_W-1:0]                               kref_q,
+    input logic          [           3:0]                               kref_count_q,
+    input logic          [    GEAR_W-1:0]                               saved_gear_q,
+    input logic                                                         saved_valid_q,
+    input logic                                                         last_valid_q
 );
   import skw_tb_report_pkg::report_failure;
 
@@ -72,6 +81,9 @@ module skw_supervisor_checker
   localparam int MISS_MAX     = 15;
   localparam int GUARD_SCALE  = 8;
   localparam int SHIFT_MAX    = 15;
+  localparam int JUMP_SHIFT   = 2;
+  localparam int PREC_SHIFT   = 4;
+  localparam int KREF_FORGET  = 16;
   localparam longint RES_MAX   = (longint'(1) << RES_W) - 1;
   // verilog_format: on
 
@@ -103,11 +115,15 @@ module skw_supervisor_checker
   endfunction
 
   // ==========================================================================
-  // Skew update held by saturation
+  // Outcome of a ready window
   // ==========================================================================
-  // It shows one clock after its decision as an accepted window that agrees,
-  // with the skew loop open and its candidate saturating.
+  // It shows one clock after its decision. A ready window agrees, so its skew
+  // hold bit is set only by a deficit hold. A ready window whose skew update
+  // does not saturate is watched, and it is applied unless the deficit holds it.
   logic skew_saturate_q;
+  logic deficit_seen;
+  logic watched_seen;
+  logic skew_applied_seen;
   logic skew_held_seen;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,8 +134,168 @@ module skw_supervisor_checker
     end
   end
 
-  assign skew_held_seen = sup_reg_window_done && !sup_reg_reject && skew_saturate_q &&
-      cfg.skew_en && !cfg.freeze && !sup_reg_cause[CAUSE_SKEW_HOLD];
+  assign deficit_seen = sup_solver_ready && sup_reg_cause[CAUSE_SKEW_HOLD];
+  assign watched_seen = sup_solver_ready && !skew_saturate_q;
+  assign skew_applied_seen = watched_seen && !deficit_seen;
+  assign skew_held_seen = sup_solver_ready && skew_saturate_q && !deficit_seen;
+
+  // ==========================================================================
+  // Precision watch of the skew loop at the decision
+  // ==========================================================================
+  function automatic int clog2_of(input longint value);
+    int     bits;
+    longint rest;
+    bits = 0;
+    if (value > 1) begin
+      rest = value - 1;
+      while (rest != 0) begin
+        bits++;
+        rest = rest >> 1;
+      end
+    end
+    return bits;
+  endfunction
+
+  int     k_now;
+  int     kref_int_now;
+  longint prec_now;
+  longint prec_level_now;
+  longint prec_next_now;
+  int     residue_deficit_now;
+  int     exponent_deficit_now;
+  int     deficit_now;
+  int     gear_limit_room_now;
+  int     gear_raise_now;
+  int     gear_after_now;
+  int     kref_next_now;
+  int     kref_count_next_now;
+  logic   confirmed_now;
+  logic   forget_now;
+  logic   saved_kept_now;
+  logic   hold_now;
+  logic   restore_now;
+
+  always_comb begin
+    k_now                = int'(solver_sup_deriv_exp_q);
+    kref_int_now         = int'(kref_q);
+    prec_now             = longint'(prec_q);
+    prec_level_now       = (prec_now + (longint'(1) << REF_FRAC) - 1) >> REF_FRAC;
+    residue_deficit_now  = clog2_of(longint'(solver_sup_residue_q)) - clog2_of(prec_level_now) - JUMP_SHIFT;
+    exponent_deficit_now = kref_int_now - k_now - 1;
+    deficit_now          = 0;
+    if (residue_deficit_now > 0) deficit_now += residue_deficit_now;
+    if (exponent_deficit_now > 0) deficit_now += exponent_deficit_now;
+    if (!prec_valid_q) deficit_now = 0;
+    confirmed_now = prec_valid_q && last_valid_q && solver_sup_dir_pos_q && (k_now >= kref_int_now - 1);
+
+    // PREC falls by half its distance and rises by at most a sixteenth
+    if (!prec_valid_q) begin
+      prec_next_now = residue_scaled;
+    end else if (residue_scaled < prec_now) begin
+      prec_next_now = prec_now - ((prec_now - residue_scaled) >> 1);
+    end else begin
+      prec_next_now = prec_now + (prec_now >> PREC_SHIFT);
+      if (residue_scaled < prec_next_now) prec_next_now = residue_scaled;
+    end
+
+    // KREF and its count, and SAVED as step 6 leaves it
+    forget_now          = 1'b0;
+    kref_next_now       = k_now;
+    kref_count_next_now = 0;
+    if (prec_valid_q && (k_now < kref_int_now)) begin
+      kref_next_now       = kref_int_now;
+      kref_count_next_now = int'(kref_count_q) + 1;
+      if (kref_count_next_now >= KREF_FORGET) begin
+        forget_now          = 1'b1;
+        kref_next_now       = kref_int_now - 1;
+        kref_count_next_now = 0;
+      end
+    end
+    saved_kept_now = saved_valid_q && !sched_loop_window_q.step_changed && !forget_now;
+
+    // step 7 on the gear that the solver of the window uses
+    hold_now            = (deficit_now > 0) && !confirmed_now;
+    restore_now         = (deficit_now > 0) && confirmed_now && saved_kept_now;
+    gear_limit_room_now = int'(cfg.skew_shift_max) - int'(cfg.skew_shift);
+    gear_raise_now      = 2 * (deficit_now + JUMP_SHIFT);
+    if (gear_raise_now > gear_limit_room_now) gear_raise_now = gear_limit_room_now;
+    gear_after_now = int'(sup_solver_gear);
+    if (hold_now && saved_kept_now && (gear_raise_now > gear_after_now)) gear_after_now = gear_raise_now;
+    if (restore_now) gear_after_now = int'(saved_gear_q);
+  end
+
+  a_deficit_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_solver_ready |-> deficit_seen == $past(
+      hold_now
+  ))
+  else report_failure("supervisor: deficit hold differs from the deficit and confirmation rules");
+
+  a_precision_valid_after_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_solver_ready && !sup_store_decision_q.rollback |-> prec_valid_q && last_valid_q)
+  else report_failure("supervisor: PREC or LAST invalid after a ready window");
+
+  a_precision_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_solver_ready && !sup_store_decision_q.rollback |-> (longint'(prec_q) == $past(
+      prec_next_now
+  )) && (int'(kref_q) == $past(
+      kref_next_now
+  )) && (int'(kref_count_q) == $past(
+      kref_count_next_now
+  )))
+  else report_failure("supervisor: PREC, KREF or its count not stepped as the rules give");
+
+  // the residue watch may add one by the gear run, except after a restore, which restarts it
+  a_gear_after_precision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_solver_ready && !sup_store_decision_q.rollback |-> (int'(sup_reg_gear) == $past(
+      gear_after_now
+  )) || (watched_seen && !$past(
+      restore_now
+  ) && (int'(sup_reg_gear) == $past(
+      gear_after_now
+  ) + 1)))
+  else report_failure("supervisor: gear after a ready window is not the saved, raised or kept gear");
+
+  a_first_deficit_keeps_gear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) deficit_seen && !sup_store_decision_q.rollback &&
+    !$past(
+      saved_kept_now
+  ) |-> saved_valid_q && (saved_gear_q == $past(
+      sup_solver_gear
+  )) && (int'(sup_reg_gear) <= int'($past(
+      sup_solver_gear
+  )) + 1))
+  else report_failure("supervisor: first deficit window raised the gear or did not save it");
+
+  a_restore_needs_saved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_window_done &&
+    !sup_store_decision_q.rollback && (sup_reg_gear < $past(
+      sup_solver_gear
+  )) |-> skew_applied_seen && $past(
+      saved_kept_now && restore_now
+  ) && !saved_valid_q)
+  else report_failure("supervisor: gear lowered at a decision without a valid SAVED to restore");
+
+  a_precision_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_store_decision_q.rollback || $past(
+      store_reg_load_done
+  ) |-> !prec_valid_q && !saved_valid_q && !last_valid_q)
+  else report_failure("supervisor: rollback or carried-out load left the precision watch valid");
+
+  a_saved_dropped_by_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_window_done && sched_loop_window_q.step_changed && !deficit_seen |-> !saved_valid_q)
+  else report_failure("supervisor: STEP change kept SAVED");
+
+  a_precision_moves_at_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
+      {prec_q, prec_valid_q, kref_q, kref_count_q, last_valid_q}
+  ) |-> sup_solver_ready || sup_store_decision_q.rollback || $past(
+      store_reg_load_done
+  ))
+  else report_failure("supervisor: precision watch changed outside a ready window, rollback or load");
 
   // ==========================================================================
   // Capture statistics seen in this window, and how long ago
@@ -192,7 +368,7 @@ module skw_supervisor_checker
 
   a_pulses_with_window_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (sup_reg_reject || sup_reg_hold || sup_reg_snapshot || sup_solver_applied) |->
+    (sup_reg_reject || sup_reg_hold || sup_reg_snapshot || sup_solver_ready || sup_og_compared) |->
       sup_reg_window_done)
   else report_failure("supervisor: register event outside a decision");
 
@@ -202,18 +378,18 @@ module skw_supervisor_checker
   a_nothing_when_load_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       sched_store_decide && reg_store_load_pending
-  ) |-> (sup_store_decision_q == '0) && !sup_solver_applied && !sup_reg_snapshot)
+  ) |-> (sup_store_decision_q == '0) && !sup_solver_ready && !sup_reg_snapshot)
   else report_failure("supervisor: action ordered while a host load is pending");
 
   a_nothing_when_frozen :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sup_reg_window_done && (cfg.freeze || !(cfg.skew_en || cfg.ofs_en || cfg.gain_en)) |->
-      !any_action && !sup_store_decision_q.saturate && !sup_solver_applied)
+      !any_action && !sup_store_decision_q.saturate && !sup_solver_ready)
   else report_failure("supervisor: action ordered while frozen or with every loop disabled");
 
   a_disabled_loop_still :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (!cfg.skew_en -> !sup_store_decision_q.skew && !sup_solver_applied) &&
+    (!cfg.skew_en -> !sup_store_decision_q.skew && !sup_solver_ready) &&
     (!cfg.ofs_en -> !sup_store_decision_q.ofs) && (!cfg.gain_en -> !sup_store_decision_q.gain))
   else report_failure("supervisor: disabled loop applied");
 
@@ -231,13 +407,13 @@ module skw_supervisor_checker
 
   a_hold_needs_intervention :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sup_reg_window_done && !sched_loop_window_q.intv_en |-> !sup_reg_hold)
-  else report_failure("supervisor: loop held with intervention off");
+    sup_reg_window_done && !sched_loop_window_q.intv_en |-> !sup_reg_hold || deficit_seen)
+  else report_failure("supervisor: loop held with intervention off by other than a deficit hold");
 
   a_held_loop_still :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sup_reg_window_done |->
-      !(sup_reg_cause[CAUSE_SKEW_HOLD] && (sup_store_decision_q.skew || sup_solver_applied)) &&
+      !(sup_reg_cause[CAUSE_SKEW_HOLD] && sup_store_decision_q.skew) &&
       !(sup_reg_cause[CAUSE_OFS_HOLD] && sup_store_decision_q.ofs) &&
       !(sup_reg_cause[CAUSE_GAIN_HOLD] && sup_store_decision_q.gain))
   else report_failure("supervisor: loop applied against the agreement check");
@@ -246,9 +422,27 @@ module skw_supervisor_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sup_store_decision_q.rollback |-> !sup_store_decision_q.snapshot &&
       !sup_store_decision_q.saturate && !sup_store_decision_q.skew && !sup_store_decision_q.ofs &&
-      !sup_store_decision_q.gain && (sup_solver_applied || skew_held_seen))
-  else
-    report_failure("supervisor: rollback ordered beside another action or without a skew update");
+      !sup_store_decision_q.gain && sup_solver_ready)
+  else report_failure("supervisor: rollback ordered beside another action or by a window not ready");
+
+  // ready: accepted, no load pending, FREEZE clear, SKEW_EN set and the skew loop agrees
+  a_ready_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_window_done |-> sup_solver_ready == (!sup_reg_reject && $past(
+      !reg_store_load_pending && agree_q[LOOP_SKEW]
+  ) && !cfg.freeze && cfg.skew_en))
+  else report_failure("supervisor: ready pulse differs from the ready rule");
+
+  a_og_compared_rule :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_window_done |-> sup_og_compared == (!sup_reg_reject && sched_loop_window_q.intv_en))
+  else report_failure("supervisor: compared pulse not exactly after an accepted window with intervention");
+
+  a_deficit_writes_no_store :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    deficit_seen |-> (sup_reg_cause[CAUSE_GAIN_HOLD:CAUSE_SKEW_HOLD] == '1) && !sup_store_decision_q.skew &&
+      !sup_store_decision_q.ofs && !sup_store_decision_q.gain && !sup_store_decision_q.saturate)
+  else report_failure("supervisor: deficit hold wrote a store, set SATURATE or left a hold bit clear");
 
   a_saturated_loop_still :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_window_done |-> !($past(
@@ -282,23 +476,28 @@ module skw_supervisor_checker
     sched_loop_window_q.step_changed |-> sup_solver_gear == '0)
   else report_failure("supervisor: solver gear not zero in a window with a STEP change");
 
-  // A growth window keeps the gear, so only a rollback or a STEP change
-  // lowers it at a decision
+  // Only a rollback, a STEP change or a restore of the saved gear lowers it
+  // at a decision
   a_gear_drops_at_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sup_reg_window_done && (sup_reg_gear < $past(
       sup_reg_gear
   )) |-> sup_store_decision_q.rollback || $past(
       sched_loop_window_q.step_changed
-  ))
-  else report_failure("supervisor: gear lowered at a decision without a rollback or STEP change");
+  ) || (skew_applied_seen && $past(
+      restore_now
+  )))
+  else report_failure("supervisor: gear lowered at a decision without a rollback, STEP change or restore");
 
+  // the gear run adds at most one, so a larger step is a raise by the deficit
   a_gear_steps_by_one :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sup_reg_window_done |-> int'(sup_reg_gear) <= int'($past(
-      sup_reg_gear
-  )) + 1)
-  else report_failure("supervisor: gear grew by more than one at a decision");
+    sup_reg_window_done && (int'(sup_reg_gear) > int'($past(
+      sup_solver_gear
+  )) + 1) |-> deficit_seen && $past(
+      saved_kept_now
+  ))
+  else report_failure("supervisor: gear grew by more than one without a deficit hold and a saved gear");
 
   a_gear_moves_at_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
@@ -333,11 +532,12 @@ module skw_supervisor_checker
     longint'(gear_run_q) < (longint'(GEAR_RUN_MAX) << GEAR_TOP))
   else report_failure("supervisor: gear run at or above GEAR_RUN_MAX << 14");
 
+  // a raise by the deficit restarts the run before the residue watch counts the window
   a_gear_up_clears_run :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sup_reg_window_done && (sup_reg_gear > $past(
       sup_reg_gear
-  )) |-> gear_run_q == '0)
+  )) |-> (gear_run_q == '0) || (deficit_seen && (gear_run_q == GEAR_RUN_W'(1))))
   else report_failure("supervisor: gear grew without restarting the gear run");
 
   a_gear_run_moves_at_events :
@@ -402,22 +602,31 @@ module skw_supervisor_checker
                                             (longint'(ref_average_q) >= residue_scaled)))
   else report_failure("supervisor: REF step stands still or passes R");
 
-  a_ref_held_unless_applied :
+  a_ref_held_unless_watched :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sup_reg_window_done && !sup_solver_applied |-> ref_q == $past(
+    sup_reg_window_done && !watched_seen |-> ref_q == $past(
       ref_q
   ))
-  else report_failure("supervisor: REF changed at a decision without an applied skew update");
+  else report_failure("supervisor: REF changed at a decision without a watched window");
 
   a_ref_set_or_stepped :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sup_solver_applied && ref_valid_q |-> (longint'(ref_q) == $past(
+    watched_seen && ref_valid_q |-> (longint'(ref_q) == $past(
       residue_scaled
   )) || (ref_q == $past(
       ref_average_q
   )))
   else
-    report_failure("supervisor: REF after an applied window is neither R nor the step toward it");
+    report_failure("supervisor: REF after a watched window is neither R nor the step toward it");
+
+  // a restore and a jump that is not confirmed restart REF at R
+  a_ref_restart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watched_seen && $past(
+      ref_valid_q && (restore_now || (jump_now && !confirmed_now))
+  ) |-> ref_valid_q && (longint'(ref_q) == $past(
+      residue_scaled
+  )))
+  else report_failure("supervisor: restore or unconfirmed jump did not restart REF at R");
 
   // ==========================================================================
   // Climb window
@@ -435,8 +644,8 @@ module skw_supervisor_checker
 
   // a climb window clears the good run and takes no snapshot, whatever step it stops at
   a_climb_blocks_good_run :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_solver_applied && $past(
-      ref_valid_q && res_climb_now && solver_sup_dir_pos_q
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watched_seen && $past(
+      ref_valid_q && last_valid_q && res_climb_now && solver_sup_dir_pos_q
   ) |-> (good_run_q == '0) && !sup_reg_snapshot)
   else report_failure("supervisor: climb window counted in the good run or took a snapshot");
 
@@ -465,10 +674,10 @@ module skw_supervisor_checker
   assign ref_ceil_now = (longint'(ref_q) + (longint'(1) << REF_FRAC) - 1) >> REF_FRAC;
   assign ref_level_now = (ref_ceil_now > RES_MAX) ? RES_MAX : ref_ceil_now;
 
-  // a climb window that gets past the jump check adds nothing to the count
+  // a climb window that gets past the restart and jump checks adds nothing to the count
   assign jump_now = residue_scaled > (longint'(ref_q) << cfg.growth_shift);
-  assign climb_window_now = ref_valid_q && res_climb_now && solver_sup_dir_pos_q &&
-      !(jump_now && !(solver_sup_dir_pos_q && res_steady_q));
+  assign climb_window_now = ref_valid_q && last_valid_q && res_climb_now && solver_sup_dir_pos_q &&
+      !restore_now && !(jump_now && !confirmed_now);
   assign guard_added_now = longint'(guard_count_q) + (climb_window_now ? 0 : 1);
   assign guard_ends_now = guard_added_now >= guard_limit_now;
 
@@ -504,13 +713,13 @@ module skw_supervisor_checker
       guard_q
   ) |-> sup_reg_snapshot || $past(
       store_reg_load_done
-  ) || (sup_solver_applied && $past(
+  ) || (watched_seen && $past(
       guard_ends_now
   )))
   else report_failure("supervisor: snapshot guard turned off without a snapshot, load or limit");
 
   a_guard_off_at_limit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_solver_applied && $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watched_seen && $past(
       guard_q && guard_ends_now
   ) |-> !guard_q || sup_store_decision_q.rollback)
   else report_failure("supervisor: snapshot guard outlived 8 << REF_SHIFT counted windows");
@@ -528,19 +737,19 @@ module skw_supervisor_checker
   ) |-> !guard_q && (guard_count_q == '0) && (snap_res_q == '0))
   else report_failure("supervisor: carried-out load left the guard on or kept SNAP_RES");
 
-  // frozen, rejected, held and loading windows and climb windows leave the count alone
+  // windows that are not watched and climb windows leave the count alone
   a_guard_count_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_window_done && $past(
       guard_q
   ) && guard_q &&
-      !sup_store_decision_q.rollback |-> longint'(guard_count_q) == (sup_solver_applied ? $past(
+      !sup_store_decision_q.rollback |-> longint'(guard_count_q) == (watched_seen ? $past(
       guard_added_now
   ) : longint'($past(
       guard_count_q
   ))))
   else
     report_failure(
-        "supervisor: guard count did not count exactly the applied windows that do not climb");
+        "supervisor: guard count did not count exactly the watched windows that do not climb");
 
   a_guard_off_count_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !guard_q |-> guard_count_q == '0)
@@ -593,13 +802,14 @@ module skw_supervisor_checker
 
   a_saturate_run_applied :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sup_solver_applied |-> saturate_run_q == '0)
+    skew_applied_seen |-> saturate_run_q == '0)
   else report_failure("supervisor: saturation run not cleared by an applied skew update");
 
+  // a deficit hold leaves the run alone, and only a watched one can roll back
   a_saturate_run_other :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sup_reg_window_done && !sup_solver_applied && !skew_held_seen |->
-      (saturate_run_q == saturate_before_q) && !sup_store_decision_q.rollback)
+    sup_reg_window_done && !skew_applied_seen && !skew_held_seen |->
+      (saturate_run_q == saturate_before_q) && (!sup_store_decision_q.rollback || watched_seen))
   else
     report_failure("supervisor: saturation run moved at a decision that neither applied nor held");
 
@@ -668,7 +878,6 @@ module skw_supervisor_checker
   // ==========================================================================
   logic [RATE_NUM-1:0] left_out_now;
   logic [LOOP_NUM-1:0] agree_now;
-  logic                steady_now;
   logic                nothing_compared;
 
   always_comb begin
@@ -683,7 +892,6 @@ module skw_supervisor_checker
 
     // every entry not left out is valid and within its bound
     agree_now        = '1;
-    steady_now       = 1'b1;
     nothing_compared = 1'b1;
     for (int r = 0; r < RATE_NUM; r++) begin
       if ((r != int'(sched_loop_window_q.rate)) && !left_out_now[r]) begin
@@ -694,14 +902,10 @@ module skw_supervisor_checker
             agree_now[l] = 1'b0;
           end
         end
-        if (longint'(history_norm_q[r][LOOP_SKEW]) > (norms[LOOP_SKEW] << cfg.agree_shift)) begin
-          steady_now = 1'b0;
-        end
       end
     end
     if (!sched_loop_window_q.intv_en) begin
-      agree_now  = '1;
-      steady_now = 1'b1;
+      agree_now = '1;
     end
   end
 
@@ -718,12 +922,6 @@ module skw_supervisor_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sched_store_decide && nothing_compared |-> &agree_q)
   else report_failure("supervisor: a loop held with both other rates left out");
-
-  // the growth condition reads only the compared entries, so a left-out entry of any norm holds nothing
-  a_steady_rule :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sched_store_decide && agree_q[LOOP_SKEW] |-> res_steady_q == steady_now)
-  else report_failure("supervisor: growth condition read an entry that is left out");
 
 endmodule
 
@@ -743,11 +941,13 @@ bind skw_supervisor skw_supervisor_checker #(
     .store_sup_saturate    (store_sup_saturate),
     .solver_sup_residue_q  (solver_sup_residue_q),
     .solver_sup_dir_pos_q  (solver_sup_dir_pos_q),
+    .solver_sup_deriv_exp_q(solver_sup_deriv_exp_q),
     .og_sup_norm_ofs_q     (og_sup_norm_ofs_q),
     .og_sup_norm_gain_q    (og_sup_norm_gain_q),
     .sup_store_decision_q  (sup_store_decision_q),
     .sup_solver_gear       (sup_solver_gear),
-    .sup_solver_applied    (sup_solver_applied),
+    .sup_solver_ready      (sup_solver_ready),
+    .sup_og_compared       (sup_og_compared),
     .sup_reg_window_done   (sup_reg_window_done),
     .sup_reg_reject        (sup_reg_reject),
     .sup_reg_hold          (sup_reg_hold),
@@ -761,7 +961,6 @@ bind skw_supervisor skw_supervisor_checker #(
     .ref_average_q         (ref_average_q),
     .res_climb_q           (res_climb_q),
     .res_rise_q            (res_rise_q),
-    .res_steady_q          (res_steady_q),
     .good_run_q            (good_run_q),
     .rise_run_q            (rise_run_q),
     .saturate_run_q        (saturate_run_q),
@@ -775,5 +974,12 @@ bind skw_supervisor skw_supervisor_checker #(
     .left_out_q            (left_out_q),
     .history_norm_q        (history_norm_q),
     .history_valid_q       (history_valid_q),
-    .agree_q               (agree_q)
+    .agree_q               (agree_q),
+    .prec_q                (prec_q),
+    .prec_valid_q          (prec_valid_q),
+    .kref_q                (kref_q),
+    .kref_count_q          (kref_count_q),
+    .saved_gear_q          (saved_gear_q),
+    .saved_valid_q         (saved_valid_q),
+    .last_valid_q          (last_valid_q)
 );
