@@ -27,6 +27,8 @@ module skw_supervisor_formal
     input logic signed [ POWER_EXP_W-1:0] og_sup_power_exp_q,
     input logic        [      NORM_W-1:0] og_sup_norm_ofs_q,
     input logic        [      NORM_W-1:0] og_sup_norm_gain_q,
+    input logic                           og_sup_ofs_dir_pos_q,
+    input logic                           og_sup_gain_dir_pos_q,
     input logic        [    LOOP_NUM-1:0] store_sup_saturate
 );
 
@@ -38,6 +40,8 @@ module skw_supervisor_formal
   localparam int BOUND_W     = REF_W + 1;
   localparam int LIMIT_W     = GUARD_W + 1;
   localparam int GROWN_W     = REF_W + (1 << GROWTH_W);
+  localparam int JUMP_SHIFT  = 2;
+  localparam int KREF_FORGET = 16;
   // verilog_format: on
 
   // ==========================================================================
@@ -47,8 +51,9 @@ module skw_supervisor_formal
   // verilator lint_off UNUSEDSIGNAL
   skw_decision_t sup_store_decision_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic          sup_solver_applied;
+  logic          sup_solver_ready;
   logic          sup_reg_snapshot;
+  logic [CAUSE_W-1:0] sup_reg_cause;
 
   /* verilator lint_off PINCONNECTEMPTY */
   skw_supervisor #(
@@ -75,14 +80,17 @@ module skw_supervisor_formal
       .og_sup_power_exp_q    (og_sup_power_exp_q),
       .og_sup_norm_ofs_q     (og_sup_norm_ofs_q),
       .og_sup_norm_gain_q    (og_sup_norm_gain_q),
+      .og_sup_ofs_dir_pos_q  (og_sup_ofs_dir_pos_q),
+      .og_sup_gain_dir_pos_q (og_sup_gain_dir_pos_q),
       .store_sup_saturate    (store_sup_saturate),
       .sup_store_decision_q  (sup_store_decision_q),
       .sup_solver_gear       (),
-      .sup_solver_applied    (sup_solver_applied),
+      .sup_solver_ready      (sup_solver_ready),
+      .sup_og_compared       (),
       .sup_reg_window_done   (),
       .sup_reg_reject        (),
       .sup_reg_hold          (),
-      .sup_reg_cause         (),
+      .sup_reg_cause         (sup_reg_cause),
       .sup_reg_deriv_exp     (),
       .sup_reg_deriv_pos     (),
       .sup_reg_residue       (),
@@ -97,7 +105,7 @@ module skw_supervisor_formal
   // ==========================================================================
   // A decision or a carried-out load comes at least EVENT_GAP clocks after the
   // last of either, and the window settings hold for EVENT_GAP clocks before a
-  // decision. The residue holds for one clock before a decision. The settings
+  // decision. The solver results hold for one clock before a decision. The settings
   // keep the nonzero runs and GROWTH_SHIFT that the register file enforces.
   // Every other input is free in every clock.
   logic                      started_q;
@@ -105,6 +113,8 @@ module skw_supervisor_formal
   skw_window_t               window_q;
   skw_window_t               window_before_q;
   logic        [  RES_W-1:0] residue_q;
+  logic        [  EXP_W-1:0] deriv_exp_q;
+  logic                      dir_pos_q;
 
   initial started_q = 1'b0;
 
@@ -127,6 +137,8 @@ module skw_supervisor_formal
     window_q        <= sched_loop_window_q;
     window_before_q <= window_q;
     residue_q       <= solver_sup_residue_q;
+    deriv_exp_q     <= solver_sup_deriv_exp_q;
+    dir_pos_q       <= solver_sup_dir_pos_q;
   end
 
   always_comb begin
@@ -145,7 +157,45 @@ module skw_supervisor_formal
       assume (sched_loop_window_q == window_q);
       assume (window_q == window_before_q);
       assume (solver_sup_residue_q == residue_q);
+      assume (solver_sup_deriv_exp_q == deriv_exp_q);
+      assume (solver_sup_dir_pos_q == dir_pos_q);
     end
+  end
+
+  // ==========================================================================
+  // Confirmation and restore of the precision watch
+  // ==========================================================================
+  function automatic int clog2_of(input logic [BOUND_W-1:0] value);
+    logic [BOUND_W-1:0] rest;
+    int                 bits;
+    rest = value - BOUND_W'(1);
+    bits = 0;
+    for (int i = 0; i < BOUND_W; i++) begin
+      if (rest[i]) bits = i + 1;
+    end
+    return (value <= BOUND_W'(1)) ? 0 : bits;
+  endfunction
+
+  logic [BOUND_W-1:0] prec_level;
+  int                 deficit;
+  logic               confirmed;
+  logic               forget;
+  logic               restore;
+
+  always_comb begin
+    prec_level = (BOUND_W'(u_sup.prec_q) + BOUND_W'((1 << REF_FRAC) - 1)) >> REF_FRAC;
+    deficit    = 0;
+    if (clog2_of(BOUND_W'(solver_sup_residue_q)) - clog2_of(prec_level) - JUMP_SHIFT > 0) begin
+      deficit += clog2_of(BOUND_W'(solver_sup_residue_q)) - clog2_of(prec_level) - JUMP_SHIFT;
+    end
+    if (int'(u_sup.kref_q) - int'(solver_sup_deriv_exp_q) - 1 > 0) begin
+      deficit += int'(u_sup.kref_q) - int'(solver_sup_deriv_exp_q) - 1;
+    end
+    confirmed = u_sup.prec_valid_q && u_sup.last_valid_q && solver_sup_dir_pos_q &&
+        (int'(solver_sup_deriv_exp_q) >= int'(u_sup.kref_q) - 1);
+    forget = (solver_sup_deriv_exp_q < u_sup.kref_q) && (int'(u_sup.kref_count_q) + 1 >= KREF_FORGET);
+    restore = u_sup.prec_valid_q && (deficit > 0) && confirmed && u_sup.saved_valid_q && !forget &&
+        !sched_loop_window_q.step_changed;
   end
 
   // ==========================================================================
@@ -175,11 +225,10 @@ module skw_supervisor_formal
   assign ref_ceil = (ref_full + BOUND_W'((1 << REF_FRAC) - 1)) >> REF_FRAC;
   assign ref_level = (ref_ceil > BOUND_W'({RES_W{1'b1}})) ? '1 : RES_W'(ref_ceil);
 
-  // a climb window that gets past the jump check adds nothing to the count
+  // a climb window that gets past the restart and jump checks adds nothing to the count
   assign jump = GROWN_W'(residue_scaled) > ref_grown;
-  assign climb_window = u_sup.ref_valid_q && solver_sup_dir_pos_q &&
-      (residue_scaled > ref_full + (ref_full >> 3)) &&
-      !(jump && !(solver_sup_dir_pos_q && u_sup.res_steady_q));
+  assign climb_window = u_sup.ref_valid_q && u_sup.last_valid_q && solver_sup_dir_pos_q &&
+      (residue_scaled > ref_full + (ref_full >> 3)) && !restore && !(jump && !confirmed);
 
   assign guard_limit = LIMIT_W'(GUARD_SCALE) << cfg.ref_shift;
   assign guard_added = LIMIT_W'(u_sup.guard_count_q) + LIMIT_W'(!climb_window);
@@ -194,6 +243,7 @@ module skw_supervisor_formal
   // ==========================================================================
   logic               past_rst_q;
   logic               past_decide_q;
+  logic               past_saturate_q;
   logic               past_still_q;
   logic               past_load_done_q;
   logic               past_forbid_q;
@@ -207,6 +257,7 @@ module skw_supervisor_formal
   always_ff @(posedge clk_i) begin
     past_rst_q       <= rst_ni;
     past_decide_q    <= sched_store_decide;
+    past_saturate_q  <= store_sup_saturate[LOOP_SKEW];
     past_still_q     <= sched_store_decide && decide_still;
     past_load_done_q <= store_reg_load_done;
     past_forbid_q    <= sched_store_decide && guard_forbids;
@@ -222,11 +273,13 @@ module skw_supervisor_formal
   // Snapshot guard
   // ==========================================================================
   logic checked;
+  logic watched;
   logic guard_kept;
   logic guard_on;
   logic guard_off;
 
   assign checked = started_q && rst_ni && past_rst_q;
+  assign watched = sup_solver_ready && !past_saturate_q;
   assign guard_kept = (u_sup.guard_q == past_guard_q) && (u_sup.guard_count_q == past_count_q) &&
       (u_sup.snap_res_q == past_snap_res_q);
   assign guard_on = !past_guard_q && u_sup.guard_q;
@@ -243,21 +296,21 @@ module skw_supervisor_formal
 
       // turned off by a snapshot, a carried-out load or the count at its limit
       assert (!guard_off || sup_reg_snapshot || past_load_done_q ||
-              (sup_solver_applied && past_ends_q));
-      assert (!(past_guard_q && sup_solver_applied && past_ends_q) || !u_sup.guard_q ||
+              (watched && past_ends_q));
+      assert (!(past_guard_q && watched && past_ends_q) || !u_sup.guard_q ||
               sup_store_decision_q.rollback);
       assert (!past_load_done_q ||
               (!u_sup.guard_q && (u_sup.guard_count_q == '0) && (u_sup.snap_res_q == '0)));
 
-      // counts applied windows that do not climb
-      assert (!(past_guard_q && u_sup.guard_q && sup_solver_applied &&
+      // counts watched windows that do not climb
+      assert (!(past_guard_q && u_sup.guard_q && watched &&
                 !sup_store_decision_q.rollback) || (LIMIT_W'(u_sup.guard_count_q) == past_added_q));
       assert (u_sup.guard_q || (u_sup.guard_count_q == '0));
       assert (u_sup.guard_count_q < (GUARD_W'(GUARD_SCALE) << SHIFT_MAX));
 
-      // left alone by FREEZE, disabled loops, a pending load and unapplied windows
+      // left alone by FREEZE, disabled loops, a pending load and windows that are not watched
       assert (!past_still_q || guard_kept);
-      assert (!(past_decide_q && !sup_solver_applied && !sup_store_decision_q.rollback) ||
+      assert (!(past_decide_q && !watched && !sup_store_decision_q.rollback) ||
               guard_kept);
       assert (past_decide_q || past_load_done_q || guard_kept);
 
@@ -273,11 +326,13 @@ module skw_supervisor_formal
   always_comb begin
     if (checked) begin
       cover (past_guard_q && sup_reg_snapshot);
-      cover (guard_off && sup_solver_applied && !sup_reg_snapshot);
+      cover (guard_off && watched && !sup_reg_snapshot);
       cover (past_guard_q && sup_store_decision_q.rollback);
-      cover (past_guard_q && u_sup.guard_q && sup_solver_applied && (past_count_q != '0) &&
+      cover (past_guard_q && u_sup.guard_q && watched && (past_count_q != '0) &&
              (u_sup.guard_count_q == past_count_q));
       cover (guard_off && past_load_done_q);
+      cover (past_guard_q && u_sup.guard_q && watched && sup_reg_cause[CAUSE_SKEW_HOLD] &&
+             (u_sup.guard_count_q != past_count_q));
       cover (sched_store_decide && u_sup.skew_applied && u_sup.res_good_q && !u_sup.climb &&
              guard_forbids && (u_sup.snap_res_q != '0));
     end

@@ -1630,10 +1630,6 @@ class Sequence:
         edge = 1 << (clog2(level) + JUMP_SHIFT)
         return edge + 1 if over else edge
 
-    def settle(self, count, residue):
-        for _ in range(count):
-            self.emit(self.window(residue=residue, dir_pos=0))
-
     def deficit_gears(self):
         self.reset()
         before = self.mark()
@@ -1642,7 +1638,7 @@ class Sequence:
 
         # a gear of 2 or more, then held there
         self.settings.gear_run = 1
-        self.settle(6, 1000)
+        self.steady_run(6, 1000)
         self.settings.gear_run = GEAR_RUN_MAX
         gear = self.supervisor.gear
         self.expect_state(gear >= 2, "the gear did not rise before the deficit windows")
@@ -1669,7 +1665,7 @@ class Sequence:
         self.expect_state(self.supervisor.reference == residue << REF_FRAC, "a restoring window did not restart REF")
 
         # the residue edge of the deficit, below and above
-        self.settle(4, 1000)
+        self.steady_run(4, 1000)
         self.emit(self.window(residue=self.deficit_edge(False), dir_pos=0))
         self.expect_deficit_hold(False, "a window at the deficit edge was held")
         self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
@@ -1683,7 +1679,7 @@ class Sequence:
 
         # the raise is limited to SKEW_SHIFT_MAX - SKEW_SHIFT
         self.settings.skew_shift_max = 4
-        self.settle(3, 1000)
+        self.steady_run(3, 1000)
         self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
         self.emit(self.window(residue=WORD_MAX, dir_pos=0))
         self.expect_field("exp_gear", 3, "the deficit raise passed SKEW_SHIFT_MAX - SKEW_SHIFT")
@@ -1703,7 +1699,7 @@ class Sequence:
         self.settings.intv_en = 0
 
         # KREF follows the highest k, and a window two below it is held
-        self.settle(3, 1000)
+        self.steady_run(3, 1000)
         self.emit(self.window(residue=1000, deriv_exp=40))
         self.emit(self.window(residue=1000, deriv_exp=39, dir_pos=1))
         self.expect_deficit_hold(False, "a window one below KREF was held")
@@ -1728,7 +1724,7 @@ class Sequence:
         self.expect_field("exp_gear", gear, "a deficit window after the forgetting raised the gear")
         self.emit(self.window(residue=1000, deriv_exp=37, dir_pos=1))
         self.expect_field("exp_gear", max(gear, 2 * (1 + JUMP_SHIFT)), "the exponent deficit raised the gear wrongly")
-        self.settle(3, 1000)
+        self.steady_run(3, 1000)
         self.settings.intv_en = 1
         for name in ("kref_raised", "kref_forget", "kref_forget_drops_saved", "deficit_exponent"):
             self.expect(name, before)
@@ -1754,7 +1750,7 @@ class Sequence:
         self.emit(self.window(residue=0))
         self.emit(self.window(residue=WORD_MAX, dir_pos=0))
         self.expect_deficit_hold(True, "a full-scale residue after a zero one was not held")
-        self.settle(4, 1000)
+        self.steady_run(4, 1000)
         self.settings.intv_en = 1
         for name in ("prec_set", "prec_fall", "prec_rise_limited", "prec_rise_to_residue"):
             self.expect(name, before)
@@ -1767,11 +1763,11 @@ class Sequence:
 
         # a STEP change drops SAVED, so the next deficit window saves the gear instead of raising it
         self.settings.gear_run = GEAR_RUN_MAX
-        self.settle(4, 1000)
+        self.steady_run(4, 1000)
         self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
         self.expect_state(self.supervisor.saved_valid, "no gear saved")
         self.settings.gain_shift += 1
-        self.settle(1, 1000)
+        self.steady_run(1, 1000)
         self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
         self.expect_deficit_hold(True, "a deficit window after a STEP change was not held")
         self.expect_field("exp_gear", 0, "a deficit window after a STEP change raised the gear")
@@ -1779,13 +1775,13 @@ class Sequence:
         self.settings.gear_run = RESET.gear_run
 
         # a carried-out load clears PREC, SAVED and LAST: the next window sets PREC and is not held
-        self.settle(2, 1000)
+        self.steady_run(2, 1000)
         self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
         self.emit(self.window(residue=1000, load_pending=1, load_carried=1))
         self.emit(self.window(residue=WORD_MAX >> 4, dir_pos=1))
         self.expect_deficit_hold(False, "the first window after a load was held")
         self.expect_state(not self.supervisor.saved_valid, "a load kept SAVED")
-        self.settle(2, WORD_MAX >> 4)
+        self.steady_run(2, WORD_MAX >> 4)
 
         # a refused load leaves them
         self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
@@ -1794,7 +1790,7 @@ class Sequence:
 
         # a rollback, here by the saturation run, clears them
         self.settings.roll_run = 1
-        self.settle(3, 1000)
+        self.steady_run(3, 1000)
         self.emit(self.window(residue=self.deficit_edge(True), dir_pos=0))
         self.expect_state(self.supervisor.saved_valid, "no gear saved before the rollback")
         self.emit(self.window(residue=1000, saturate=1))
@@ -1804,7 +1800,7 @@ class Sequence:
         self.emit(self.window(residue=WORD_MAX >> 2, dir_pos=1))
         self.expect_deficit_hold(False, "the first window after a rollback was held")
         self.settings.roll_run = RESET.roll_run
-        self.settle(3, 1000)
+        self.steady_run(3, 1000)
         self.settings.intv_en = 1
         for name in ("precision_cleared_by_load", "precision_cleared_by_rollback", "step_change_drops_saved"):
             self.expect(name, before)
