@@ -183,7 +183,7 @@ module skw_supervisor_formal
   logic               restore;
 
   always_comb begin
-    prec_level = (BOUND_W'(u_sup.prec_q) + BOUND_W'((1 << REF_FRAC) - 1)) >> REF_FRAC;
+    prec_level = (BOUND_W'(u_sup.level_q[LOOP_SKEW]) + BOUND_W'((1 << REF_FRAC) - 1)) >> REF_FRAC;
     deficit    = 0;
     if (clog2_of(BOUND_W'(solver_sup_residue_q)) - clog2_of(prec_level) - JUMP_SHIFT > 0) begin
       deficit += clog2_of(BOUND_W'(solver_sup_residue_q)) - clog2_of(prec_level) - JUMP_SHIFT;
@@ -191,10 +191,10 @@ module skw_supervisor_formal
     if (int'(u_sup.kref_q) - int'(solver_sup_deriv_exp_q) - 1 > 0) begin
       deficit += int'(u_sup.kref_q) - int'(solver_sup_deriv_exp_q) - 1;
     end
-    confirmed = u_sup.prec_valid_q && u_sup.last_valid_q && solver_sup_dir_pos_q &&
+    confirmed = u_sup.level_valid_q[LOOP_SKEW] && u_sup.last_valid_q && solver_sup_dir_pos_q &&
         (int'(solver_sup_deriv_exp_q) >= int'(u_sup.kref_q) - 1);
     forget = (solver_sup_deriv_exp_q < u_sup.kref_q) && (int'(u_sup.kref_count_q) + 1 >= KREF_FORGET);
-    restore = u_sup.prec_valid_q && (deficit > 0) && confirmed && u_sup.saved_valid_q && !forget &&
+    restore = u_sup.level_valid_q[LOOP_SKEW] && (deficit > 0) && confirmed && u_sup.saved_valid_q && !forget &&
         !sched_loop_window_q.step_changed;
   end
 

@@ -16,10 +16,11 @@ cover: depth 40
 smtbmc bitwuzla
 
 [script]
-read_slang skw_pkg.sv skw_supervisor.sv skw_supervisor_formal.sv -G M=2 -G N=10 --top skw_supervisor_formal
+read_slang skw_pkg.sv skw_leading_one.sv skw_supervisor.sv skw_supervisor_formal.sv -G M=2 -G N=10 --top skw_supervisor_formal
 prep -top skw_supervisor_formal
 
 [files]
 ../rtl/skw_pkg.sv
+../rtl/skw_leading_one.sv
 ../rtl/skw_supervisor.sv
 skw_supervisor_formal.sv

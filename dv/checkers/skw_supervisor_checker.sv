@@ -273,7 +273,7 @@ module skw_supervisor_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_window_done &&
     !sup_store_decision_q.rollback && (sup_reg_gear < $past(
       sup_solver_gear
-  )) |-> skew_applied_seen && $past(
+  )) |-> sup_solver_ready && !deficit_seen && $past(
       saved_kept_now && restore_now
   ) && !saved_valid_q)
   else report_failure("supervisor: gear lowered at a decision without a valid SAVED to restore");
@@ -484,7 +484,7 @@ module skw_supervisor_checker
       sup_reg_gear
   )) |-> sup_store_decision_q.rollback || $past(
       sched_loop_window_q.step_changed
-  ) || (skew_applied_seen && $past(
+  ) || (sup_solver_ready && !deficit_seen && $past(
       restore_now
   )))
   else report_failure("supervisor: gear lowered at a decision without a rollback, STEP change or restore");
@@ -975,8 +975,8 @@ bind skw_supervisor skw_supervisor_checker #(
     .history_norm_q        (history_norm_q),
     .history_valid_q       (history_valid_q),
     .agree_q               (agree_q),
-    .prec_q                (prec_q),
-    .prec_valid_q          (prec_valid_q),
+    .prec_q                (level_q[LOOP_SKEW]),
+    .prec_valid_q          (level_valid_q[LOOP_SKEW]),
     .kref_q                (kref_q),
     .kref_count_q          (kref_count_q),
     .saved_gear_q          (saved_gear_q),

@@ -18,6 +18,7 @@ build=$(cd "$build" && pwd)
 sources=(
   dv/unit/supervisor/skw_supervisor_lint.vlt
   rtl/skw_pkg.sv
+  rtl/skw_leading_one.sv
   rtl/skw_supervisor.sv
   dv/tb/skw_tb_report_pkg.sv
   dv/checkers/skw_supervisor_checker.sv
