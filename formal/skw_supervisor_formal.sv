@@ -333,7 +333,7 @@ module skw_supervisor_formal
       cover (guard_off && past_load_done_q);
       cover (past_guard_q && u_sup.guard_q && watched && sup_reg_cause[CAUSE_SKEW_HOLD] &&
              (u_sup.guard_count_q != past_count_q));
-      cover (sched_store_decide && u_sup.skew_applied && u_sup.res_good_q && !u_sup.climb &&
+      cover (sched_store_decide && u_sup.skew_watched && u_sup.res_good_q && !u_sup.climb &&
              guard_forbids && (u_sup.snap_res_q != '0));
     end
   end

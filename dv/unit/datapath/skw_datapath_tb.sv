@@ -106,10 +106,13 @@ module skw_datapath_tb
       // the loop outputs are not part of this testbench
       .sched_loop_window_q   ('0),
       .sup_og_gear           ('0),
+      .sup_og_compared       (1'b0),
       .og_sup_done_q         (),
       .og_sup_power_exp_q    (),
       .og_sup_norm_ofs_q     (),
       .og_sup_norm_gain_q    (),
+      .og_sup_ofs_dir_pos_q  (),
+      .og_sup_gain_dir_pos_q (),
       .og_store_ofs_update_q (),
       .og_store_gain_update_q()
   );
