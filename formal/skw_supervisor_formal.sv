@@ -34,7 +34,8 @@ module skw_supervisor_formal
 
   // verilog_format: off
   localparam int SINCE_W     = 3;
-  localparam int EVENT_GAP   = 2;
+  localparam int EVENT_GAP   = 4;
+  localparam int CHANGE_END  = 1;
   localparam int GUARD_SCALE = 8;
   localparam int SHIFT_MAX   = (1 << SHIFT_W) - 1;
   localparam int BOUND_W     = REF_W + 1;
@@ -104,14 +105,15 @@ module skw_supervisor_formal
   // Reset and assumptions
   // ==========================================================================
   // A decision or a carried-out load comes at least EVENT_GAP clocks after the
-  // last of either, and the window settings hold for EVENT_GAP clocks before a
-  // decision. The solver results hold for one clock before a decision. The settings
+  // last of either. The window settings and the solver results change only in
+  // the clock after such an event, so they hold for EVENT_GAP - 1 clocks before
+  // a decision, because the supervisor registers its precision comparisons
+  // from them and from the levels that the last decision left. The settings
   // keep the nonzero runs and GROWTH_SHIFT that the register file enforces.
   // Every other input is free in every clock.
   logic                      started_q;
   logic        [SINCE_W-1:0] since_event_q;
   skw_window_t               window_q;
-  skw_window_t               window_before_q;
   logic        [  RES_W-1:0] residue_q;
   logic        [  EXP_W-1:0] deriv_exp_q;
   logic                      dir_pos_q;
@@ -134,11 +136,10 @@ module skw_supervisor_formal
   end
 
   always_ff @(posedge clk_i) begin
-    window_q        <= sched_loop_window_q;
-    window_before_q <= window_q;
-    residue_q       <= solver_sup_residue_q;
-    deriv_exp_q     <= solver_sup_deriv_exp_q;
-    dir_pos_q       <= solver_sup_dir_pos_q;
+    window_q    <= sched_loop_window_q;
+    residue_q   <= solver_sup_residue_q;
+    deriv_exp_q <= solver_sup_deriv_exp_q;
+    dir_pos_q   <= solver_sup_dir_pos_q;
   end
 
   always_comb begin
@@ -153,9 +154,8 @@ module skw_supervisor_formal
     assume (sched_loop_window_q.loop.roll_run != '0);
     assume (sched_loop_window_q.loop.growth_shift != '0);
     assume (sched_loop_window_q.loop.gear_run != '0);
-    if (sched_store_decide) begin
+    if (since_event_q >= SINCE_W'(CHANGE_END)) begin
       assume (sched_loop_window_q == window_q);
-      assume (window_q == window_before_q);
       assume (solver_sup_residue_q == residue_q);
       assume (solver_sup_deriv_exp_q == deriv_exp_q);
       assume (solver_sup_dir_pos_q == dir_pos_q);
@@ -313,6 +313,11 @@ module skw_supervisor_formal
       assert (!(past_decide_q && !watched && !sup_store_decision_q.rollback) ||
               guard_kept);
       assert (past_decide_q || past_load_done_q || guard_kept);
+
+      // the precision levels never pass the largest norm at the REF scale
+      for (int l = 0; l < LOOP_NUM; l++) begin
+        assert (!u_sup.level_valid_q[l] || (u_sup.level_q[l] <= (REF_W'({RES_W{1'b1}}) << REF_FRAC)));
+      end
 
       // SNAP_RES is REF rounded up, written by a snapshot and a carried-out load only
       assert (!sup_reg_snapshot || ((u_sup.snap_res_q == past_level_q) && !u_sup.guard_q));

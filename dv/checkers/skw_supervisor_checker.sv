@@ -63,6 +63,10 @@ module skw_supervisor_checker
     // precision watch of the skew loop
     input logic          [     REF_W-1:0]                               prec_q,
     input logic                                                         prec_valid_q,
+    input logic          [     REF_W-1:0]                               oprec_q,
+    input logic                                                         oprec_valid_q,
+    input logic          [     REF_W-1:0]                               gprec_q,
+    input logic                                                         gprec_valid_q,
     input logic          [     EXP_W-1:0]                               kref_q,
     input logic          [           3:0]                               kref_count_q,
     input logic          [    GEAR_W-1:0]                               saved_gear_q,
@@ -223,6 +227,39 @@ module skw_supervisor_checker
     if (hold_now && saved_kept_now && (gear_raise_now > gear_after_now)) gear_after_now = gear_raise_now;
     if (restore_now) gear_after_now = int'(saved_gear_q);
   end
+
+  // OPREC and GPREC of a compared window: set, or capped at N << REF_FRAC from above and below
+  function automatic longint loop_level_next(input logic valid, input longint level, input longint norm);
+    longint scaled;
+    longint grown;
+    scaled = ((norm == 0) ? longint'(1) : norm) << REF_FRAC;
+    grown  = level + (level >> PREC_SHIFT);
+    if (!valid || (scaled < level) || (scaled < grown)) return scaled;
+    return grown;
+  endfunction
+
+  longint oprec_next_now;
+  longint gprec_next_now;
+
+  assign oprec_next_now = loop_level_next(oprec_valid_q, longint'(oprec_q), longint'(og_sup_norm_ofs_q));
+  assign gprec_next_now = loop_level_next(gprec_valid_q, longint'(gprec_q), longint'(og_sup_norm_gain_q));
+
+  a_loop_level_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_og_compared && !sup_store_decision_q.rollback |-> oprec_valid_q && gprec_valid_q &&
+      (longint'(oprec_q) == $past(
+      oprec_next_now
+  )) && (longint'(gprec_q) == $past(
+      gprec_next_now
+  )))
+  else report_failure("supervisor: offset or gain precision level not stepped as the rules give");
+
+  a_loop_level_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sup_reg_window_done && !sup_og_compared |-> $stable(
+      {oprec_q, oprec_valid_q, gprec_q, gprec_valid_q}
+  ) || sup_store_decision_q.rollback)
+  else report_failure("supervisor: offset or gain precision level moved without a compared window");
 
   a_deficit_rule :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sup_solver_ready |-> deficit_seen == $past(
@@ -977,6 +1014,10 @@ bind skw_supervisor skw_supervisor_checker #(
     .agree_q               (agree_q),
     .prec_q                (level_q[LOOP_SKEW]),
     .prec_valid_q          (level_valid_q[LOOP_SKEW]),
+    .oprec_q               (level_q[LOOP_OFS]),
+    .oprec_valid_q         (level_valid_q[LOOP_OFS]),
+    .gprec_q               (level_q[LOOP_GAIN]),
+    .gprec_valid_q         (level_valid_q[LOOP_GAIN]),
     .kref_q                (kref_q),
     .kref_count_q          (kref_count_q),
     .saved_gear_q          (saved_gear_q),

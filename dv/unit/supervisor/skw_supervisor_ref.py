@@ -1750,6 +1750,22 @@ class Sequence:
         self.emit(self.window(residue=0))
         self.emit(self.window(residue=WORD_MAX, dir_pos=0))
         self.expect_deficit_hold(True, "a full-scale residue after a zero one was not held")
+
+        # A rise to a residue of 1024 from 964, whose sixteenth would overshoot it by a quarter, leaves PREC at
+        # exactly 1024, so a residue of 8000 carries a deficit of one
+        self.emit(self.window(residue=100, load_pending=1, load_carried=1))
+        for residue in (964, 1024):
+            self.emit(self.window(residue=residue))
+        self.expect_state(self.supervisor.precision == 1024 << REF_FRAC, "PREC not capped at the residue")
+        self.emit(self.window(residue=8000, dir_pos=0))
+        self.expect_deficit_hold(True, "a residue of 8000 after PREC capped at 1024 was not held")
+
+        # the same cap at the top of RES, where the sixteenth passes 2^32 - 1 by a fraction
+        top_start = (WORD_MAX * 16) // 17
+        self.emit(self.window(residue=100, load_pending=1, load_carried=1))
+        for residue in (top_start + 1, top_start, WORD_MAX):
+            self.emit(self.window(residue=residue, dir_pos=1))
+        self.expect_state(self.supervisor.precision == WORD_MAX << REF_FRAC, "PREC not capped at the top of RES")
         self.steady_run(4, 1000)
         self.settings.intv_en = 1
         for name in ("prec_set", "prec_fall", "prec_rise_limited", "prec_rise_to_residue"):
@@ -1825,6 +1841,30 @@ class Sequence:
             self.expect_field("exp_cause", 0, f"{LOOPS[loop]} confirmed change held")
             for _ in range(40):
                 self.emit(self.window(residue=1000, norm_ofs=100, norm_gain=100))
+
+        # a norm of 1024 after 964 caps the level at exactly 1024, so a norm of 8000 is held
+        for loop, name in ((1, "norm_ofs"), (2, "norm_gain")):
+            other = "norm_gain" if loop == 1 else "norm_ofs"
+            direction = ("ofs_dir_pos", "gain_dir_pos")[loop - 1]
+            self.emit(self.window(residue=1000, load_pending=1, load_carried=1))
+            self.emit(self.window(residue=1000, **{name: 964, other: 100}))
+            self.emit(self.window(residue=1000, **{name: 1024, other: 100}))
+            self.expect_state(self.supervisor.loop_precision[loop - 1] == 1024 << REF_FRAC,
+                              f"{LOOPS[loop]} level not capped at the norm")
+            self.emit(self.window(residue=1000, **{name: 8000, other: 100, direction: 0}))
+            self.expect_field("exp_cause", 1 << (CAUSE_HOLD + loop), f"{LOOPS[loop]} norm of 8000 after a level of 1024")
+            self.run(6, residue=1000, norm_ofs=100, norm_gain=100)
+
+        # the same cap at the top of the norms
+        top_start = (WORD_MAX * 16) // 17
+        self.emit(self.window(residue=1000, load_pending=1, load_carried=1))
+        for norm in (top_start + 1, top_start, WORD_MAX):
+            self.emit(self.window(residue=1000, norm_ofs=norm, norm_gain=norm))
+        for index in range(2):
+            self.expect_state(self.supervisor.loop_precision[index] == WORD_MAX << REF_FRAC,
+                              "level not capped at the top of the norms")
+        self.emit(self.window(residue=1000, load_pending=1, load_carried=1))
+        self.run(6, residue=1000, norm_ofs=100, norm_gain=100)
 
         # other rates whose norms lie more than the agreement factor above, and a left-out rate, confirm nothing
         self.settings.agree_shift = 2
