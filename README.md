@@ -34,11 +34,12 @@ hung stream or bus. A listed failing case counts as known only while it fails in
 top-level case lists each of its properties that fails, so a listed case that stopped matching the model or failed
 another of its properties would fail the run. Every figure below names the make target or the script
 that measured it, or says where it comes from when no make target repeats it. A figure is taken on the RTL as it
-stands unless it says otherwise, or on the transaction and floating-point models where it says so. Some loop targets
-of the requirements are still missed. The mean SNDR at M = 16 on the RTL subset, the settling of a sinusoid within 40
-cycles and stillness on tones at or near the interleaving spurs are among them, and on some of those tones the loop
-leaves the spurs above their uncalibrated level, as does a wideband input that follows a converged tone. The known
-issues at the end list each miss with its best figure.
+stands unless it says otherwise, or on the transaction and floating-point models where it says so. The supervisor holds a converged loop on windows
+whose estimate is far worse than the precision the loop has reached, so wideband input after a tone and the tones at
+and near the interleaving spurs of the test suite no longer move the coefficients. Some loop targets of the
+requirements are still missed, among them the settling of a sinusoid within 40 cycles, and a review of that hold found
+inputs that it does not handle, each with a failing case. The known issues at the end list each miss with its best
+figure.
 
 ## Features
 
@@ -54,7 +55,7 @@ The table below lists the features of the block.
 | Correlator bank: M adjacent-pair correlators with Mitchell's multiplier and the derivative correlator, every pair of every measured frame | Built |
 | Skew solver: differences, power-of-two normalization, serial circulant U-pseudo-inverse product, residue and direction | Built |
 | Offset and gain loops: per-tag sums at full rate, exactly zero-sum updates on stores with 16 extra fraction bits | Built |
-| Loop supervisor: reject causes, three-rate agreement check with per-rate miss counts that leave a starved rate out, residue watch with snapshot, rollback on a run of growth windows, on a steady rise and on a run of saturated updates, a snapshot guard after each rollback, and gear | Built |
+| Loop supervisor: reject causes, three-rate agreement check with per-rate miss counts that leave a starved rate out, precision watch that holds a converged loop on windows far worse than the precision it has reached and raises the gear until a confirmed change restores it, residue watch with snapshot, rollback on a run of growth windows, on a steady rise and on a run of saturated updates, a snapshot guard after each rollback, and gear | Built |
 | Coefficient store: zero-sum LMS update, whole-or-nothing saturation, snapshot, rollback, host load with zero-mean projection | Built |
 | APB4 register file with registered responses: freeze, loop enables, step sizes and thresholds, status, interrupt, counters, factory preload through the staging bank and host load, two shadowed coefficient banks swapped only at window boundaries, readback of the active bank and the snapshot | Built |
 
@@ -375,7 +376,7 @@ failure at (2, 14) is given here only and fails that run.
   skew spread keeps falling after convergence at both sizes.
 - `make targets-float` reports its misses as failed checks (8 of 54). They are the sinusoid settling at M = 8 and 16
   and the noise settling at M = 16 on its own tones and parts, the stationary-tone run at M = 16 and k = 1, and the
-  four C2 sweeps (see the bad-input item below).
+  four C2 sweeps (see the item on the floating-point model's loop below).
 - In that stationary-tone run a tone stationary at one rate at M = 16 and 0.0625 fs, followed by a sinusoid, converges
   in 46 cycles against 40 (`make targets-float`), because at low frequency the skew estimate takes up part of the gain
   residue.
@@ -383,52 +384,27 @@ failure at (2, 14) is given here only and fails that run.
   of the floating-point model (`dv/model/loop_study.py`, which no make target runs), because the segments between
   skips leave an uncancelled part of the 2-omega term that periodic skips line up. With intervention off such tones
   reach the full SNDR.
-- The loops do not hold still on every bad input. After convergence, -20 dBFS tones stationary or drifting by half a
-  cycle per window at a skip period, creeping by 0.05 cycle per window near fs/M, or exactly at fs/M, k*fs/M, fs/(2M)
-  or k*fs/(2M) move the skews from at most 8.0e-5 Ts rms to between 2.4e-4 and 8.0e-2 Ts and raise a sinusoid's
-  interleaving spurs by 4 to 63 dB (`make test`, `loop_tone_period`, `loop_tone_half`, `loop_tone_creep`,
-  `loop_tone_bins` and `loop_tone_midbins` at every configuration but (2, 14)). In 10 of these 30 runs the spurs end
-  above their uncalibrated level, at worst -21.9 dBc against -44.7 dBc on the creeping tone at (16, 14). At (2, 14)
-  the same five cases widen the rms spread of the skews from 163 store LSB to between 253 and 880,312, raise the spurs
-  by up to 70 dB and leave them above their uncalibrated level in four of the five, at worst -19.8 dBc against
-  -54.5 dBc on the half-drifting tone. The half-drifting and creeping tones also move offsets or gains by up to 48 LSB
-  at (16, 14). After each kind of these tones, at one to four configurations, the raised gear lets the loop close only
-  51 to 74% of a 0.002 Ts skew step in 11 windows against 75%. At (16, 12), (16, 10) and (16, 14) the window in which
-  a tone at fs/16 joins the sinusoid moves the skews beyond their converged spread, by 29 to 64%, and at (16, 10) it
-  also raises the spurs by 3.5 dB (`make test`, `loop_tone_start`). `loop_stationary` fails at every configuration,
-  with offsets moved by 1.1 to 42 LSB on its half-drifting tone, for the same reason. A tone that drifts by a fraction
-  of a cycle per window keeps that fraction at all three skip periods, so the agreement check lets biased windows
-  through. In the floating-point C2 sweep of `make targets-float` offsets move by up to 2.7 LSB at M = 8 and skew
-  errors reach 2.0e-2 Ts at M = 16. The decision table finds the same misses at every size and L, and no studied
-  candidate removes them all (design review, Section 9).
-- The same holds on three more inputs of `make test`. After 15 windows on a sinusoid, a -20 dBFS tone stationary at
-  PERIOD moves the skews from at most 5.1e-4 Ts rms to between 6.7e-4 and 3.7e-2 Ts, and the offsets by 10.4 LSB at
-  (2, 12) (`loop_stationary_late`, every configuration). A tone at fs/M - fs/(M^2*PERIOD) moves them to between 6.6e-4
-  and 3.6e-2 Ts in windows that pass the agreement check (`loop_rates_left_out`, every configuration). No window is
-  rejected at M >= 4. At (2, 14) the skews move in windows 17 and 18, before the first rejected window, and the one
-  window compared with nothing, after both other rates are left out, is held by saturation. No criterion of the case
-  depends on a rate being left out. With only the skew loop and intervention enabled, a tone at 3*fs/M holds the skew
-  loop in its first two windows (four at (4, 12)) and passes the agreement check in every other, and the skews drift
-  to between 4.2e-4 and 2.3e-3 Ts (`loop_bin_skew_only`, every configuration but (2, 12) and (16, 14)). At (2, 14),
-  where the tone lies at fs/2, 10 of its 20 windows are rejected with S <= 0, and the two that move the skews, to
-  4.4e-2 Ts, pass the check against both other rates.
-- A consistency check between the two halves of each window was measured as a mend of these faults and of the noise
-  throw below, in the transaction model on every loop case at (16, 12), (2, 12) and (2, 14), in study runs that no
-  make target repeats. In its best form it mended 13 of the 25 listed failures of those runs and broke 20 of the 62
-  passing ones, among them the convergence on the requirements' spur-coincident tone, because at one rotation cycle
-  per window each half holds half the rotations and the tone leaves opposite biases in the two halves. It was not
-  taken (design review, Section 12).
-- `loop_noise_spread` fails at every configuration. At L = 2^10 a tone leaves the gear at zero, and the first wideband
-  window throws the skews by the estimator noise at a step of 1/2, from a converged rms spread of 1.9e-4 to 6.5e-4 Ts
-  to 5.8e-3 to 1.05e-2 Ts at the six configurations of release 1.0 and from 502 to 135,977 store LSB at (2, 14)
-  (`make test`). At (8, 12), (2, 12) and (2, 14) the spread at the end of the noise is larger than the input's own
-  skews with no correction. In study runs of the floating-point model, which no make target repeats, the throw is
-  1.2e-3 to 3.1e-3 Ts at L = 2^13 and 2^10, a direction-product gear removes it (4.5e-5 to 3.6e-4 Ts) but costs
-  3 to 9 dB at the band edge, and a gear raised at a residue jump fired in one of four changes, because the noise
-  residue is often under four times REF. `loop_noise_converged` plays the same change at M*PERIOD = L/4 and fails at
-  every configuration, with the rms skew error over its last four windows at 3.4e-3 to 1.38e-2 Ts against 4.9e-5 to
-  5.1e-4 Ts when the noise starts, and its largest error at 6.7e-3 to 3.2e-2 Ts against 9.7e-4 to 1.22e-2 Ts uncorrected
-  (`make test`).
+- The precision watch (specification, Sections 9.7 and 10.2) holds a converged loop on windows far worse than the
+  precision it has reached, so wideband input after a tone and the -20 dBFS tones at and near the interleaving spurs
+  of `make test` (`loop_noise_spread`, `loop_noise_converged`, `loop_stationary_late`, `loop_rates_left_out`,
+  `loop_bin_skew_only` and the `loop_tone_*` cases) no longer move the coefficients, at every configuration. Four
+  of those cases still fail a check at some configurations. At (16, 10) the bank that the last converged window
+  decides, before any bad input, already raises the worst interleaving spur of the sinusoid by 1.7 to 2.1 dB against
+  the 1 dB that the `loop_tone_*` cases allow, and at (2, 14) `loop_tone_period` by 1.3 dB. A -20 dBFS tone that joins
+  the sinusoid in the middle of a window at M = 16 biases that window while its residue stays at the converged level,
+  so the update is applied at gear 0 and the skews leave their converged spread by up to 64% (`loop_tone_start`).
+  `loop_stationary` plays its tones from reset, before the loop has reached any precision, and at (16, 10) and
+  (2, 14) the sinusoid that follows does not close the error that they leave.
+- A review of the precision watch (design review, Section 13) found four inputs that it does not handle, each a case
+  of `make test` that fails. When noise raises the gear and a tone returns with a real skew step, no window has a
+  deficit, so the saved gear is not restored and the step is not followed (`loop_noise_then_step`). A clean tone that
+  drops 13 dB lowers the derivative exponent, and every loop is held for about 50 windows (`loop_level_drop`). Noise at
+  the derivative exponent of the tone the loop converged on confirms a window half the time, which restores gear 0 and
+  throws the skews past the uncorrected mismatch (`loop_noise_same_level`, at every configuration, worse than the
+  rules before the watch at M = 2 to 8). A full-scale tone creeping near the bin of the sinusoid keeps k and is
+  confirmed, and the skews move by 4 to 30 times their converged spread at M = 4 to 16 (`loop_tone_creep_full`).
+- The floating-point model's loop keeps the supervisor rules from before the precision watch, so the stationary-tone
+  and C2 checks of `make targets-float` judge those rules and not the design.
 - A residue that grows by less than 1 + 2^-(REF_SHIFT+1) per window (1.125 at the reset values) orders no rollback by
   itself and is followed as drift, because it cannot be told from the residue creep of a tone near an interleaving
   spur by the residue and its direction alone (specification, Section 10.2). Growth slower than about 1.03 per window,
@@ -449,7 +425,8 @@ failure at (2, 14) is given here only and fails that run.
   M = 4 to 16). The saturation run of the specification (Section 10.2) does not catch this growth, because no update
   saturates.
 - When both other rates are starved, a loop adapts on one rate with nothing compared, so the stationary-tone
-  protection lapses until another rate measures again (specification, Section 9.7). At M = 2, where an
+  protection of the agreement check lapses until another rate measures again (specification, Section 9.7), and only
+  the precision watch guards a converged loop meanwhile. At M = 2, where an
   early-terminated word keeps only 6 bits, such a word within 64 codes of a rail counts as clipped, and a sine with a
   peak of 2016 LSB gives 58 to 230 clipped samples per window, a count made in the design review (Section 6) that no
   test measures. The reset CLIP_MAX of 64 then rejects the windows of the faster skip rates, which
