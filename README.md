@@ -32,11 +32,11 @@ and hold at both corners.
 Every beat, register read and skip request of every test is bit-exact with the transaction model, and no test shows a
 hung stream or bus. A listed failing case counts as known only while it fails in its listed categories alone, and a
 top-level case lists each of its properties that fails, so a listed case that stopped matching the model or failed
-another of its properties would fail the run. Every figure below names the make target or the script
-that measured it, or says where it comes from when no make target repeats it. A figure is taken on the RTL as it
-stands unless it says otherwise, or on the transaction and floating-point models where it says so. The supervisor holds a converged loop on windows
-whose estimate is far worse than the precision the loop has reached, so wideband input after a tone and the tones at
-and near the interleaving spurs of the test suite no longer move the coefficients. Some loop targets of the
+another of its properties would fail the run. Every figure below names the make target or the script that measured it,
+or says where it comes from when no make target repeats it. A figure is taken on the RTL as it stands unless it says
+otherwise, or on the transaction and floating-point models where it says so. The supervisor holds a converged loop on
+windows whose estimate is far worse than the precision the loop has reached, so wideband input after a tone and the
+tones at and near the interleaving spurs of the test suite no longer move the coefficients. Some loop targets of the
 requirements are still missed, among them the settling of a sinusoid within 40 cycles, and a review of that hold found
 inputs that it does not handle, each with a failing case. The known issues at the end list each miss with its best
 figure.
