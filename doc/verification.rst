@@ -290,9 +290,15 @@ properties depend on are reached.
 The supervisor proof takes the supervisor at M = 2 and N = 10 and closes by k-induction of depth 4. No snapshot is
 taken while the snapshot guard is on and REF lies above SNAP_RES shifted left by REF_FRAC + 1, compared at full
 width, the guard turns on exactly at a rollback with its count at zero and off only at a snapshot, a carried-out load
-or its limit, a snapshot records REF rounded up, and the count steps by exactly the applied windows that do not climb.
-Decisions and loads are at least two clocks apart, the settings that the register file enforces hold, and every other
-input is free. ``supervisor_cover`` reaches the guard's events within depth 40.
+or its limit, a snapshot records REF rounded up, the count steps by exactly the watched windows that do not climb, and
+every valid precision level stays at or below (2^32 - 1) << REF_FRAC. A decision comes at least 8 clocks after the last
+decision or carried-out load and after the last change of the window settings, RES, k, the direction flag and the
+offset and gain norms, as in the block. A carried-out load comes at least 4 clocks after the last decision or load. The
+settings that the register file enforces hold, and every other input is free. The induction closes because the proof
+also asserts that every compare pipeline register fed by these sources alone holds the value computed from them once
+they have been stable for as many clocks as it lies stages behind them, up to the seven stages of the raised gear.
+``supervisor_cover`` reaches the guard's events within depth 100, with Yices, because Bitwuzla did not finish within
+the time limit.
 
 5 Loop targets at full length
 =============================
@@ -493,7 +499,7 @@ Four lines and one branch arm are left unhit after the exclusions and are not ex
 loops in ``skw_coarse_corr`` that run only where the cross term of the third-order stage is shorter than the hc path
 by more than one stage, which no built configuration is. The others are the limit of the supervisor's REF level to
 32 bits, which no case reaches because REF never comes near 2^47 in a window, and which the supervisor proof of
-``make formal`` covers with decisions closer together than the window timing allows. The saturation of the event
+``make formal`` covers because its residues are free. The saturation of the event
 counters is reached only by the register unit test, from counters that it presets to just below 2^32 - 1. Verilator
 does not count an if arm that ends in a ``return`` inside a function, so the solver's ``saturate`` function returns
 once, at its end.

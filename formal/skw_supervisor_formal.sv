@@ -34,8 +34,9 @@ module skw_supervisor_formal
 
   // verilog_format: off
   localparam int SINCE_W     = 3;
-  localparam int EVENT_GAP   = 4;
-  localparam int CHANGE_END  = 1;
+  localparam int LOAD_GAP    = 4;
+  localparam int SETTLE_W    = 4;
+  localparam int SETTLE_MIN  = 8;
   localparam int GUARD_SCALE = 8;
   localparam int SHIFT_MAX   = (1 << SHIFT_W) - 1;
   localparam int BOUND_W     = REF_W + 1;
@@ -104,19 +105,24 @@ module skw_supervisor_formal
   // ==========================================================================
   // Reset and assumptions
   // ==========================================================================
-  // A decision or a carried-out load comes at least EVENT_GAP clocks after the
-  // last of either. The window settings and the solver results change only in
-  // the clock after such an event, so they hold for EVENT_GAP - 1 clocks before
-  // a decision, because the supervisor registers its precision comparisons
-  // from them and from the levels that the last decision left. The settings
-  // keep the nonzero runs and GROWTH_SHIFT that the register file enforces.
-  // Every other input is free in every clock.
-  logic                      started_q;
-  logic        [SINCE_W-1:0] since_event_q;
-  skw_window_t               window_q;
-  logic        [  RES_W-1:0] residue_q;
-  logic        [  EXP_W-1:0] deriv_exp_q;
-  logic                      dir_pos_q;
+  // A decision comes at least SETTLE_MIN clocks after the last decision or
+  // carried-out load and after the last change of the window settings, RES, k,
+  // the direction flag and the offset and gain norms, as in the block, where
+  // every result is stable from 8 clocks before the decision. A carried-out
+  // load comes at least LOAD_GAP clocks after the last event. The settings keep
+  // the nonzero runs and GROWTH_SHIFT that the register file enforces. Every
+  // other input is free in every clock.
+  logic                       started_q;
+  logic        [ SINCE_W-1:0] since_event_q;
+  logic        [SETTLE_W-1:0] settle_q;
+  logic        [SETTLE_W-1:0] settled;
+  logic                       sources_changed;
+  skw_window_t                window_q;
+  logic        [   RES_W-1:0] residue_q;
+  logic        [   EXP_W-1:0] deriv_exp_q;
+  logic                       dir_pos_q;
+  logic        [  NORM_W-1:0] norm_ofs_q;
+  logic        [  NORM_W-1:0] norm_gain_q;
 
   initial started_q = 1'b0;
 
@@ -140,26 +146,43 @@ module skw_supervisor_formal
     residue_q   <= solver_sup_residue_q;
     deriv_exp_q <= solver_sup_deriv_exp_q;
     dir_pos_q   <= solver_sup_dir_pos_q;
+    norm_ofs_q  <= og_sup_norm_ofs_q;
+    norm_gain_q <= og_sup_norm_gain_q;
+  end
+
+  // clock edges over which the state and the sources have stayed as they are now
+  assign sources_changed = (sched_loop_window_q != window_q) || (solver_sup_residue_q != residue_q) ||
+      (solver_sup_deriv_exp_q != deriv_exp_q) || (solver_sup_dir_pos_q != dir_pos_q) ||
+      (og_sup_norm_ofs_q != norm_ofs_q) || (og_sup_norm_gain_q != norm_gain_q);
+  assign settled = sources_changed ? '0 : settle_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= '0;
+    end else if (sched_store_decide || store_reg_load_done) begin
+      settle_q <= '0;
+    end else if (settled != '1) begin
+      settle_q <= settled + SETTLE_W'(1);
+    end else begin
+      settle_q <= settled;
+    end
   end
 
   always_comb begin
     if (!started_q) begin
       assume (!rst_ni);
     end
-    if (sched_store_decide || store_reg_load_done) begin
-      assume (since_event_q >= SINCE_W'(EVENT_GAP));
+    if (sched_store_decide) begin
+      assume (settled >= SETTLE_W'(SETTLE_MIN));
+    end
+    if (store_reg_load_done) begin
+      assume (since_event_q >= SINCE_W'(LOAD_GAP));
     end
     assume (!(sched_store_decide && store_reg_load_done));
     assume (sched_loop_window_q.loop.snap_run != '0);
     assume (sched_loop_window_q.loop.roll_run != '0);
     assume (sched_loop_window_q.loop.growth_shift != '0);
     assume (sched_loop_window_q.loop.gear_run != '0);
-    if (since_event_q >= SINCE_W'(CHANGE_END)) begin
-      assume (sched_loop_window_q == window_q);
-      assume (solver_sup_residue_q == residue_q);
-      assume (solver_sup_deriv_exp_q == deriv_exp_q);
-      assume (solver_sup_dir_pos_q == dir_pos_q);
-    end
   end
 
   // ==========================================================================
@@ -322,6 +345,213 @@ module skw_supervisor_formal
       // SNAP_RES is REF rounded up, written by a snapshot and a carried-out load only
       assert (!sup_reg_snapshot || ((u_sup.snap_res_q == past_level_q) && !u_sup.guard_q));
       assert ((u_sup.snap_res_q == past_snap_res_q) || sup_reg_snapshot || past_load_done_q);
+    end
+  end
+
+  // ==========================================================================
+  // Settled compare pipelines
+  // ==========================================================================
+  // Each pipeline register that the supervisor reads at a decision holds the
+  // value computed from its stable sources once they have stood for as many
+  // clocks as the register lies stages behind them. The induction needs these,
+  // as it otherwise starts from stale registers that the block cannot reach.
+  // Compares that read a free input (S, the power exponent, the offset and
+  // gain direction flags and the capture statistics) are left out.
+  localparam int DIFF_W      = REF_W + 1;
+  localparam int SUM_W       = EXP_W + 1;
+  localparam int GEAR_RUN_W  = RUN_LEN_W + (1 << GEAR_W) - 1;
+  localparam int GROW_LO_W   = 24;
+  localparam int GROW_REF_W  = REF_W + 1;
+  localparam int PREC_SHIFT  = 4;
+
+  always_comb begin
+    if (checked && (settled >= SETTLE_W'(1))) begin
+      // residue watch and guard
+      assert (u_sup.ref_grown_over_q == |(u_sup.ref_grown >> REF_W));
+      assert (u_sup.ref_grown_low_q == u_sup.ref_grown[REF_W-1:REF_FRAC]);
+      assert (u_sup.ref_diff_q == DIFF_W'($signed({1'b0, u_sup.residue_scaled}) - $signed({1'b0, u_sup.ref_q})));
+      assert (u_sup.ref_climb_q == ({1'b0, u_sup.ref_q} + {4'b0000, u_sup.ref_q[REF_W-1:3]}));
+      assert (u_sup.ref_rise_q == ({1'b0, u_sup.ref_q} + {2'b00, u_sup.ref_q[REF_W-1:1]}));
+      assert (u_sup.res_good_q == ({1'b0, solver_sup_residue_q} <= u_sup.ref_q[REF_W-1:REF_FRAC-1]));
+      assert (u_sup.ref_guard_ok_q ==
+              ({1'b0, u_sup.ref_q[REF_W-1:REF_FRAC+1], |u_sup.ref_q[REF_FRAC:0]} <= {u_sup.snap_res_q, 1'b0}));
+      assert (u_sup.ref_level_q == (&u_sup.ref_q[REF_W-1:REF_FRAC] ? u_sup.ref_q[REF_W-1:REF_FRAC] :
+              u_sup.ref_q[REF_W-1:REF_FRAC] + RES_W'(|u_sup.ref_q[REF_FRAC-1:0])));
+      assert (u_sup.guard_count_up_q == u_sup.guard_count_q + GUARD_W'(1));
+      assert (u_sup.guard_limit_q == GUARD_W'(GUARD_W'(GUARD_SCALE) << cfg.ref_shift));
+
+      // gear run
+      assert (u_sup.gear_limit_q == u_sup.gear_limit);
+      assert (u_sup.gear_count_q == ({1'b0, u_sup.gear_run_base} + (GEAR_RUN_W + 1)'(1)));
+
+      // KREF and the gear limit
+      assert (u_sup.kref_gap_q == ({1'b0, u_sup.kref_q} + ~{1'b0, solver_sup_deriv_exp_q}));
+      assert (u_sup.kref_up_q == (solver_sup_deriv_exp_q >= u_sup.kref_q));
+      assert (u_sup.shift_limit_q == ((cfg.skew_shift_max > cfg.skew_shift) ?
+              GEAR_W'(cfg.skew_shift_max - cfg.skew_shift) : '0));
+
+      // left-out rates
+      for (int r = 0; r < RATE_NUM; r++) begin
+        assert (u_sup.left_out_q[r] == ((cfg.hold_limit != '0) && (u_sup.miss_count_q[r] >= cfg.hold_limit)));
+      end
+    end
+
+    if (checked && (settled >= SETTLE_W'(2))) begin
+      assert (u_sup.res_jump_q == (!u_sup.ref_grown_over_q && (solver_sup_residue_q > u_sup.ref_grown_low_q)));
+      assert (u_sup.res_not_below_q == !u_sup.ref_diff_q[DIFF_W-1]);
+      assert (u_sup.res_climb_q == ({1'b0, solver_sup_residue_q} > u_sup.ref_climb_q[REF_W:REF_FRAC]));
+      assert (u_sup.res_rise_q == ({1'b0, solver_sup_residue_q} > u_sup.ref_rise_q[REF_W:REF_FRAC]));
+      assert (u_sup.ref_raise_q == (!u_sup.ref_diff_q[DIFF_W-1] && (|u_sup.ref_diff_q)));
+      assert (u_sup.ref_diff_up_q == ({1'b0, u_sup.ref_diff_q[REF_W-1:0]} + {1'b0, u_sup.ref_round_mask}));
+      assert (u_sup.guard_full_q == (u_sup.guard_count_q >= u_sup.guard_limit_q));
+      assert (u_sup.guard_reach_q == (u_sup.guard_count_up_q >= u_sup.guard_limit_q));
+      assert (u_sup.gear_reach_q == (u_sup.gear_count_q >= {1'b0, u_sup.gear_limit_q}));
+      assert (u_sup.skew_confirmed_q == (u_sup.dir_pos && (u_sup.kref_part == '0)));
+      assert (u_sup.raise_open_q == (u_sup.shift_half >= GEAR_W'(2)));
+      assert (u_sup.raise_span_q == (u_sup.shift_half - GEAR_W'(2)));
+    end
+
+    if (checked && (settled >= SETTLE_W'(3))) begin
+      assert (u_sup.ref_step_q == REF_W'(u_sup.ref_raise_q ? u_sup.ref_step_up : u_sup.ref_step_down));
+    end
+
+    if (checked && (settled >= SETTLE_W'(4))) begin
+      assert (u_sup.ref_average_q == (u_sup.ref_q + u_sup.ref_step_q));
+    end
+
+    if (checked && (settled >= SETTLE_W'(5))) begin
+      assert (u_sup.skew_deficit_q == ((u_sup.residue_part != '0) || (u_sup.kref_part != '0)));
+      assert (u_sup.deficit_sum_q == (u_sup.residue_part + u_sup.kref_part));
+    end
+
+    if (checked && (settled >= SETTLE_W'(6))) begin
+      assert (u_sup.raise_target_q ==
+              ((u_sup.raise_open_q && (u_sup.deficit_sum_q <= SUM_W'(u_sup.raise_span_q))) ?
+              {u_sup.deficit_sum_q[GEAR_W-2:0] + (GEAR_W - 1)'(2), 1'b0} : u_sup.shift_limit_q));
+    end
+
+    if (checked && (settled >= SETTLE_W'(7))) begin
+      assert (u_sup.raise_gear_q ==
+              ((u_sup.raise_target_q > u_sup.gear_base) ? u_sup.raise_target_q : u_sup.gear_base));
+      assert (u_sup.raise_room_q ==
+              ((u_sup.gear_base < u_sup.shift_limit_q) && (u_sup.raise_target_q < u_sup.shift_limit_q)));
+      assert (u_sup.raise_reach_q == ((cfg.gear_run == '0) || ((cfg.gear_run == RUN_LEN_W'(1)) &&
+              (u_sup.gear_base == '0) && (u_sup.raise_target_q == '0))));
+    end
+  end
+
+  // agreement bounds
+  for (genvar l = 0; l < LOOP_NUM; l++) begin : g_agree_settle
+    for (genvar k = 0; k < 2; k++) begin : g_other
+      always_comb begin
+        if (checked && (settled >= SETTLE_W'(1))) begin
+          assert (u_sup.bound_over_q[l][k] == |(u_sup.g_agree_loop[l].g_other[k].bound >> NORM_W));
+          assert (u_sup.bound_low_q[l][k] == u_sup.g_agree_loop[l].g_other[k].bound[NORM_W-1:0]);
+        end
+      end
+    end
+
+    always_comb begin
+      if (checked && (settled >= SETTLE_W'(2))) begin
+        assert (u_sup.agree_q[l] == (!sched_loop_window_q.intv_en || (&u_sup.g_agree_loop[l].bound_ok)));
+      end
+    end
+  end
+
+  // offset and gain spans
+  for (genvar l = LOOP_OFS; l <= LOOP_GAIN; l++) begin : g_span_settle
+    for (genvar k = 0; k < 2; k++) begin : g_other
+      always_comb begin
+        if (checked && (settled >= SETTLE_W'(1))) begin
+          assert (u_sup.g_loop_hold[l].g_other[k].floor_q ==
+                  (u_sup.history_norm_q[u_sup.other_rate[k]][l] >> cfg.agree_shift));
+        end
+        if (checked && (settled >= SETTLE_W'(2))) begin
+          assert (u_sup.g_loop_hold[l].span_ok_q[k] == ((u_sup.bound_over_q[l][k] ||
+                  (u_sup.value[l] <= u_sup.bound_low_q[l][k])) &&
+                  (u_sup.g_loop_hold[l].g_other[k].floor_q <= u_sup.value[l])));
+        end
+      end
+    end
+  end
+
+  // precision levels, their exponents, growth and next value
+  for (genvar l = 0; l < LOOP_NUM; l++) begin : g_level_settle
+    logic [     SUM_W-1:0] value_bound;
+    logic [GROW_LO_W-1:0] level_low;
+    logic [GROW_LO_W-1:0] level_low_shifted;
+
+    assign value_bound = u_sup.g_level[l].value_lower_q ? u_sup.g_level[l].level_plus_one_q :
+        u_sup.g_level[l].level_plus_two_q;
+    assign level_low = u_sup.level_q[l][GROW_LO_W-1:0];
+    assign level_low_shifted = u_sup.level_q[l][GROW_LO_W+PREC_SHIFT-1:PREC_SHIFT];
+
+    always_comb begin
+      if (checked && (settled >= SETTLE_W'(1))) begin
+        assert (u_sup.g_level[l].level_top_q == u_sup.g_level[l].level_top);
+        assert (u_sup.g_level[l].level_lower_q == u_sup.g_level[l].level_lower);
+        assert (u_sup.g_level[l].value_top_q == u_sup.g_level[l].value_top);
+        assert (u_sup.g_level[l].value_lower_q == u_sup.g_level[l].value_lower);
+        assert ({u_sup.g_level[l].grown_carry_q, u_sup.g_level[l].grown_low_q} ==
+                ({1'b0, level_low} + {1'b0, level_low_shifted}));
+        assert (u_sup.g_level[l].value_below_q == ({u_sup.value[l], 1'b0} <
+                {u_sup.level_q[l][REF_W-1:REF_FRAC], |u_sup.level_q[l][REF_FRAC-1:0]}));
+      end
+
+      if (checked && (settled >= SETTLE_W'(2))) begin
+        assert (u_sup.g_level[l].level_sum_q ==
+                (SUM_W'(u_sup.g_level[l].level_top_q) + SUM_W'(u_sup.g_level[l].level_lower_q)));
+        assert (u_sup.g_level[l].grown_q ==
+                GROW_REF_W'(u_sup.level_q[l]) + GROW_REF_W'(u_sup.level_q[l] >> PREC_SHIFT));
+      end
+
+      if (checked && (settled >= SETTLE_W'(3))) begin
+        if (u_sup.g_level[l].level_sum_q > SUM_W'(REF_FRAC)) begin
+          assert (u_sup.g_level[l].level_plus_one_q == u_sup.g_level[l].level_sum_q - SUM_W'(REF_FRAC - 1));
+          assert (u_sup.g_level[l].level_plus_two_q == u_sup.g_level[l].level_sum_q - SUM_W'(REF_FRAC - 2));
+        end else begin
+          assert (u_sup.g_level[l].level_plus_one_q == SUM_W'(1));
+          assert (u_sup.g_level[l].level_plus_two_q == SUM_W'(2));
+        end
+        assert (u_sup.g_level[l].grown_cap_q ==
+                (u_sup.g_level[l].grown_q[GROW_REF_W-1:REF_FRAC] >= {1'b0, u_sup.value[l]}));
+      end
+
+      if (checked && (settled >= SETTLE_W'(4))) begin
+        assert (u_sup.value_gap_q[l] == (SUM_W'(u_sup.g_level[l].value_top_q) - value_bound));
+      end
+    end
+  end
+
+  // skew level falls by half its distance
+  always_comb begin
+    if (checked && (settled >= SETTLE_W'(1))) begin
+      assert (u_sup.g_level[LOOP_SKEW].g_half.mean_high_q ==
+              ({1'b0, u_sup.level_q[LOOP_SKEW][REF_W-1:REF_FRAC]} + {1'b0, solver_sup_residue_q} +
+              (RES_W + 1)'(&u_sup.level_q[LOOP_SKEW][REF_FRAC-1:0])));
+      assert (u_sup.g_level[LOOP_SKEW].g_half.mean_low_q ==
+              (REF_FRAC - 1)'((u_sup.level_q[LOOP_SKEW][REF_FRAC-1:0] + REF_FRAC'(1)) >> 1));
+    end
+
+    if (checked && (settled >= SETTLE_W'(4))) begin
+      if (u_sup.g_level[LOOP_SKEW].value_below_q) begin
+        assert (u_sup.level_step_q[LOOP_SKEW] ==
+                {u_sup.g_level[LOOP_SKEW].g_half.mean_high_q, u_sup.g_level[LOOP_SKEW].g_half.mean_low_q});
+      end else begin
+        assert (u_sup.level_step_q[LOOP_SKEW] == (u_sup.g_level[LOOP_SKEW].grown_cap_q ?
+                u_sup.g_level[LOOP_SKEW].value_scaled : u_sup.g_level[LOOP_SKEW].grown_q[REF_W-1:0]));
+      end
+    end
+  end
+
+  // offset and gain levels fall to the value
+  for (genvar l = LOOP_OFS; l <= LOOP_GAIN; l++) begin : g_drop_settle
+    always_comb begin
+      if (checked && (settled >= SETTLE_W'(4))) begin
+        assert (u_sup.level_step_q[l] ==
+                ((u_sup.g_level[l].value_below_q || u_sup.g_level[l].grown_cap_q) ?
+                u_sup.g_level[l].value_scaled : u_sup.g_level[l].grown_q[REF_W-1:0]));
+      end
     end
   end
 

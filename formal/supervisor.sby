@@ -2,6 +2,9 @@
 # supervisor.sby : snapshot guard proof at M = 2
 # ============================================================================
 # The guard proof is unbounded (k-induction of depth 4) at M = 2, N = 10.
+# Decisions lie at least 9 clocks apart, so the guard limit is reached only
+# near step 82. The cover runs on Yices, because Bitwuzla did not get there
+# within the time limit.
 [tasks]
 prove
 cover
@@ -10,10 +13,11 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 40
+cover: depth 100
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang skw_pkg.sv skw_leading_one.sv skw_supervisor.sv skw_supervisor_formal.sv -G M=2 -G N=10 --top skw_supervisor_formal
