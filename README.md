@@ -208,15 +208,16 @@ and 50 clipped windows (`loop_still_long`). The pipeline latency is 21 to 35 clo
 through skips (`make test`, table above).
 
 `make coverage` merges the line and user coverage of every top-level case at every configuration and of the register
-unit test. In its last run, on the design as it stands, it reported 99.8% of lines (1619 of 1623) and 99.8% of branch
-arms (566 of 567) of `rtl/` after the listed exclusions, against 90%, and all 102 cover points of the test plan hit.
-The lines left are two delay loops of the coarse unit that no built configuration gives more than one stage and the
-limit of the supervisor's REF level to 32 bits, which no case reaches and the supervisor proof of `make formal` covers.
+unit test. In its last run, on the design as it stands, it reported 99.7% of lines (1781 of 1787) and 99.7% of branch
+arms (636 of 638) of `rtl/` after the listed exclusions, against 90%, and all 102 cover points of the test plan hit.
+The lines left are two delay loops of the coarse unit that no built configuration gives more than one stage, the
+limit of the supervisor's REF level to 32 bits, which no case reaches and the supervisor proof of `make formal` covers,
+and the zero sign of an offset or gain update entry in the precision watch, because no top-level case gives an update
+entry of exactly zero.
 The method and the exclusions are in the verification plan, Section 6.
 
-In the last run of `make ci` on the design as it stands, from a clean clone with an empty HOME in 31 minutes on a
-machine shared with a layout run, `make test` passed 313 result lines and reported the 85 failures listed in
-`dv/tests/known_issues.txt` as known issues, `make mutants` killed 37 of the 42 planted faults, two survivors (M02 and
+In the last run of the CI targets on the design as it stands, on a machine shared with layout runs, `make test` passed
+383 result lines and reported the 43 failures listed in `dv/tests/known_issues.txt` as known issues, `make mutants` killed 37 of the 42 planted faults, two survivors (M02 and
 M50) are waived as equivalent with their reasons and three (M44, M47 and M48) are proved equivalent by
 `make mutants-equiv` (M44 at (2, 14), M47 and M48 at (16, 14)), and all 13 proofs and cover runs of `make formal`
 passed.
