@@ -23,7 +23,12 @@ SPAN     = 4
 
 
 def build(m, n, seed):
-    windows = TONE + NOISE
+    return noise_run(m, n, seed, amplitude=0.891, tone_windows=TONE, status=("STATE", "DIAG_CAUSE", "DIAG_RESIDUE"))
+
+
+def noise_run(m, n, seed, amplitude, tone_windows, status):
+    """The tone of the given amplitude for tone_windows windows, then NOISE windows of noise, with the checks."""
+    windows = tone_windows + NOISE
     clocks = loop_clocks(windows, log2_l=LOG2_L)
     array = SubAdcArray(m, n, seed, offset=np.zeros(m), gain=np.ones(m))
     scenario = Scenario(m, n, seed, clocks=clocks, array=array)
@@ -34,11 +39,11 @@ def build(m, n, seed):
         raise ValueError("settings end after frame 48")
     plan = scenario.windows()[:windows]
 
-    tone = Tone(coherent_frequency(0.2966, MEASURED * m), amplitude=0.891, phase=0.4)
+    tone = Tone(coherent_frequency(0.2966, MEASURED * m), amplitude=amplitude, phase=0.4)
     noise = LowpassNoise(rms=0.22, band=0.88, seed=seed + 31, period=1 << max(19, (clocks * m).bit_length()))
-    scenario.play(Sequence(m, [(0, tone), (scenario.frame_clock(plan[TONE]["start"] - CHANGE), noise)]))
+    scenario.play(Sequence(m, [(0, tone), (scenario.frame_clock(plan[tone_windows]["start"] - CHANGE), noise)]))
     for window in plan:
-        scenario.read_window(window, names=("ACT_SKEW",), status=("STATE", "DIAG_CAUSE", "DIAG_RESIDUE"))
+        scenario.read_window(window, names=("ACT_SKEW",), status=status)
     truth = scenario.skew_truth()
 
     # sets read after the swaps of windows first to last; window 0 holds every loop, so its set is all zero
@@ -47,12 +52,12 @@ def build(m, n, seed):
                 "to": scenario.frame_clock(plan[first if last is None else last]["swap"]) + 600}
 
     scenario.expect_property("converges", "the tone converges first", register="ACT_SKEW", truth=truth,
-                             first=after(0), last=after(TONE - 1), ratio=0.25)
+                             first=after(0), last=after(tone_windows - 1), ratio=0.25)
     scenario.expect_property("spread", "skew spread at the end of the noise at most that when the noise starts",
-                             register="ACT_SKEW", truth=truth, first=after(TONE - 1),
+                             register="ACT_SKEW", truth=truth, first=after(tone_windows - 1),
                              last=after(windows - SPAN, windows - 1), factor=1.0)
     scenario.expect_property("spread", "no skew set on the noise further than with no correction",
-                             register="ACT_SKEW", truth=truth, first=after(0), last=after(TONE, windows - 1),
+                             register="ACT_SKEW", truth=truth, first=after(0), last=after(tone_windows, windows - 1),
                              factor=1.0, statistic="max")
     scenario.expect_property("sum", "skew sum zero", register="ACT_SKEW", value=0)
     return scenario

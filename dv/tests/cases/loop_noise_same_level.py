@@ -2,17 +2,8 @@
 # loop_noise_same_level.py : noise after a weak tone of like derivative
 # ============================================================================
 
-import numpy as np
+from stimulus import load_case
 
-from stimulus import (FIRST_SAMPLE_FRAME, LowpassNoise, Scenario, Sequence, SubAdcArray, Tone, clog2,
-                      coherent_frequency, loop_clocks)
-
-LOG2_L   = 10
-MEASURED = 1024
-CHANGE   = 128
-TONE     = 12
-NOISE    = 20
-SPAN     = 4
 
 # The setting of loop_noise_converged with the tone at 0.2 of full scale, which the skews converge on for TONE windows,
 # and the same noise (0.22 of full scale rms, low-passed to 0.88 Nyquist) for NOISE windows. Tone and noise then have
@@ -20,39 +11,9 @@ SPAN     = 4
 # stay converged on it. The mean rms distance of the last SPAN sets from the array's zero-mean skews may not exceed that
 # of the set in effect when the noise starts, and no set of the noise phase may lie further from them than the
 # uncorrected skews.
+TONE = 12
 
 
 def build(m, n, seed):
-    windows = TONE + NOISE
-    clocks = loop_clocks(windows, log2_l=LOG2_L)
-    array = SubAdcArray(m, n, seed, offset=np.zeros(m), gain=np.ones(m))
-    scenario = Scenario(m, n, seed, clocks=clocks, array=array)
-    scenario.shorten_windows(LOG2_L, log2_period=LOG2_L - clog2(m) - 2)
-    scenario.write("SUPV", GEAR_RUN=2)
-    last = scenario.write("AGREE", AGREE_SHIFT=3)
-    if last["end"] >= scenario.frame_clock(FIRST_SAMPLE_FRAME):
-        raise ValueError("settings end after frame 48")
-    plan = scenario.windows()[:windows]
-
-    tone = Tone(coherent_frequency(0.2966, MEASURED * m), amplitude=0.2, phase=0.4)
-    noise = LowpassNoise(rms=0.22, band=0.88, seed=seed + 31, period=1 << max(19, (clocks * m).bit_length()))
-    scenario.play(Sequence(m, [(0, tone), (scenario.frame_clock(plan[TONE]["start"] - CHANGE), noise)]))
-    for window in plan:
-        scenario.read_window(window, names=("ACT_SKEW",), status=("STATE", "DIAG_CAUSE", "DIAG_DERIV", "DIAG_RESIDUE"))
-    truth = scenario.skew_truth()
-
-    # sets read after the swaps of windows first to last; window 0 holds every loop, so its set is all zero
-    def after(first, last=None):
-        return {"from": scenario.frame_clock(plan[first]["swap"]),
-                "to": scenario.frame_clock(plan[first if last is None else last]["swap"]) + 600}
-
-    scenario.expect_property("converges", "the tone converges first", register="ACT_SKEW", truth=truth,
-                             first=after(0), last=after(TONE - 1), ratio=0.25)
-    scenario.expect_property("spread", "skew spread at the end of the noise at most that when the noise starts",
-                             register="ACT_SKEW", truth=truth, first=after(TONE - 1),
-                             last=after(windows - SPAN, windows - 1), factor=1.0)
-    scenario.expect_property("spread", "no skew set on the noise further than with no correction",
-                             register="ACT_SKEW", truth=truth, first=after(0), last=after(TONE, windows - 1),
-                             factor=1.0, statistic="max")
-    scenario.expect_property("sum", "skew sum zero", register="ACT_SKEW", value=0)
-    return scenario
+    return load_case("loop_noise_converged").noise_run(
+        m, n, seed, amplitude=0.2, tone_windows=TONE, status=("STATE", "DIAG_CAUSE", "DIAG_DERIV", "DIAG_RESIDUE"))

@@ -173,18 +173,17 @@ windows, the three AM carriers at M = 2, and 50 silent and 50 clipped windows. I
 in the floating-point model with ideal filters and reports that figure beside it. Its figures are the design's,
 because the RTL is bit-exact with the model. `make targets-rtl` runs a subset on the RTL with every beat, read and
 skip request compared bit for bit with the transaction model: the same two parts with tones at 0.1467, 0.2444, 0.3422
-and 0.44 fs, low-passed noise for 600 windows, the AM carriers and the silent and clipped windows. Both were run with
-the snapshot guard and the third-order term, before the filter sums of the correction units were written as one module
-(`skw_fir_sum`), `make targets-model` in 12 minutes and `make targets-rtl` in 30 minutes, each with two jobs, and
-every RTL run was bit-exact with the model. A mean is taken over the runs in dB, and the lowest run of each mean is
+and 0.44 fs, low-passed noise for 600 windows, the AM carriers and the silent and clipped windows. Both were run on the
+design with the precision watch, `make targets-model` with two jobs and `make targets-rtl` with three on a machine
+shared with layout runs, and every RTL run was bit-exact with the model. A mean is taken over the runs in dB, and the lowest run of each mean is
 given beside it. The table below gives the figures of both parts against the targets.
 
 | Target | Required | Transaction model (`make targets-model`) | Lowest tone, transaction model | Floating-point model, beside it | RTL subset (`make targets-rtl`) |
 | --- | --- | --- | --- | --- | --- |
 | Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | 65.4 dB | 61.5 dB at 0.44 fs | 65.6 dB, lowest 63.3 dB at 0.44 fs | 65.0 dB, lowest 61.5 dB at 0.44 fs |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 64.7 dB | 59.1 dB at 0.44 fs | 64.7 dB, lowest 59.4 dB at 0.44 fs | 64.0 dB (missed), lowest 59.1 dB at 0.44 fs |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 64.6 dB | 57.3 dB at 0.44 fs | 64.7 dB, lowest 59.4 dB at 0.44 fs | 64.0 dB (missed), lowest 59.1 dB at 0.44 fs |
 | Convergence of a sinusoid to within 1 dB, M = 8 | 40 cycles | 60 cycles (missed), 0.44 fs | - | 71 cycles (missed), 0.44 fs | 60 cycles (missed), 0.44 fs |
-| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 65 cycles (missed), 0.0489 fs | - | 40 cycles | 55 cycles (missed), 0.44 fs |
+| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 64 cycles (missed), 0.0489 fs | - | 40 cycles | 55 cycles (missed), 0.44 fs |
 | Convergence of low-passed noise to within 1 dB, M = 8 | 400 cycles | 250 cycles | - | 250 cycles | 250 cycles over 600 windows |
 | Convergence of low-passed noise to within 1 dB, M = 16 | 400 cycles | 350 cycles | - | 500 cycles (missed) | 300 cycles over 600 windows |
 | Skew spurs on the three-AM-carrier input of the verification plan, Section 5, at M = 2, intervention on | 25 dB down from the carrier | -70.3 dBc (-38.8 dBc before) | - | not run | -70.3 dBc (-38.8 dBc before) |
