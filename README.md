@@ -334,9 +334,12 @@ are `host_load`, with host-loaded skews and no skips, and `latency_skips`, with 
 early-terminated words that follow each skip. The simulation has zero delay. In the last run, on the RTL as it
 stands and the netlist of the (2, 12) run above, the netlist left reset with every control output known within 228
 clocks, `host_load` matched the transaction model in all 2,425 beats, 19 APB accesses and the interrupt, and
-`latency_skips` in all 2,705 beats, 961 skips and 9 APB accesses, in 14 minutes on a shared machine.
+`latency_skips` in all 2,705 beats, 961 skips and 8 APB accesses, in 29 minutes on a machine shared with layout
+runs.
 
-On the RTL as it stands, `make netlist NETLIST_CONFIG=2_14` ran in 33 minutes, 13 of them in synthesis, on a shared machine. The netlist left
+`make netlist NETLIST_CONFIG=2_14` was last run on the RTL before the precision watch, which changed the supervisor,
+the solver and the offset and gain unit, and has not been run again. It ran in 33 minutes, 13 of them in synthesis, on
+a shared machine. The netlist left
 reset with every control output known within 232 clocks, and `latency_skips` matched the transaction model in all
 2,703 beats, 961 skips and 9 APB accesses. `host_load` matched in all 2,423 beats, but its STATUS read after the first
 decision returned WIN_REJECT unknown, which fails the run (see the known issues). The same testbench on the elaborated
