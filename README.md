@@ -445,7 +445,8 @@ failure at (2, 14) is given here only and fails that run.
 - `loop_rates` fails at (2, 14), where the part drawn has small skews and the loop has closed most of their error by
   the second window, so the skews end at 0.107 of the rms error read then against 0.1 (`make test`). Without the
   third-order term the RTL ends the same way, so the case's premise, not the term, sets the figure.
-- `make netlist` at (2, 14) fails `host_load` on an unknown WIN_REJECT in the STATUS read after the first decision.
+- `make netlist` at (2, 14), last run on the RTL before the precision watch, fails `host_load` on an unknown
+  WIN_REJECT in the STATUS read after the first decision.
   The unknown starts in the high half of an offset and gain sum of squares (`skw_og_stats`), a data flop without
   reset that the first measured frame clears. In the netlist that clear is spread over gates whose two paths cancel
   only logically, so two unknown bits leave the flop unknown where any 0 or 1 values would clear it, and the unknown
