@@ -229,11 +229,11 @@ input port to an output port.
 
 | (M, N) | Cells | Setup, register to register | Setup, input to register | Setup, register to output | Hold |
 | --- | --- | --- | --- | --- | --- |
-| (2, 12) | 91,621 | +730 ps | +964 ps | +1330 ps | +10 ps |
-| (16, 12) | 501,371 | +544 ps | +915 ps | +1376 ps | +10 ps |
+| (2, 12) | 95,946 | +704 ps | +964 ps | +1330 ps | +10 ps |
+| (16, 12) | 507,279 | +544 ps | +915 ps | +1376 ps | +10 ps |
 | (16, 14) | 775,694 | +484 ps | +888 ps | +1388 ps | +10 ps |
 
-The worst end points at (2, 12) are the normalized gain update and the low parts of the offset and gain sums, and at
+The worst end points at (2, 12) are the low parts of the offset and gain sums and the offset and gain norms, and at
 (16, 12) and (16, 14) the low parts of the correlator accumulators. The table below gives the cells of each unit in
 the same runs. The third-order term more than doubles the coarse unit at (16, 14), against 101,728 cells at (16, 12),
 and grows the fine unit from 183,349 to 298,192 cells.
@@ -242,14 +242,14 @@ and grows the fine unit from 183,349 to 298,192 cells.
 | --- | --- | --- | --- |
 | `skw_capture` | 572 | 4,719 | 5,411 |
 | `skw_sched` | 1,883 | 1,952 | 1,952 |
-| `skw_og_cal` | 12,490 | 70,631 | 79,109 |
+| `skw_og_cal` | 12,454 | 71,047 | 79,109 |
 | `skw_coarse_corr` | 13,018 | 101,728 | 241,629 |
 | `skw_fine_corr` | 26,481 | 183,349 | 298,192 |
 | `skw_output` | 270 | 1,802 | 2,047 |
 | `skw_corr_bank` | 5,504 | 31,900 | 36,048 |
-| `skw_solver` | 8,670 | 24,388 | 25,284 |
-| `skw_supervisor` | 8,678 | 8,914 | 8,887 |
-| `skw_coef_store` | 7,596 | 43,806 | 45,999 |
+| `skw_solver` | 8,646 | 23,850 | 25,284 |
+| `skw_supervisor` | 12,868 | 13,620 | 8,887 |
+| `skw_coef_store` | 7,791 | 45,130 | 45,999 |
 | `skw_coef_banks` | 1,593 | 12,663 | 14,485 |
 | `skw_regfile` | 4,852 | 15,449 | 16,613 |
 
@@ -300,7 +300,7 @@ least).
 | `skw_coef_banks` | (2, 12) | 7,615 | 0 | 0 | +635 ps | +33 ps | +872 ps | +64 ps | 133 to 165 ps, 67 to 83 ps | Pass |
 | `skw_regfile` | (2, 12) | 8,670 | 0 | 0 | +484 ps | +34 ps | +856 ps | +67 ps | 131 to 161 ps, 67 to 81 ps | Pass |
 | `skw_solver` | (2, 12) | 10,021 | 0 | 0 | +314 ps | +26 ps | +1006 ps | +78 ps | 115 to 144 ps, 63 to 80 ps | Pass |
-| `skw_supervisor` | (2, 12) | 11,561 | 0 | 0 | +312 ps | +28 ps | +910 ps | +59 ps | 120 to 149 ps, 66 to 84 ps | Pass |
+| `skw_supervisor` | (2, 12) | 16,898 | 0 | 0 | +186 ps | +26 ps | +820 ps | +108 ps | 155 to 192 ps, 86 to 106 ps | Pass |
 | `skw_coef_store` | (2, 12) | 11,637 | 0 | 0 | +282 ps | +29 ps | +956 ps | +66 ps | 116 to 143 ps, 63 to 79 ps | Pass |
 | `skw_og_cal` | (2, 12) | 15,212 | 0 | 0 | +499 ps | +28 ps | +986 ps | +93 ps | 141 to 186 ps, 79 to 101 ps | Pass |
 | `skw_coarse_corr` | (2, 12) | 15,801 | 0 | 0 | +270 ps | +30 ps | +853 ps | +82 ps | 145 to 194 ps, 82 to 108 ps | Pass |
