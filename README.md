@@ -181,9 +181,9 @@ given beside it. The table below gives the figures of both parts against the tar
 | Target | Required | Transaction model (`make targets-model`) | Lowest tone, transaction model | Floating-point model, beside it | RTL subset (`make targets-rtl`) |
 | --- | --- | --- | --- | --- | --- |
 | Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | 65.4 dB | 61.5 dB at 0.44 fs | 65.6 dB, lowest 63.3 dB at 0.44 fs | 65.0 dB, lowest 61.5 dB at 0.44 fs |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 64.6 dB | 57.3 dB at 0.44 fs | 64.7 dB, lowest 59.4 dB at 0.44 fs | 64.0 dB (missed), lowest 59.1 dB at 0.44 fs |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 64.6 dB | 57.3 dB at 0.44 fs | 64.7 dB, lowest 59.4 dB at 0.44 fs | 63.8 dB (missed), lowest 57.3 dB at 0.44 fs |
 | Convergence of a sinusoid to within 1 dB, M = 8 | 40 cycles | 60 cycles (missed), 0.44 fs | - | 71 cycles (missed), 0.44 fs | 60 cycles (missed), 0.44 fs |
-| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 64 cycles (missed), 0.0489 fs | - | 40 cycles | 55 cycles (missed), 0.44 fs |
+| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 64 cycles (missed), 0.0489 fs | - | 40 cycles | 40 cycles, 0.3422 fs |
 | Convergence of low-passed noise to within 1 dB, M = 8 | 400 cycles | 250 cycles | - | 250 cycles | 250 cycles over 600 windows |
 | Convergence of low-passed noise to within 1 dB, M = 16 | 400 cycles | 350 cycles | - | 500 cycles (missed) | 300 cycles over 600 windows |
 | Skew spurs on the three-AM-carrier input of the verification plan, Section 5, at M = 2, intervention on | 25 dB down from the carrier | -70.3 dBc (-38.8 dBc before) | - | not run | -70.3 dBc (-38.8 dBc before) |
@@ -215,7 +215,8 @@ and the zero sign of an offset or gain update entry in the precision watch, beca
 entry of exactly zero.
 The method and the exclusions are in the verification plan, Section 6.
 
-In the last run of the CI targets on the design as it stands, on a machine shared with layout runs, `make test` passed
+In the last run of `make ci` on the design as it stands, from a clean clone with an empty HOME in 49 minutes on a
+machine shared with layout, synthesis and target runs, `make test` passed
 383 result lines and reported the 43 failures listed in `dv/tests/known_issues.txt` as known issues, `make mutants` killed 37 of the 42 planted faults, two survivors (M02 and
 M50) are waived as equivalent with their reasons and three (M44, M47 and M48) are proved equivalent by
 `make mutants-equiv` (M44 at (2, 14), M47 and M48 at (16, 14)), and all 13 proofs and cover runs of `make formal`
@@ -357,19 +358,19 @@ or skip request, fails the run. `make netlist` does not read that file, so its
 failure at (2, 14) is given here only and fails that run.
 
 - Residual skew distortion stays below the quantization noise in the middle of the band but not at its edge. A
-  -1 dBFS tone at 0.44 fs ends at 59.1 and 60.4 dB at M = 16 and at 61.5 and 63.7 dB at M = 8 on the transaction
+  -1 dBFS tone at 0.44 fs ends at 57.3 and 60.4 dB at M = 16 and at 61.5 and 63.7 dB at M = 8 on the transaction
   model (`make targets-model`), where the other tones reach 63.7 to 65.9 dB. The mean over nine tones meets 64.5 dB
-  there (64.7 dB at M = 16), but the RTL subset of `make targets-rtl`, with a quarter of its runs at 0.44 fs, misses
-  it at M = 16 (64.0 dB). 0.44 fs lies 0.0025 fs from 7*fs/16, and the part of the pair products at twice the input
+  there (64.6 dB at M = 16), but the RTL subset of `make targets-rtl`, with a quarter of its runs at 0.44 fs, misses
+  it at M = 16 (63.8 dB). 0.44 fs lies 0.0025 fs from 7*fs/16, and the part of the pair products at twice the input
   frequency that the window and segment ends leave uncancelled keeps its phase for several windows there. The
   decision table of the skip schedule (`make decision`, design review Section 9) measured a single period, two
   periods, a taper at each skip, a split guard and a step that follows the estimate, and three reviews worked
   through the candidates that held still best. None of them reaches both the band-edge figures and stillness on
   aligned tones without stalling a loop on clean tones, so the three-period cycle stays and these figures are the
   best this design reaches (design review, Section 9.5).
-- Convergence of a sinusoid to within 1 dB of its final SNDR takes 60 cycles at M = 8 and 65 at M = 16 on the
+- Convergence of a sinusoid to within 1 dB of its final SNDR takes 60 cycles at M = 8 and 64 at M = 16 on the
   transaction model over the nine tones of `make targets-model` (the 0.44 fs runs at M = 8, a 0.0489 fs run at M = 16)
-  and 60 and 55 cycles on the RTL subset (`make targets-rtl`), against 40 cycles. The floating-point runs of
+  and 60 and 40 cycles on the RTL subset (`make targets-rtl`), against 40 cycles. The floating-point runs of
   `make targets-model` take 71 at M = 8 and 40 at M = 16. In the decision table (`make decision`) the revised schedule
   candidate settles within 28 windows in the floating-point model, but it is not built because its reviews found
   faults, among them clean tones that hold the loops for good (design review, Sections 9.4 and 9.5).
