@@ -300,7 +300,7 @@ least).
 | `skw_corr_bank` | (2, 12) | 7,193 | 0 | 0 | +750 ps | +35 ps | +1087 ps | +75 ps | 132 to 160 ps, 67 to 80 ps | Pass |
 | `skw_coef_banks` | (2, 12) | 7,615 | 0 | 0 | +635 ps | +33 ps | +872 ps | +64 ps | 133 to 165 ps, 67 to 83 ps | Pass |
 | `skw_regfile` | (2, 12) | 8,670 | 0 | 0 | +484 ps | +34 ps | +856 ps | +67 ps | 131 to 161 ps, 67 to 81 ps | Pass |
-| `skw_solver` | (2, 12) | 10,021 | 0 | 0 | +314 ps | +26 ps | +1006 ps | +78 ps | 115 to 144 ps, 63 to 80 ps | Pass |
+| `skw_solver` | (2, 12) | 10,007 | 0 | 0 | +336 ps | +25 ps | +1045 ps | +78 ps | 115 to 147 ps, 64 to 82 ps | Pass |
 | `skw_supervisor` | (2, 12) | 16,898 | 0 | 0 | +186 ps | +26 ps | +820 ps | +108 ps | 155 to 192 ps, 86 to 106 ps | Pass |
 | `skw_coef_store` | (2, 12) | 11,637 | 0 | 0 | +282 ps | +29 ps | +956 ps | +66 ps | 116 to 143 ps, 63 to 79 ps | Pass |
 | `skw_og_cal` | (2, 12) | 15,212 | 0 | 0 | +499 ps | +28 ps | +986 ps | +93 ps | 141 to 186 ps, 79 to 101 ps | Pass |
