@@ -225,8 +225,10 @@ passed.
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
 gives its figures at 1876 ps, before placement and with ideal clocks, from runs of `make synth` on the RTL as it stands
-(`SYN_CONFIGS="2_12 16_12 16_14"`). Setup is taken at the slow corner and hold at the fast corner. No path runs from an
-input port to an output port.
+(`SYN_CONFIGS="2_12 16_12 16_14"`), except that the (16, 14) figures here and in the table of units are from the RTL
+before the precision watch, which changed the supervisor, the solver and the offset and gain unit, because the (16, 14)
+run on the design as it stands had not finished. Setup is taken at the slow corner and hold at the fast corner. No path
+runs from an input port to an output port.
 
 | (M, N) | Cells | Setup, register to register | Setup, input to register | Setup, register to output | Hold |
 | --- | --- | --- | --- | --- | --- |
