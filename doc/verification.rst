@@ -484,22 +484,23 @@ Name                         A hit shows                                        
 6.4 Results
 -----------
 
-The figures below come from ``make coverage`` over the 48 top-level cases at the seven configurations and the
+The figures below come from ``make coverage`` over the 56 top-level cases at the seven configurations and the
 register unit test at four.
 
 ============  ===========================  ===========================
 Figure        Before exclusions            After exclusions
 ============  ===========================  ===========================
-Lines         90.8% (1618 of 1782)         99.8% (1619 of 1623)
-Branch arms   96.1% (566 of 589)           99.8% (566 of 567)
+Lines         91.5% (1780 of 1946)         99.7% (1781 of 1787)
+Branch arms   96.4% (636 of 660)           99.7% (636 of 638)
 Cover points  102 of 102                   102 of 102
 ============  ===========================  ===========================
 
-Four lines and one branch arm are left unhit after the exclusions and are not excluded. Two are the bodies of delay
+Six lines and two branch arms are left unhit after the exclusions and are not excluded. Two are the bodies of delay
 loops in ``skw_coarse_corr`` that run only where the cross term of the third-order stage is shorter than the hc path
-by more than one stage, which no built configuration is. The others are the limit of the supervisor's REF level to
-32 bits, which no case reaches because REF never comes near 2^47 in a window, and which the supervisor proof of
-``make formal`` covers because its residues are free. The saturation of the event
+by more than one stage, which no built configuration is. Two are the limit of the supervisor's REF level to 32 bits,
+which no case reaches because REF never comes near 2^47 in a window, and which the supervisor proof of
+``make formal`` covers because its residues are free. The last two are the zero sign of an offset or gain update
+entry in the precision watch of ``skw_og_loop``, because no top-level case gives an update entry of exactly zero. The saturation of the event
 counters is reached only by the register unit test, from counters that it presets to just below 2^32 - 1. Verilator
 does not count an if arm that ends in a ``return`` inside a function, so the solver's ``saturate`` function returns
 once, at its end.
