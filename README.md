@@ -27,7 +27,8 @@ at N = 14 and absent from the 10- and 12-bit builds, where every test gives the 
 joined the built configurations, so the design is built and tested at the seven named under Running. The supervisor
 now also keeps the snapshot from before a growth that goes on through every later rollback, at every configuration. Every
 unit has been laid out at (2, 12), and the block timed from those layouts, with no layout of the top, meets setup
-and hold at both corners.
+and hold at both corners. After the precision watch every unit but the offset and gain unit was laid out again, and
+the block was not timed again.
 
 Every beat, register read and skip request of every test is bit-exact with the transaction model, and no test shows a
 hung stream or bus. A listed failing case counts as known only while it fails in its listed categories alone, and a
@@ -289,7 +290,10 @@ line of the report is understood. The unit reports are held to the same rule, so
 understand inside a section, a repeated section or a warning not known to be harmless fails a unit.
 
 Every unit has been laid out at (2, 12), and the five units that the third-order term changes at (2, 14), by
-`make pnr` with the flow settings above on the RTL as it stands. The table below gives each unit with setup at the slow
+`make pnr` with the flow settings above. The units at (2, 12) were laid out again on the design with the precision
+watch, and the nine that it does not change gave the same figures as before. Of the three that it changes, the
+supervisor and the solver were laid out on the RTL as it stands, while the layout of `skw_og_cal` had not finished
+routing, so its row is from the RTL before the precision watch. The table below gives each unit with setup at the slow
 corner, hold at the fast corner, recovery and removal at the worse of the two corners and the routed insertion delay at
 each corner. Every unit also meets setup at the fast corner (+555 ps at least) and hold at the slow corner (+51 ps at
 least).
@@ -314,8 +318,10 @@ least).
 | `skw_coarse_corr` | (2, 14) | 32,278 | 0 | 0 | +101 ps | +17 ps | +749 ps | +142 ps | 156 to 206 ps, 89 to 120 ps | Pass |
 | `skw_fine_corr` | (2, 14) | 47,474 | 0 | 0 | +8 ps | +14 ps | +552 ps | +114 ps | 206 to 280 ps, 121 to 164 ps | Pass |
 
-The table below gives the block assembled from the (2, 12) layouts above by `make pnr-block`, 126,122 cells with 2,680
-asynchronous reset pins checked. The block is not timed at (2, 14), where only five units are laid out.
+The table below gives the block assembled from the (2, 12) layouts of the RTL before the precision watch by
+`make pnr-block`, 126,122 cells with 2,680 asynchronous reset pins checked. It has not been timed again on the design
+as it stands, because the layout of `skw_og_cal` had not finished. The block is not timed at (2, 14), where only five
+units are laid out.
 
 | Check | Worst slack | Worst path |
 | --- | --- | --- |
@@ -457,9 +463,13 @@ failure at (2, 14) is given here only and fails that run.
   passes and the logs are identical, so this is X pessimism of the gate-level simulation, not a dependence of the
   design on its initial state. The logic is that of release 1.0, whose (2, 12) netlist passed. A reset on those flops
   would remove it but would change the 10- and 12-bit netlists, so it is not made.
+- The layout of `skw_og_cal` at (2, 12) on the design with the precision watch had not finished routing, so that
+  unit's layout figures and the timing of the assembled block (`make pnr-block`) are from the RTL before the watch and
+  have not been taken again. The supervisor and the solver, the other units that the watch changes, pass their new
+  layouts, the supervisor with setup slack down from +312 to +186 ps.
 - The block is laid out only unit by unit (`make pnr`). Every unit passes at (2, 12) and the five units that the
-  third-order term changes pass at (2, 14), and the block assembled from the (2, 12) layouts passes with +97 ps of
-  setup slack on a path across three units (`make pnr-block`). That figure is of a top with no layout of its own, no
+  third-order term changes pass at (2, 14), and the block assembled from the (2, 12) layouts of the RTL before the
+  precision watch passes with +97 ps of setup slack on a path across three units (`make pnr-block`). That figure is of a top with no layout of its own, no
   clock tree between the units and no wire of its own, and on a net that joins two units the receiving unit's wire is
   left out, so a top layout would take part of the margin. The span of the inner ports' clock latency is taken at both
   corners, so every hold check at the fast corner assumes the slow corner's latest insertion and the hold buffers more
