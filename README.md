@@ -27,8 +27,8 @@ at N = 14 and absent from the 10- and 12-bit builds, where every test gives the 
 joined the built configurations, so the design is built and tested at the seven named under Running. The supervisor
 now also keeps the snapshot from before a growth that goes on through every later rollback, at every configuration. Every
 unit has been laid out at (2, 12), and the block timed from those layouts, with no layout of the top, meets setup
-and hold at both corners. After the precision watch every unit but the offset and gain unit was laid out again, and
-the block was not timed again.
+and hold at both corners. After the precision watch every unit was laid out again and passes, and the block was not
+timed again.
 
 Every beat, register read and skip request of every test is bit-exact with the transaction model, and no test shows a
 hung stream or bus. A listed failing case counts as known only while it fails in its listed categories alone, and a
@@ -291,9 +291,8 @@ understand inside a section, a repeated section or a warning not known to be har
 
 Every unit has been laid out at (2, 12), and the five units that the third-order term changes at (2, 14), by
 `make pnr` with the flow settings above. The units at (2, 12) were laid out again on the design with the precision
-watch, and the nine that it does not change gave the same figures as before. Of the three that it changes, the
-supervisor and the solver were laid out on the RTL as it stands, while the layout of `skw_og_cal` had not finished
-routing, so its row is from the RTL before the precision watch. The table below gives each unit with setup at the slow
+watch, and the nine that it does not change gave the same figures as before. The three that it changes (the
+supervisor, the solver and `skw_og_cal`) were laid out on the RTL as it stands. The table below gives each unit with setup at the slow
 corner, hold at the fast corner, recovery and removal at the worse of the two corners and the routed insertion delay at
 each corner. Every unit also meets setup at the fast corner (+555 ps at least) and hold at the slow corner (+51 ps at
 least).
@@ -309,7 +308,7 @@ least).
 | `skw_solver` | (2, 12) | 10,007 | 0 | 0 | +336 ps | +25 ps | +1045 ps | +78 ps | 115 to 147 ps, 64 to 82 ps | Pass |
 | `skw_supervisor` | (2, 12) | 16,898 | 0 | 0 | +186 ps | +26 ps | +820 ps | +108 ps | 155 to 192 ps, 86 to 106 ps | Pass |
 | `skw_coef_store` | (2, 12) | 11,637 | 0 | 0 | +282 ps | +29 ps | +956 ps | +66 ps | 116 to 143 ps, 63 to 79 ps | Pass |
-| `skw_og_cal` | (2, 12) | 15,212 | 0 | 0 | +499 ps | +28 ps | +986 ps | +93 ps | 141 to 186 ps, 79 to 101 ps | Pass |
+| `skw_og_cal` | (2, 12) | 15,450 | 0 | 0 | +557 ps | +24 ps | +961 ps | +99 ps | 142 to 183 ps, 80 to 98 ps | Pass |
 | `skw_coarse_corr` | (2, 12) | 15,801 | 0 | 0 | +270 ps | +30 ps | +853 ps | +82 ps | 145 to 194 ps, 82 to 108 ps | Pass |
 | `skw_fine_corr` | (2, 12) | 31,026 | 0 | 0 | +89 ps | +20 ps | +859 ps | +99 ps | 157 to 205 ps, 90 to 118 ps | Pass |
 | `skw_coef_banks` | (2, 14) | 9,269 | 0 | 0 | +672 ps | +30 ps | +727 ps | +66 ps | 133 to 167 ps, 65 to 85 ps | Pass |
@@ -320,7 +319,7 @@ least).
 
 The table below gives the block assembled from the (2, 12) layouts of the RTL before the precision watch by
 `make pnr-block`, 126,122 cells with 2,680 asynchronous reset pins checked. It has not been timed again on the design
-as it stands, because the layout of `skw_og_cal` had not finished. The block is not timed at (2, 14), where only five
+as it stands, because the layout of `skw_og_cal` finished too late for it. The block is not timed at (2, 14), where only five
 units are laid out.
 
 | Check | Worst slack | Worst path |
@@ -463,10 +462,9 @@ failure at (2, 14) is given here only and fails that run.
   passes and the logs are identical, so this is X pessimism of the gate-level simulation, not a dependence of the
   design on its initial state. The logic is that of release 1.0, whose (2, 12) netlist passed. A reset on those flops
   would remove it but would change the 10- and 12-bit netlists, so it is not made.
-- The layout of `skw_og_cal` at (2, 12) on the design with the precision watch had not finished routing, so that
-  unit's layout figures and the timing of the assembled block (`make pnr-block`) are from the RTL before the watch and
-  have not been taken again. The supervisor and the solver, the other units that the watch changes, pass their new
-  layouts, the supervisor with setup slack down from +312 to +186 ps.
+- The timing of the assembled block (`make pnr-block`) is from the layouts of the RTL before the precision watch and
+  has not been taken again on the new layouts of the supervisor, the solver and `skw_og_cal`, which pass on their own,
+  the supervisor with setup slack down from +312 to +186 ps.
 - The block is laid out only unit by unit (`make pnr`). Every unit passes at (2, 12) and the five units that the
   third-order term changes pass at (2, 14), and the block assembled from the (2, 12) layouts of the RTL before the
   precision watch passes with +97 ps of setup slack on a path across three units (`make pnr-block`). That figure is of a top with no layout of its own, no
