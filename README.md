@@ -27,8 +27,8 @@ at N = 14 and absent from the 10- and 12-bit builds, where every test gives the 
 joined the built configurations, so the design is built and tested at the seven named under Running. The supervisor
 now also keeps the snapshot from before a growth that goes on through every later rollback, at every configuration. Every
 unit has been laid out at (2, 12), and the block timed from those layouts, with no layout of the top, meets setup
-and hold at both corners. After the precision watch every unit was laid out again and passes, and the block was not
-timed again.
+and hold at both corners. After the precision watch every unit was laid out again and the block timed again, and
+both pass.
 
 Every beat, register read and skip request of every test is bit-exact with the transaction model, and no test shows a
 hung stream or bus. A listed failing case counts as known only while it fails in its listed categories alone, and a
@@ -317,9 +317,8 @@ least).
 | `skw_coarse_corr` | (2, 14) | 32,278 | 0 | 0 | +101 ps | +17 ps | +749 ps | +142 ps | 156 to 206 ps, 89 to 120 ps | Pass |
 | `skw_fine_corr` | (2, 14) | 47,474 | 0 | 0 | +8 ps | +14 ps | +552 ps | +114 ps | 206 to 280 ps, 121 to 164 ps | Pass |
 
-The table below gives the block assembled from the (2, 12) layouts of the RTL before the precision watch by
-`make pnr-block`, 126,122 cells with 2,680 asynchronous reset pins checked. It has not been timed again on the design
-as it stands, because the layout of `skw_og_cal` finished too late for it. The block is not timed at (2, 14), where only five
+The table below gives the block assembled from the (2, 12) layouts above by `make pnr-block`, 131,683 cells with
+2,715 asynchronous reset pins checked. The block is not timed at (2, 14), where only five
 units are laid out.
 
 | Check | Worst slack | Worst path |
@@ -329,10 +328,10 @@ units are laid out.
 | Hold, fast corner | +34 ps | Between the two flops of the reset synchronizer, which has no layout |
 | Hold, slow corner | +74 ps | The same path |
 | Hold between units, fast and slow corners | +224 ps and +446 ps | |
-| Recovery, worse corner | +1306 ps | From the reset synchronizer |
+| Recovery, worse corner | +1276 ps | From the reset synchronizer |
 | Removal, worse corner | +63 ps | From the reset synchronizer |
 
-Of the 96 buses that join two units, 94 carry a timed path. The two others, the done flags of the offset and gain unit
+Of the 99 buses that join two units, 97 carry a timed path. The two others, the done flags of the offset and gain unit
 and of the solver into the supervisor, are read only by its bound checker and have no load in the routed unit.
 
 `make netlist` synthesizes (2, 12) with the stock flow's synthesis step, or takes the netlist that `make synth` left,
@@ -462,12 +461,10 @@ failure at (2, 14) is given here only and fails that run.
   passes and the logs are identical, so this is X pessimism of the gate-level simulation, not a dependence of the
   design on its initial state. The logic is that of release 1.0, whose (2, 12) netlist passed. A reset on those flops
   would remove it but would change the 10- and 12-bit netlists, so it is not made.
-- The timing of the assembled block (`make pnr-block`) is from the layouts of the RTL before the precision watch and
-  has not been taken again on the new layouts of the supervisor, the solver and `skw_og_cal`, which pass on their own,
-  the supervisor with setup slack down from +312 to +186 ps.
+- The precision watch lowers the supervisor's own setup slack in its layout from +312 to +186 ps. The assembled block
+  keeps +97 ps (`make pnr-block`).
 - The block is laid out only unit by unit (`make pnr`). Every unit passes at (2, 12) and the five units that the
-  third-order term changes pass at (2, 14), and the block assembled from the (2, 12) layouts of the RTL before the
-  precision watch passes with +97 ps of setup slack on a path across three units (`make pnr-block`). That figure is of a top with no layout of its own, no
+  third-order term changes pass at (2, 14), and the block assembled from the (2, 12) layouts passes with +97 ps of setup slack on a path across three units (`make pnr-block`). That figure is of a top with no layout of its own, no
   clock tree between the units and no wire of its own, and on a net that joins two units the receiving unit's wire is
   left out, so a top layout would take part of the margin. The span of the inner ports' clock latency is taken at both
   corners, so every hold check at the fast corner assumes the slow corner's latest insertion and the hold buffers more
