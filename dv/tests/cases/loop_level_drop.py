@@ -4,8 +4,7 @@
 
 import numpy as np
 
-from stimulus import (STORE_FRACTION, Scenario, Sequence, SkewDrift, Tone, coherent_frequency, loop_clocks,
-                      project_skews)
+from stimulus import Scenario, Sequence, SkewDrift, Tone, coherent_frequency, load_case, loop_clocks
 
 LOG2_L   = 10
 MEASURED = 1024
@@ -24,7 +23,12 @@ STEP_TS  = 0.002
 
 
 def build(m, n, seed):
-    windows = GOOD + LEAD + RECOVER
+    return step_run(m, n, seed)
+
+
+def step_run(m, n, seed, step=STEP_TS, recover=RECOVER):
+    """The run above with a step of the given size (Ts) and recover windows after it."""
+    windows = GOOD + LEAD + recover
     clocks = loop_clocks(windows, log2_l=LOG2_L)
     scenario = Scenario(m, n, seed, clocks=clocks)
     scenario.configure(log2_l=LOG2_L, intervention=True, loops=True)
@@ -32,13 +36,13 @@ def build(m, n, seed):
 
     # the tone, the same tone 13 dB down, then the stepped skews
     frequency = coherent_frequency(0.2966, MEASURED * m)
-    pattern = np.where(np.arange(m) % 2 == 0, 1.0, -1.0)
+    pattern, stepped_truth = load_case("loop_tone_period").skew_step(scenario, step)
     step_window = GOOD + LEAD
     dropped = scenario.frame_clock(plan[GOOD]["start"] - CHANGE)
     stepped = scenario.frame_clock(plan[step_window]["start"] - CHANGE)
     signal = Sequence(m, [(0, Tone(frequency, amplitude=0.891, phase=0.4)),
                           (dropped, Tone(frequency, amplitude=0.2, phase=0.4))])
-    scenario.play(SkewDrift(signal, m, stepped, pattern, STEP_TS))
+    scenario.play(SkewDrift(signal, m, stepped, pattern, step))
 
     read_end = []
     for window in plan:
@@ -51,8 +55,6 @@ def build(m, n, seed):
         return {"from": scenario.frame_clock(plan[first]["swap"]), "to": read_end[first if last is None else last]}
 
     truth = scenario.skew_truth()
-    step = np.round(pattern * STEP_TS * 2**STORE_FRACTION).astype(int)
-    stepped_truth = project_skews([value + int(extra) for value, extra in zip(truth, step)], m)[0]
     _, offset, gain = scenario.array.staged_values()
     scenario.expect_property("converges", "the tone converges first", register="ACT_SKEW", truth=truth,
                              first=reads(0), last=reads(GOOD - 1), ratio=0.25)

@@ -26,8 +26,9 @@ def build(m, n, seed):
     return noise_run(m, n, seed, amplitude=0.891, tone_windows=TONE, status=("STATE", "DIAG_CAUSE", "DIAG_RESIDUE"))
 
 
-def noise_run(m, n, seed, amplitude, tone_windows, status):
-    """The tone of the given amplitude for tone_windows windows, then NOISE windows of noise, with the checks."""
+def noise_run(m, n, seed, amplitude, tone_windows, status, noise_rms=0.22):
+    """The tone of the given amplitude for tone_windows windows, then NOISE windows of noise of the given rms, with the
+    checks."""
     windows = tone_windows + NOISE
     clocks = loop_clocks(windows, log2_l=LOG2_L)
     array = SubAdcArray(m, n, seed, offset=np.zeros(m), gain=np.ones(m))
@@ -40,7 +41,7 @@ def noise_run(m, n, seed, amplitude, tone_windows, status):
     plan = scenario.windows()[:windows]
 
     tone = Tone(coherent_frequency(0.2966, MEASURED * m), amplitude=amplitude, phase=0.4)
-    noise = LowpassNoise(rms=0.22, band=0.88, seed=seed + 31, period=1 << max(19, (clocks * m).bit_length()))
+    noise = LowpassNoise(rms=noise_rms, band=0.88, seed=seed + 31, period=1 << max(19, (clocks * m).bit_length()))
     scenario.play(Sequence(m, [(0, tone), (scenario.frame_clock(plan[tone_windows]["start"] - CHANGE), noise)]))
     for window in plan:
         scenario.read_window(window, names=("ACT_SKEW",), status=status)

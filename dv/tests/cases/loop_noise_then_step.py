@@ -4,8 +4,8 @@
 
 import numpy as np
 
-from stimulus import (STORE_FRACTION, LowpassNoise, Scenario, Sequence, SkewDrift, SubAdcArray, Tone,
-                      coherent_frequency, loop_clocks, project_skews)
+from stimulus import (LowpassNoise, Scenario, Sequence, SkewDrift, SubAdcArray, Tone, coherent_frequency, load_case,
+                      loop_clocks)
 
 LOG2_L   = 10
 MEASURED = 1024
@@ -23,7 +23,13 @@ STEP_TS  = 0.002
 
 
 def build(m, n, seed):
-    windows = TONE + NOISE + RECOVER
+    return step_run(m, n, seed)
+
+
+def step_run(m, n, seed, step=STEP_TS, recover=RECOVER, noise_windows=NOISE):
+    """The run above with a step of the given size (Ts), noise_windows of noise and recover windows of the tone after
+    it."""
+    windows = TONE + noise_windows + recover
     clocks = loop_clocks(windows, log2_l=LOG2_L)
     array = SubAdcArray(m, n, seed, offset=np.zeros(m), gain=np.ones(m))
     scenario = Scenario(m, n, seed, clocks=clocks, array=array)
@@ -33,13 +39,13 @@ def build(m, n, seed):
     # tone, noise, then the tone again with the stepped skews
     tone = Tone(coherent_frequency(0.2966, MEASURED * m), amplitude=0.891, phase=0.4)
     noise = LowpassNoise(rms=0.22, band=0.88, seed=seed + 31, period=1 << max(19, (clocks * m).bit_length()))
-    back = TONE + NOISE
-    pattern = np.where(np.arange(m) % 2 == 0, 1.0, -1.0)
+    back = TONE + noise_windows
+    pattern, stepped_truth = load_case("loop_tone_period").skew_step(scenario, step)
     stepped = scenario.frame_clock(plan[back + 1]["start"] - CHANGE)
     scenario.play(SkewDrift(Sequence(m, [(0, tone),
                                          (scenario.frame_clock(plan[TONE]["start"] - CHANGE), noise),
                                          (scenario.frame_clock(plan[back]["start"] - CHANGE), tone)]),
-                            m, stepped, pattern, STEP_TS))
+                            m, stepped, pattern, step))
 
     read_end = []
     for window in plan:
@@ -51,8 +57,6 @@ def build(m, n, seed):
         return {"from": scenario.frame_clock(plan[first]["swap"]), "to": read_end[first if last is None else last]}
 
     truth = scenario.skew_truth()
-    step = np.round(pattern * STEP_TS * 2**STORE_FRACTION).astype(int)
-    stepped_truth = project_skews([value + int(extra) for value, extra in zip(truth, step)], m)[0]
     scenario.expect_property("converges", "the tone converges first", register="ACT_SKEW", truth=truth,
                              first=reads(0), last=reads(TONE - 1), ratio=0.25)
     scenario.expect_property("converges", "skews follow a step after the noise", register="ACT_SKEW",

@@ -46,7 +46,7 @@ def bad_input_run(m, n, seed, phases, onset=None, mixed=False):
 
     # input of each run of windows
     sinusoid = Tone(skip_aligned_frequency(0.31), amplitude=0.891, phase=1.3)
-    pattern = np.where(np.arange(m) % 2 == 0, 1.0, -1.0)
+    pattern, stepped_truth = skew_step(scenario, STEP_TS)
     stepped = scenario.frame_clock(plan[GOOD + bad + 1]["start"] - CHANGE)
     parts, first = [(0, sinusoid)], GOOD
     for number, (_, signal, count) in enumerate(phases):
@@ -96,14 +96,20 @@ def bad_input_run(m, n, seed, phases, onset=None, mixed=False):
                              after="after", max_db=SPUR_DB)
 
     # the loop follows a skew step afterwards
-    step = np.round(pattern * STEP_TS * 2**STORE_FRACTION).astype(int)
-    stepped_truth = project_skews([value + int(extra) for value, extra in zip(truth, step)], m)[0]
     scenario.expect_property("converges", "skews follow a step after the bad input", register="ACT_SKEW",
                              truth=stepped_truth, first=reads(first), last=reads(windows - 1), ratio=0.25)
     scenario.expect_property("sum", "skew sum zero", register="ACT_SKEW", value=0)
     scenario.expect.update(bad_input=[{"label": label, "signal": signal.describe(), "windows": count}
                                       for label, signal, count in phases])
     return scenario
+
+
+def skew_step(scenario, size):
+    """Sign pattern of a skew step of size Ts, alternating by sub-ADC, and the array's projected skews after it."""
+    pattern = np.where(np.arange(scenario.m) % 2 == 0, 1.0, -1.0)
+    step = np.round(pattern * size * 2**STORE_FRACTION).astype(int)
+    stepped = [value + int(extra) for value, extra in zip(scenario.skew_truth(), step)]
+    return pattern, project_skews(stepped, scenario.m)[0]
 
 
 def build(m, n, seed):
