@@ -609,8 +609,9 @@ as 0 for DIAG_DERIV, and the RES that DIAG_RESIDUE reports for the window is for
 
 The residue vector of the window is ``rho_m = sat(e_m >>> sh0, 32)`` (``e_m << -sh0`` when sh0 < 0), which does not
 depend on the step, and the residue is ``RES = min(sum over m of |rho_m|, 2^32 - 1)``, an unsigned 32-bit value. The
-direction product of two windows a and b is ``D = sum over m of sat(rho_m(a), 16) * sat(rho_m(b), 16)``, carried at full
-width.
+direction product of two windows a and b is ``D = sum over m of sat(rho_m(a), 16) * sat(rho_m(b), 16)``, their
+distance is ``G = sum over m of |sat(rho_m(a), 16) - sat(rho_m(b), 16)|`` and the size of window a is
+``Z = sum over m of |sat(rho_m(a), 16)|``, all carried at full width.
 
 9.4 Saturation
 --------------
@@ -727,7 +728,7 @@ dX its update (dO or dG) in the window. With intervention disabled nothing of th
    made valid.
 3. If XPREC is invalid, it is set to ``N << REF_FRAC`` and made valid, the loop is not held and the remaining steps
    are skipped.
-4. The deficit of the window is ``d = clog2(N) - clog2((XPREC + 2^REF_FRAC - 1) >> REF_FRAC) - 2``. The window
+4. The deficit of the window is ``d = clog2(N) - clog2((XPREC + 2^REF_FRAC - 1) >> REF_FRAC) - 3``. The window
    confirms the loop when neither other rate is left out, the entries of both other rates are valid, the loop's norm
    E in each of them satisfies ``E >> AGREE_SHIFT <= N <= E << AGREE_SHIFT``, the previous signs are valid and the
    sum over m of the sign of dX_m times its previous sign is positive. The entries are those the agreement check
@@ -807,24 +808,30 @@ LAST        Residue vector, with a valid flag  Residue vector rho of the last re
 ==========  =================================  ==============================================================
 
 Every ready window goes through the steps below in order. Steps 3 and 4 use PREC and KREF as they stood before the
-window. Step 7 uses SAVED as step 6 leaves it and the gear that the solver of the window uses.
+window, and so does step 7, with the gear that the solver of the window uses.
 
 1. The vector in LAST is the previous vector of the window when LAST is valid, and otherwise the window has no
    previous vector. The window's own residue vector then becomes LAST, which is made valid.
 2. If PREC is invalid, PREC is set to R and made valid, KREF is set to k and its count to zero, and the remaining
-   steps are skipped. The window is then neither held nor confirmed, and it does not restart the residue watch.
+   steps are skipped. The window is then neither held, directed nor confirmed, and it does not restart the residue
+   watch.
 3. The deficit of the window is ``d = max(0, clog2(RES) - clog2(P) - 2) + max(0, KREF - k - 1)``, where
    ``P = (PREC + 2^REF_FRAC - 1) >> REF_FRAC`` is PREC rounded up to an integer.
-4. The window is confirmed when it has a previous vector, the direction product D of its residue vector with the
-   previous vector is positive (Section 9.3) and ``k >= KREF - 1``.
-5. PREC is set to ``PREC - ((PREC - R) >> 1)`` when R < PREC, and to ``min(R, PREC + (PREC >> 4))`` otherwise.
+4. The window is directed when it has a previous vector, the direction product D of its residue vector with the
+   previous vector is positive (Section 9.3) and ``k >= KREF - 1``. A directed window is confirmed when the distance
+   G of the two vectors also satisfies ``G <= P << 2`` or ``G <= Z >> 2``, with Z the size of the window.
+5. PREC is set to ``PREC - ((PREC - R) >> 1)`` when R < PREC. Otherwise it is set to
+   ``min(R, PREC + (PREC >> 4))`` when SAVED is invalid and keeps its value when SAVED is valid.
 6. When k >= KREF, KREF is set to k and its count to zero. Otherwise one is added to the count, and when the count
-   would reach 16, KREF falls by one, the count returns to zero and SAVED becomes invalid.
-7. A window with d > 0 that is not confirmed is held by the deficit. If SAVED is invalid, the gear is copied into
-   SAVED, which is made valid, and the gear stays as it is. If SAVED is valid, the gear becomes
-   ``max(gear, min(2 * (d + 2), SKEW_SHIFT_MAX - SKEW_SHIFT))`` and the gear run returns to zero. A confirmed window
-   with d > 0 restores the gear when SAVED is valid. The gear then takes the value of SAVED, the gear run returns to
-   zero, SAVED becomes invalid and the window restarts the residue watch.
+   would reach 16, KREF falls by one and the count returns to zero.
+7. A window with d > 0 that is not confirmed is held by the deficit unless it is directed, SAVED is invalid and
+   ``d <= 2``. If SAVED is invalid, a held window copies the gear into SAVED, which is made valid, and the gear stays
+   as it is. If SAVED is valid, a held window that is not directed sets the gear to
+   ``max(gear, min(2 * (d + 2), SKEW_SHIFT_MAX - SKEW_SHIFT))`` and the gear run to zero, and a held window that is
+   directed leaves the gear alone. A confirmed window restores the gear when SAVED is valid and either d > 0 or
+   ``R >= PREC``. The gear then takes the value of SAVED, the gear run returns to zero, SAVED becomes
+   invalid, PREC is set to R, KREF to k and its count to zero, and the window restarts the residue watch unless it
+   is a growth window there.
 
 A deficit hold holds all three loops in the window, so none of their updates is applied, and it sets hold bits 6 to 8
 of DIAG_CAUSE (Section 10.1). The window is accepted, not rejected, and the saturation run is left alone. A rollback
@@ -835,10 +842,16 @@ to zero (Section 8.1). FREEZE, the loop enables and the other settings leave the
 A converged loop knows its coefficients to the precision its residue has reached. A window whose residue lies far
 above that precision, or whose derivative term is much weaker than the best seen recently, carries nothing the loop can
 use at its step. Wideband noise after a tone, a weak tone and a tone near an interleaving spur whose bias the agreement
-check lets through (Section 5.2) all give such windows, and they are held unless their direction confirms a real change
-of the part. The first held window only saves the gear. Further held windows raise it, so that the estimator noise of
-the new input stays below the precision reached. A confirmed change restores the saved gear and restarts REF, so the
-loop follows the change at its former step.
+check lets through (Section 5.2) all give such windows, and they are held unless they confirm a real change of the
+part. A real change leaves the residue vector of the next window where it was, within the precision reached, while the
+estimates of wideband noise scatter by far more than that. A window that only points the same way as the last one is
+therefore not enough to restore the gear. The first held window saves the gear, and further held windows that scatter
+raise it, so that the estimator noise of the new input stays below the precision reached. While a gear is saved PREC
+does not rise, so a long run of held windows cannot lift the precision to the level of the bad input, and a fall of
+KREF leaves the saved gear alone. A confirmed change restores the saved gear and restarts PREC and KREF, and the loop
+follows the change at its former step, also when the input returns with a residue that is not above the precision. A
+growth that rises slowly out of the precision, whose windows point the same way with small deficits, is applied at the
+gear in effect until a window is held.
 
 .. rubric:: Residue watch
 
@@ -851,9 +864,9 @@ exactly.
 
 1. If REF is invalid, REF is set to R and made valid, and the remaining steps are skipped.
 2. The window is a jump when ``R > REF << GROWTH_SHIFT``. It is a growth window when it is a jump and the precision
-   watch confirmed it.
-3. A window that restarts the residue watch (step 7 of the precision watch), and a jump that is not a growth window,
-   set REF to R, clear the good run, the growth run and the rise run, and skip the remaining steps. They leave the
+   watch found it directed.
+3. A window that restarts the residue watch (step 7 of the precision watch) or is a jump, and is not a growth window,
+   sets REF to R, clears the good run, the growth run and the rise run, and skips the remaining steps. It leaves the
    gear and the gear run as the precision watch left them.
 4. The window is a climb window when ``R > REF + (REF >> 3)`` and the direction product D of its residue vector with
    its previous vector (step 1 of the precision watch) is positive. A window without a previous vector is not a climb
@@ -903,7 +916,7 @@ agreement check, and a window under FREEZE, with SKEW_EN clear or with a host lo
 Neither does a ready window whose skew update would saturate, apart from the gear and the gear run that step 7 of the
 precision watch sets. A window held by the deficit whose update would not saturate goes through the residue watch as
 an applied window does, so REF follows the residue of the input while the precision watch holds the loop. A jump that
-is not confirmed, such as a change from a clean tone to wideband input, restarts REF without dropping the gear.
+is not directed, such as a change from a clean tone to wideband input, restarts REF without dropping the gear.
 
 A residue that grows by a steady factor r per applied window settles at ``(r - 1 + a) / a`` times REF, with
 ``a = 2^-REF_SHIFT``. At the reset values that stays below the growth factor for every r that the agreement check lets

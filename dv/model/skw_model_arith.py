@@ -207,6 +207,13 @@ def direction(vector, previous):
     return sum(saturate(a, DIRECTION_WIDTH) * saturate(b, DIRECTION_WIDTH) for a, b in zip(vector, previous))
 
 
+def distance(vector, previous):
+    """L1 distance of two residue vectors and L1 norm of the first, both over entries saturated to 16 bits."""
+    current = [saturate(a, DIRECTION_WIDTH) for a in vector]
+    gap = sum(abs(a - saturate(b, DIRECTION_WIDTH)) for a, b in zip(current, previous))
+    return gap, sum(abs(a) for a in current)
+
+
 def norm(values):
     return min(sum(abs(int(v)) for v in values), NORM_LIMIT)
 

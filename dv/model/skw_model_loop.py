@@ -6,7 +6,7 @@ from dataclasses import dataclass, field
 
 import numpy as np
 
-from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, STORE_WIDTH, bank_value, clog2, direction,
+from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, STORE_WIDTH, bank_value, clog2, direction, distance,
                              gain_update, in_range, judge_load, leading_one, mitchell, offset_update, power_exponent,
                              round_shift, skew_residue, solve_skew, store_norm, store_value)
 
@@ -26,6 +26,9 @@ GUARD_SCALE = 8
 PREC_SHIFT  = 4
 KREF_FORGET = 16
 JUMP_SHIFT  = 2
+NEAR_SHIFT  = 2
+LOOP_JUMP_SHIFT = 3
+DIRECTED_DEFICIT = 2
 LOOPS       = ("skew", "offset", "gain")
 WIDTHS      = {"skew": SKEW_WIDTH, "offset": STORE_WIDTH, "gain": STORE_WIDTH}
 HOLD_BITS   = {"skew": 1 << 6, "offset": 1 << 7, "gain": 1 << 8}
@@ -218,10 +221,10 @@ class Loop:
     # Residue watch of an applied window
     # ------------------------------------------------------------------------
 
-    def watch(self, settings, residue, vector, previous, confirmed, restart):
+    def watch(self, settings, residue, vector, previous, directed, restart):
         state = self.supervisor
         guarded = state.guard
-        snapshot, rollback, climb = self.residue_steps(settings, residue, vector, previous, confirmed, restart)
+        snapshot, rollback, climb = self.residue_steps(settings, residue, vector, previous, directed, restart)
 
         # a window that does not climb counts toward the end of a guard that was on before it
         if guarded and state.guard:
@@ -230,7 +233,7 @@ class Loop:
                 state.guard, state.guard_count = False, 0
         return snapshot, rollback
 
-    def residue_steps(self, settings, residue, vector, previous, confirmed, restart):
+    def residue_steps(self, settings, residue, vector, previous, directed, restart):
         state = self.supervisor
         scaled = residue << REF_FRAC
         if not state.valid:
@@ -238,11 +241,11 @@ class Loop:
             return False, False, False
         reference = state.reference
 
-        # a window that restores the saved gear restarts REF as a jump does
+        # a window that restores the saved gear restarts REF as a jump does, unless it is a growth window
         jump = scaled > reference << settings.growth_shift
         positive = previous is not None and direction(vector, previous) > 0
-        growth = jump and confirmed
-        if restart or (jump and not growth):
+        growth = jump and directed
+        if (restart or jump) and not growth:
             state.reference = scaled
             state.good_run = state.growth_run = state.rise_run = 0
             return False, False, False
@@ -281,7 +284,7 @@ class Loop:
         return snapshot, rollback, climb
 
     def precision_steps(self, settings, residue, vector, k):
-        """Skew precision watch of a ready window: (hold, confirmed, restart, previous vector)."""
+        """Skew precision watch of a ready window: (hold, directed, restart, previous vector)."""
         state = self.supervisor
         previous = state.last_vector if state.last_valid else None
         state.last_vector, state.last_valid = list(vector), True
@@ -294,36 +297,45 @@ class Loop:
         # deficit of the window against the precision reached and the best observability seen
         level = (state.precision + (1 << REF_FRAC) - 1) >> REF_FRAC
         deficit = max(0, clog2(residue) - clog2(level) - JUMP_SHIFT) + max(0, state.kref - k - 1)
-        confirmed = previous is not None and direction(vector, previous) > 0 and k >= state.kref - 1
 
-        # PREC falls by half its distance and rises by a sixteenth of itself
+        # directed: same way as the last ready window; confirmed: also within the precision or a quarter of itself
+        directed = previous is not None and direction(vector, previous) > 0 and k >= state.kref - 1
+        if previous is not None:
+            gap, size = distance(vector, previous)
+            near = gap <= level << NEAR_SHIFT or gap <= size >> NEAR_SHIFT
+        confirmed = directed and near
+        steady = scaled >= state.precision
+
+        # PREC falls by half its distance, and rises by a sixteenth of itself only while no gear is saved
         if scaled < state.precision:
             state.precision -= (state.precision - scaled) >> 1
-        else:
+        elif not state.saved_valid:
             state.precision = min(scaled, state.precision + (state.precision >> PREC_SHIFT))
 
-        # KREF is forgotten by one every KREF_FORGET ready windows below it, and the saved gear with it
+        # KREF is forgotten by one every KREF_FORGET ready windows below it
         if k >= state.kref:
             state.kref, state.kref_count = k, 0
         else:
             state.kref_count += 1
             if state.kref_count >= KREF_FORGET:
                 state.kref, state.kref_count = state.kref - 1, 0
-                state.saved_valid = False
 
-        hold = deficit > 0 and not confirmed
+        # a directed window is applied at the gear in effect only before any hold and near the precision
+        hold = deficit > 0 and not confirmed and (not directed or state.saved_valid or deficit > DIRECTED_DEFICIT)
         restart = False
         if hold:
             if not state.saved_valid:
                 state.saved_gear, state.saved_valid = state.gear, True
-            else:
+            elif not directed:
                 limit = settings.skew_shift_max - settings.skew_shift
                 state.gear = max(state.gear, min(2 * (deficit + JUMP_SHIFT), limit))
                 state.gear_run = 0
-        elif deficit > 0 and state.saved_valid:
+        elif confirmed and state.saved_valid and (deficit > 0 or steady):
             state.gear, state.gear_run, state.saved_valid = state.saved_gear, 0, False
+            state.precision = scaled
+            state.kref, state.kref_count = k, 0
             restart = True
-        return hold, confirmed, restart, previous
+        return hold, directed, restart, previous
 
     def loop_precision_steps(self, settings, index, norm, update, others):
         """Precision watch of the offset (index 0) or gain (index 1) loop: True holds the loop."""
@@ -336,7 +348,7 @@ class Loop:
         if level is None:
             state.loop_precision[index] = scaled
             return False
-        deficit = clog2(value) - clog2((level + (1 << REF_FRAC) - 1) >> REF_FRAC) - JUMP_SHIFT
+        deficit = clog2(value) - clog2((level + (1 << REF_FRAC) - 1) >> REF_FRAC) - LOOP_JUMP_SHIFT
         shift = settings.agree_shift
         confirmed = (len(others) == RATES - 1 and previous is not None
                      and all(entry is not None and entry[1 + index] >> shift <= value <= entry[1 + index] << shift
@@ -414,7 +426,7 @@ class Loop:
         fits = in_range(candidates["skew"], SKEW_WIDTH) if candidates["skew"] else False
         watched = False
         if ready:
-            hold, confirmed, restart, previous = self.precision_steps(settings, solution["res"], solution["rho"],
+            hold, directed, restart, previous = self.precision_steps(settings, solution["res"], solution["rho"],
                                                                      solution["k"])
             if hold:
                 # every loop holds, and the residue watch still sees the window
@@ -427,7 +439,7 @@ class Loop:
         if decision.holds:
             decision.events.append("HOLD")
         if watched:
-            snapshot, rollback = self.watch(settings, solution["res"], solution["rho"], previous, confirmed, restart)
+            snapshot, rollback = self.watch(settings, solution["res"], solution["rho"], previous, directed, restart)
         if decision.applied:
             state.saturation_run = 0
         elif ready:

@@ -9,10 +9,10 @@ import traceback
 import numpy as np
 
 from skw_model import MainPath, Model, Readback, capture_frames, parse_scenario_text, reset_epochs
-from skw_model_arith import (bank_value, clipped, clog2, direction, dither_states, fill, gain_update, judge_load,
-                             leading_one, mitchell, norm, offset_gain, offset_update, power_exponent, project_skews,
-                             pseudo_inverse_entry, round_shift, saturate, solve_skew, store_norm, store_value,
-                             tau_first, tau_second, tau_third, unresolved_bits)
+from skw_model_arith import (bank_value, clipped, clog2, direction, distance, dither_states, fill, gain_update,
+                             judge_load, leading_one, mitchell, norm, offset_gain, offset_update, power_exponent,
+                             project_skews, pseudo_inverse_entry, round_shift, saturate, solve_skew, store_norm,
+                             store_value, tau_first, tau_second, tau_third, unresolved_bits)
 from skw_model_filters import DEFAULT_PACKAGE, FilterSet, load_filters
 from skw_model_loop import REF_FRAC, Coefficients, Loop, Measurement, diag_words, measure
 from skw_model_regs import (FIELD_MASKS, EventSet, Operation, Settings, Timeline, apply_writes, reset_values,
@@ -205,6 +205,10 @@ def test_solver():
 
     check("direction product", direction([40000, -5, 0, 3], [40000, 3, 7, -2]), 32767 * 32767 - 15 - 6)
     check("direction saturates low", direction([-40000], [40000]), -32768 * 32767)
+    check("distance and size", distance([40000, -5, 0, 3], [40000, 3, 7, -2]), (0 + 8 + 7 + 5, 32767 + 5 + 0 + 3))
+    check("distance saturates both vectors", distance([-40000, 70000], [40000, 32767]), (32767 + 32768, 32768 + 32767))
+    check("saturated entries leave no distance", distance([-200000, 200000], [-40000, 40000]), (0, 65535))
+    check("size is of the first vector", distance([1, -2], [100, 300]), (99 + 302, 3))
     check("norm", norm([-3, 4, 0]), 7)
     check("norm limit", norm([2**31, 2**31, 5]), 2**32 - 1)
 
@@ -329,13 +333,24 @@ def test_supervisor():
                                      loop.supervisor.growth_run, loop.supervisor.gear_run), (2000 << REF_FRAC, 0, 0, 1))
     check("jump window held", (decision.applied, decision.holds), (False, 0x1C0))
 
-    # a jump in the same direction confirms the change, restores the saved gear and restarts REF
+    # a jump in the same direction that lies far from the last vector is directed, not confirmed: it is held at
+    # the raised gear and grows
     loop.supervisor.gear = 2
     grown = measurement([-10000, -30000, -20000, -40000])
-    loop.decide(3, 3, skew_only, grown, False, NO_LOAD)
-    check("confirmed window after a deficit hold", (loop.supervisor.growth_run, loop.supervisor.gear,
+    decision = loop.decide(3, 3, skew_only, grown, False, NO_LOAD)
+    check("directed jump after a deficit hold", (decision.applied, decision.holds, loop.supervisor.saved_valid,
+                                                 loop.supervisor.growth_run, loop.supervisor.gear,
+                                                 loop.supervisor.gear_run, loop.supervisor.good_run,
+                                                 loop.supervisor.reference),
+          (False, 0x1C0, True, 1, 2, 1, 0, 6500 << REF_FRAC))
+
+    # the same vector again confirms the change, restores the saved gear and restarts REF
+    decision = loop.decide(4, 4, skew_only, grown, False, NO_LOAD)
+    check("confirmed window after a deficit hold", (decision.applied, loop.supervisor.saved_valid,
+                                                    loop.supervisor.growth_run, loop.supervisor.gear,
                                                     loop.supervisor.gear_run, loop.supervisor.good_run,
-                                                    loop.supervisor.reference), (0, 0, 0, 0, 20000 << REF_FRAC))
+                                                    loop.supervisor.reference),
+          (True, False, 0, 0, 0, 0, 20000 << REF_FRAC))
 
     # gear run counts windows at or above REF whether consecutive or not
     counting = Loop(4)
@@ -519,16 +534,17 @@ def test_agreement():
 
 
 def test_growth_consistency():
-    # growth needs a confirmed jump, whatever the other rates' norms, and a window with a weaker S confirms nothing
+    # growth needs a directed jump, whatever the other rates' norms, and a window with a weaker S directs nothing.
+    # The directed jump lies far from the last vector, and its deficit of 2 lets it through while SAVED is invalid.
     runs = {}
-    for label, derivative in (("confirmed", 2**20), ("weaker S", 2**16)):
+    for label, derivative in (("directed", 2**20), ("weaker S", 2**16)):
         loop = Loop(4)
         active = settings(offset_enable=0, gain_enable=0, intervention=0)
         for window in range(3):
             loop.decide(window, 0, active, measurement([100, 300, 200, 400]), False, NO_LOAD)
         jump = loop.decide(3, 0, active, measurement([2000, 6000, 4000, 8000], derivative=derivative), False, NO_LOAD)
         runs[label] = (jump.applied, loop.supervisor.growth_run)
-    check("confirmed jump is growth", runs["confirmed"], (True, 1))
+    check("directed jump is growth", runs["directed"], (True, 1))
     check("jump with a weaker S is held, no growth", runs["weaker S"], (False, 0))
 
 
@@ -542,7 +558,7 @@ def test_precision_watch():
           (True, 200 << REF_FRAC, 20))
     loop.decide(1, 0, skew_only, steady, False, NO_LOAD)
 
-    # RES 3200 against PREC 200 is a deficit of 2; turned against the last vector, so not confirmed
+    # RES 3200 against PREC 200 is a deficit of 2, and a window turned against the last vector is held even there
     before = loop.store.copy()
     first = loop.decide(2, 0, skew_only, turned, False, NO_LOAD)
     check("deficit hold writes nothing", (first.applied, first.holds, "HOLD" in first.events, loop.store),
@@ -552,10 +568,12 @@ def test_precision_watch():
     check("held window restarts REF through the residue watch", state.reference, 3200 << REF_FRAC)
     check("PREC rises by a sixteenth", state.precision, (200 << REF_FRAC) + ((200 << REF_FRAC) >> 4))
 
-    # the same direction again confirms a real change, which restores the saved gear
+    # the same vector again confirms a real change, which restores the saved gear and restarts PREC and KREF
     confirmed = loop.decide(3, 0, skew_only, turned, False, NO_LOAD)
     check("confirmed window applied and restores the gear", (confirmed.applied, state.saved_valid, state.gear),
           (True, False, 0))
+    check("restoring window restarts PREC and KREF", (state.precision, state.kref, state.kref_count),
+          (3200 << REF_FRAC, 20, 0))
     check("restoring window restarts REF", (state.reference, state.growth_run), (3200 << REF_FRAC, 0))
 
     # a second unconfirmed deficit raises the gear to 2 * (deficit + 2)
@@ -567,16 +585,29 @@ def test_precision_watch():
     raising.decide(3, 0, skew_only, flipped, False, NO_LOAD)
     check("second deficit raises the gear", (raising.supervisor.gear, raising.supervisor.saved_gear), (8, 0))
 
-    # KREF is forgotten by one after 16 ready windows below it, and the saved gear with it, so the window that
-    # forgets saves the raised gear. S at 2^17 puts RES eight times higher and k three below KREF, a deficit of 3.
+    # KREF is forgotten by one after 16 ready windows below it and leaves the saved gear alone. S at 2^17 puts RES
+    # eight times higher and k three below KREF, a deficit of 3. PREC rises once to 212.5 in the window that saves
+    # the gear and keeps that value while SAVED is valid, so P stays 213 and every later hold raises the gear to 10.
     weak = Loop(4)
     weak.decide(0, 0, skew_only, steady, False, NO_LOAD)
     weak.decide(1, 0, skew_only, measurement([100, 300, 200, 400], derivative=2**17), False, NO_LOAD)
     check("weaker S is a deficit", (weak.supervisor.saved_valid, weak.supervisor.kref), (True, 20))
     for window in range(2, 17):
         weak.decide(window, 0, skew_only, measurement([100, 300, 200, 400], derivative=2**17), False, NO_LOAD)
-    check("KREF forgotten, raised gear saved", (weak.supervisor.kref, weak.supervisor.kref_count,
-                                                weak.supervisor.saved_valid, weak.supervisor.saved_gear), (19, 0, True, 10))
+    check("KREF forgotten, saved gear kept", (weak.supervisor.kref, weak.supervisor.kref_count,
+                                              weak.supervisor.saved_valid, weak.supervisor.saved_gear,
+                                              weak.supervisor.gear), (19, 0, True, 0, 10))
+    check("PREC kept above by held windows while SAVED is valid", weak.supervisor.precision,
+          (200 << REF_FRAC) + ((200 << REF_FRAC) >> 4))
+
+    # S at 2^18 gives RES 800 at k = 18 = KREF - 1 with G = 800 to the last vector, within P << 2 = 852, so the
+    # window is confirmed with d = 0 and R above PREC, and restores the gear saved before the fall of KREF
+    restoring = weak.decide(17, 0, skew_only, measurement([100, 300, 200, 400], derivative=2**18), False, NO_LOAD)
+    check("restore after a KREF fall", (restoring.applied, weak.supervisor.gear, weak.supervisor.gear_run,
+                                        weak.supervisor.saved_valid),
+          (True, 0, 0, False))
+    check("restore after a KREF fall restarts PREC and KREF", (weak.supervisor.precision, weak.supervisor.kref,
+                                                               weak.supervisor.kref_count), (800 << REF_FRAC, 18, 0))
 
     # a STEP change drops the saved gear, a load clears the whole watch
     loop.decide(4, 0, skew_only, steady, False, NO_LOAD)
@@ -586,6 +617,144 @@ def test_precision_watch():
     loop.decide(7, 0, skew_only, steady, True, [[0] * 4] * 3)
     check("load clears the precision watch", (state.precision_valid, state.saved_valid, state.last_valid),
           (False, False, False))
+
+
+def primed_watch(precision, kref=20, count=0, gear=0, gear_run=0, saved=None, last=None, reference=None):
+    # precision watch past its first window, REF given at its full scale
+    loop = Loop(4)
+    state = loop.supervisor
+    state.precision, state.precision_valid = precision << REF_FRAC, True
+    state.kref, state.kref_count = kref, count
+    state.gear, state.gear_run = gear, gear_run
+    if saved is not None:
+        state.saved_gear, state.saved_valid = saved, True
+    if last is not None:
+        state.last_vector, state.last_valid = list(last), True
+    if reference is not None:
+        state.reference, state.valid = reference, True
+    return loop
+
+
+def precision_outcome(loop, vector, k=20):
+    # hold, directed, restart, gear, gear run and SAVED after the precision watch of one ready window
+    hold, directed, restart, _ = loop.precision_steps(settings(), sum(abs(v) for v in vector), vector, k)
+    state = loop.supervisor
+    return hold, directed, restart, state.gear, state.gear_run, state.saved_valid
+
+
+def test_precision_rules():
+    # distance at P << 2: PREC 1000, so 4000, while a quarter of the size stays at 3000; RES 12000 is a deficit of 2
+    last = [2000, -2000, 2000, -2000]
+    loop = primed_watch(1000, kref=21, count=7, gear=5, gear_run=3, saved=1, last=last, reference=1000 << REF_FRAC)
+    check("G at P << 2 confirms and restores", precision_outcome(loop, [3000, -3000, 3000, -3000]),
+          (False, True, True, 1, 0, False))
+    check("restore restarts PREC and KREF", (loop.supervisor.precision, loop.supervisor.kref,
+                                             loop.supervisor.kref_count), (12000 << REF_FRAC, 20, 0))
+    loop = primed_watch(1000, kref=21, count=7, gear=5, gear_run=3, saved=1, last=last, reference=1000 << REF_FRAC)
+    check("G one past P << 2 is directed and held without raising the gear",
+          precision_outcome(loop, [3001, -3000, 3000, -3000]), (True, True, False, 5, 3, True))
+    check("held directed window keeps SAVED and PREC, KREF steps on",
+          (loop.supervisor.saved_gear, loop.supervisor.precision, loop.supervisor.kref, loop.supervisor.kref_count),
+          (1, 1000 << REF_FRAC, 21, 8))
+
+    # the same window turned, orthogonal or at k = KREF - 2 is not directed, so the hold raises the gear
+    loop = primed_watch(1000, kref=21, count=7, gear=5, gear_run=3, saved=1, last=last, reference=1000 << REF_FRAC)
+    check("turned window held and raises the gear to 2 * (d + 2)",
+          precision_outcome(loop, [-3000, 3000, -3000, 3000]), (True, False, False, 8, 0, True))
+    loop = primed_watch(1000, kref=21, count=7, gear=5, gear_run=3, saved=1, last=last, reference=1000 << REF_FRAC)
+    check("zero direction product is not directed", precision_outcome(loop, [3000, 3000, -3000, -3000]),
+          (True, False, False, 8, 0, True))
+    loop = primed_watch(1000, kref=21, count=7, gear=5, gear_run=3, saved=1, last=last, reference=1000 << REF_FRAC)
+    check("k = KREF - 2 is not directed, deficit 3", precision_outcome(loop, [3000, -3000, 3000, -3000], k=19),
+          (True, False, False, 10, 0, True))
+
+    # distance at a quarter of the size: PREC 16, so P << 2 is 64, and Z 21333 gives Z >> 2 = 5333
+    last = [4000, -4000, 4000, -4000]
+    loop = primed_watch(16, gear=3, gear_run=2, saved=0, last=last)
+    check("G at Z >> 2 confirms and restores", precision_outcome(loop, [9333, -4000, 4000, -4000]),
+          (False, True, True, 0, 0, False))
+    loop = primed_watch(16, gear=3, gear_run=2, saved=0, last=last)
+    check("G one past Z >> 2 is directed and held", precision_outcome(loop, [9334, -4000, 4000, -4000]),
+          (True, True, False, 3, 2, True))
+
+    # a directed window with SAVED invalid goes through up to d = 2: RES 4096 against PREC 200, then RES 4097
+    last = [-75, 50, -25, 50]
+    loop = primed_watch(200, gear=2, gear_run=1, last=last)
+    check("directed window with SAVED invalid applied at d = 2", precision_outcome(loop, [-1024, 1024, -1024, 1024]),
+          (False, True, False, 2, 1, False))
+    loop = primed_watch(200, gear=2, gear_run=1, last=last)
+    check("directed window with SAVED invalid held at d = 3", precision_outcome(loop, [-1025, 1024, -1024, 1024]),
+          (True, True, False, 2, 1, True))
+    check("held window saves the gear", loop.supervisor.saved_gear, 2)
+
+    # a confirmed window without a deficit restores at R >= PREC, whatever REF holds; R is 200 here
+    for label, reference in (("REF above R", 300 << REF_FRAC), ("REF invalid", None)):
+        loop = primed_watch(200, kref=21, count=7, gear=4, gear_run=3, saved=0, last=last, reference=reference)
+        check(f"restore without a deficit at R = PREC, {label}", precision_outcome(loop, last),
+              (False, True, True, 0, 0, False))
+        check(f"restore without a deficit restarts PREC and KREF, {label}",
+              (loop.supervisor.precision, loop.supervisor.kref, loop.supervisor.kref_count), (200 << REF_FRAC, 20, 0))
+    loop = primed_watch(200, kref=21, count=7, gear=4, gear_run=3, saved=0, last=last, reference=100 << REF_FRAC)
+    loop.supervisor.precision += 1
+    check("no restore below PREC without a deficit, REF below R", precision_outcome(loop, last),
+          (False, True, False, 4, 3, True))
+    check("PREC and KREF step on without a restore",
+          (loop.supervisor.precision, loop.supervisor.kref, loop.supervisor.kref_count),
+          ((200 << REF_FRAC) + 1, 21, 8))
+
+    # PREC 1000 with no previous vector: RES 2000 and 1020 are no deficit, RES 600 lies below PREC
+    for label, vector, saved, precision in (
+            ("PREC rises by a sixteenth while SAVED is invalid", [500, -500, 500, -500], None, 34816000),
+            ("PREC rises to R while SAVED is invalid", [255, -255, 255, -255], None, 1020 << REF_FRAC),
+            ("PREC kept while SAVED is valid and R above it", [500, -500, 500, -500], 1, 1000 << REF_FRAC),
+            ("PREC falls by half its distance while SAVED is valid", [150, -150, 150, -150], 1, 800 << REF_FRAC)):
+        loop = primed_watch(1000, gear=5, gear_run=3, saved=saved)
+        outcome = precision_outcome(loop, vector)
+        check(label, (outcome, loop.supervisor.precision),
+              ((False, False, False, 5, 3, saved is not None), precision))
+
+    # a STEP change drops SAVED before the window, so PREC rises in it; RES is 1600 against PREC 1000, no deficit
+    skew_only = settings(offset_enable=0, gain_enable=0, intervention=0, gear_run=15)
+    for label, step_change, precision in (("PREC kept by a window with SAVED valid", False, 1000 << REF_FRAC),
+                                          ("PREC rises in a window whose STEP change drops SAVED", True, 34816000)):
+        loop = primed_watch(1000, gear=5, saved=1)
+        decision = loop.decide(0, 0, skew_only, measurement([800, 2400, 1600, 3200]), False, NO_LOAD,
+                               step_change=step_change)
+        check(label, (decision.solution["res"], decision.applied, loop.supervisor.saved_valid,
+                      loop.supervisor.precision), (1600, True, not step_change, precision))
+
+    # the window that lowers KREF from 21 to 20 keeps SAVED at 1, whether it is held or not. RES 1000 equals PREC.
+    loop = primed_watch(1000, kref=21, count=15, gear=5, gear_run=3, saved=1)
+    check("KREF fall without a deficit keeps SAVED", precision_outcome(loop, [250, -250, 250, -250]),
+          (False, False, False, 5, 3, True))
+    check("KREF falls by one", (loop.supervisor.kref, loop.supervisor.kref_count, loop.supervisor.saved_gear),
+          (20, 0, 1))
+    loop = primed_watch(1000, kref=21, count=15, gear=5, gear_run=3, saved=1)
+    check("held KREF fall at k = 19 raises the gear and keeps SAVED",
+          precision_outcome(loop, [250, -250, 250, -250], k=19), (True, False, False, 6, 0, True))
+    check("held KREF fall keeps the saved gear", (loop.supervisor.kref, loop.supervisor.kref_count,
+                                                  loop.supervisor.saved_gear, loop.supervisor.precision),
+          (20, 0, 1, 1000 << REF_FRAC))
+
+    # RES 1200 at k = 19 = KREF - 1 with G = 200 then confirms with d = 0 and R above PREC, restoring gear 1
+    check("restore after the KREF fall", precision_outcome(loop, [300, -300, 300, -300], k=19),
+          (False, True, True, 1, 0, False))
+    check("restore after the KREF fall restarts PREC and KREF",
+          (loop.supervisor.precision, loop.supervisor.kref, loop.supervisor.kref_count), (1200 << REF_FRAC, 19, 0))
+
+    # a confirmed jump restores the gear and counts as growth, so REF moves on instead of restarting.
+    # The entries of rho saturate to the last vector's at 16 bits, so G is 0 while RES jumps to 800000.
+    loop = primed_watch(100000, gear=4, saved=1, last=[-40000, 40000, -40000, 40000], reference=100000 << REF_FRAC)
+    state = loop.supervisor
+    decision = loop.decide(0, 0, skew_only, measurement([0, 800000, 0, 800000]), False, NO_LOAD)
+    check("growth window solved at the raised gear", (decision.solution["res"], decision.solution["sh"]), (800000, 7))
+    check("restoring growth window applied", (decision.applied, loop.store.skew),
+          (True, [-75000, 75000, -75000, 75000]))
+    check("restoring growth window restores the gear", (state.gear, state.gear_run, state.saved_valid,
+                                                        state.precision, state.kref), (1, 0, False,
+                                                                                       800000 << REF_FRAC, 20))
+    check("restoring growth window counts as growth", (state.growth_run, state.rise_run, state.good_run,
+                                                       state.reference), (1, 1, 0, 275000 << REF_FRAC))
 
 
 def test_loop_precision():
@@ -1284,7 +1453,8 @@ def test_package():
 def main():
     tests = [test_notation, test_capture_fill, test_capture_clip, test_formats, test_products, test_solver,
              test_offset_gain_loops, test_projection, test_measure, test_supervisor, test_gear_steps, test_agreement,
-             test_growth_consistency, test_precision_watch, test_loop_precision, test_rollback, test_saturation_run, test_hold_limit, test_ref_fraction,
+             test_growth_consistency, test_precision_watch, test_precision_rules, test_loop_precision, test_rollback,
+             test_saturation_run, test_hold_limit, test_ref_fraction,
              test_climb, test_snapshot_guard, test_register_legality,
              test_apb_timing, test_visibility,
              test_main_path, test_scenario, test_third_order_readback, test_settings_change, test_package]
