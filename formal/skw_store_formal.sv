@@ -93,6 +93,8 @@ module skw_store_formal
         .solver_sup_deriv_exp_q(),
         .solver_sup_residue_q  (),
         .solver_sup_dir_pos_q  (),
+        .solver_sup_gap_q      (),
+        .solver_sup_near_q     (),
         .solver_store_update_q (solver_store_update_q)
     );
     /* verilator lint_on PINCONNECTEMPTY */

@@ -86,6 +86,7 @@ package skw_pkg;
   localparam int NORM_W       = 32;
   localparam int E_W          = 24;
   localparam int DIR_W        = 16;
+  localparam int GAP_W        = DIR_W + 1 + $clog2(M_MAX);
   localparam int GEAR_W       = 4;
   localparam int GUARD_W      = 19;
   localparam int CAUSE_W      = 9;

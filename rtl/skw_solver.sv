@@ -25,6 +25,8 @@ module skw_solver
     output logic        [  EXP_W-1:0]                solver_sup_deriv_exp_q,
     output logic        [  RES_W-1:0]                solver_sup_residue_q,
     output logic                                     solver_sup_dir_pos_q,
+    output logic        [  GAP_W-1:0]                solver_sup_gap_q,
+    output logic                                     solver_sup_near_q,
     output logic        [      M-1:0][TAU_UPD_W-1:0] solver_store_update_q
 );
 
@@ -52,6 +54,7 @@ module skw_solver
   localparam int DIR_LO_W    = DIR_W / 2;
   localparam int DSUM_W      = DIR_W + DIR_W + LM + 1;
   localparam int PREP_STAGES = 2;
+  localparam int NEAR_SHIFT  = 2;
   localparam int DERIV_POS_W = $clog2(DERIV_W - 1);
 
   localparam logic [RES_W-1:0] RES_MAX = '1;
@@ -103,6 +106,7 @@ module skw_solver
   logic                   busy_q;
   logic                   prod_finished_q;
   logic                   rho_finished_q;
+  logic                   gap_finished_q;
 
   assign start     = corr_solver_valid_q;
   assign prep_done = prep_q[PREP_STAGES-1];
@@ -122,7 +126,7 @@ module skw_solver
     end else if (start) begin
       busy_q            <= 1'b1;
       solver_sup_done_q <= 1'b0;
-    end else if (busy_q && prod_finished_q && rho_finished_q) begin
+    end else if (busy_q && prod_finished_q && rho_finished_q && gap_finished_q) begin
       busy_q            <= 1'b0;
       solver_sup_done_q <= 1'b1;
     end
@@ -574,6 +578,78 @@ module skw_solver
       // verilator lint_on PINCONNECTEMPTY
       .sum_q  (dir_sum_q)
   );
+
+  // Distance to the reference and size over the saturated entries, with
+  // the difference, its magnitude and the sums in separate stages.
+  logic                    gap_valid_q;
+  logic                    gap_first_q;
+  logic                    gap_last_q;
+  logic signed [  DIR_W:0] gap_diff_q;
+  logic signed [  DIR_W:0] gap_own_q;
+  logic                    abs_valid_q;
+  logic                    abs_first_q;
+  logic                    abs_last_q;
+  logic        [  DIR_W:0] abs_diff_q;
+  logic        [  DIR_W:0] abs_own_q;
+  logic        [GAP_W-1:0] gap_sum_q;
+  logic        [GAP_W-1:0] size_sum_q;
+  logic                    gap_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_valid_q <= 1'b0;
+      abs_valid_q <= 1'b0;
+      gap_done_q  <= 1'b0;
+    end else begin
+      gap_valid_q <= mag_valid_q && !start;
+      abs_valid_q <= gap_valid_q && !start;
+      gap_done_q  <= abs_valid_q && abs_last_q && !start;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mag_valid_q) begin
+      gap_first_q <= mag_first_q;
+      gap_last_q <= mag_last_q;
+      gap_diff_q <= $signed(
+          {mag_rho_q[DIR_W-1], mag_rho_q}
+      ) - $signed(
+          {mag_reference_q[DIR_W-1], mag_reference_q}
+      );
+      gap_own_q <= $signed({mag_rho_q[DIR_W-1], mag_rho_q});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (gap_valid_q) begin
+      abs_first_q <= gap_first_q;
+      abs_last_q  <= gap_last_q;
+      abs_diff_q  <= gap_diff_q[DIR_W] ? (DIR_W + 1)'(0) - gap_diff_q : gap_diff_q;
+      abs_own_q   <= gap_own_q[DIR_W] ? (DIR_W + 1)'(0) - gap_own_q : gap_own_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (abs_valid_q) begin
+      gap_sum_q  <= (abs_first_q ? '0 : gap_sum_q) + GAP_W'(abs_diff_q);
+      size_sum_q <= (abs_first_q ? '0 : size_sum_q) + GAP_W'(abs_own_q);
+    end
+  end
+
+  // G and G <= Z >> 2
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      solver_sup_gap_q  <= '0;
+      solver_sup_near_q <= 1'b0;
+      gap_finished_q    <= 1'b0;
+    end else if (start) begin
+      gap_finished_q <= 1'b0;
+    end else if (gap_done_q) begin
+      solver_sup_gap_q  <= gap_sum_q;
+      solver_sup_near_q <= gap_sum_q <= (size_sum_q >> NEAR_SHIFT);
+      gap_finished_q    <= 1'b1;
+    end
+  end
 
   // D > 0
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -130,6 +130,8 @@ module skw_top
   logic           [       EXP_W-1:0]                 solver_sup_deriv_exp_q;
   logic           [       RES_W-1:0]                 solver_sup_residue_q;
   logic                                              solver_sup_dir_pos_q;
+  logic           [       GAP_W-1:0]                 solver_sup_gap_q;
+  logic                                              solver_sup_near_q;
   logic           [           M-1:0][ TAU_UPD_W-1:0] solver_store_update_q;
   logic                                              og_sup_done_q;
   logic signed    [ POWER_EXP_W-1:0]                 og_sup_power_exp_q;
@@ -327,6 +329,8 @@ module skw_top
       .solver_sup_deriv_exp_q(solver_sup_deriv_exp_q),
       .solver_sup_residue_q  (solver_sup_residue_q),
       .solver_sup_dir_pos_q  (solver_sup_dir_pos_q),
+      .solver_sup_gap_q      (solver_sup_gap_q),
+      .solver_sup_near_q     (solver_sup_near_q),
       .solver_store_update_q (solver_store_update_q)
   );
 
@@ -348,6 +352,8 @@ module skw_top
       .solver_sup_done_q     (solver_sup_done_q),
       .solver_sup_deriv_pos_q(solver_sup_deriv_pos_q),
       .solver_sup_dir_pos_q  (solver_sup_dir_pos_q),
+      .solver_sup_gap_q      (solver_sup_gap_q),
+      .solver_sup_near_q     (solver_sup_near_q),
       .solver_sup_deriv_exp_q(solver_sup_deriv_exp_q),
       .solver_sup_residue_q  (solver_sup_residue_q),
       .og_sup_done_q         (og_sup_done_q),

@@ -20,6 +20,8 @@ module skw_solver_checker
     input logic [  EXP_W-1:0]                solver_sup_deriv_exp_q,
     input logic [  RES_W-1:0]                solver_sup_residue_q,
     input logic                              solver_sup_dir_pos_q,
+    input logic [  GAP_W-1:0]                solver_sup_gap_q,
+    input logic                              solver_sup_near_q,
     input logic [      M-1:0][TAU_UPD_W-1:0] solver_store_update_q,
     input logic                              busy_q,
     input logic                              pair_valid_q,
@@ -28,6 +30,12 @@ module skw_solver_checker
     input logic                              mag_valid_q,
     input logic                              mag_first_q,
     input logic                              mag_last_q,
+    input logic                              abs_valid_q,
+    input logic                              abs_first_q,
+    input logic                              abs_last_q,
+    input logic                              gap_done_q,
+    input logic [  GAP_W-1:0]                gap_sum_q,
+    input logic [  GAP_W-1:0]                size_sum_q,
     input logic                              full_valid_q,
     input logic [INDEX_W-1:0]                full_index_q
 );
@@ -48,6 +56,7 @@ module skw_solver_checker
   localparam int WAIT_W        = $clog2(DECIDE_GAP + 1);
   localparam longint UPDATE_MAX = (longint'(1) << (TAU_UPD_W - 1)) - 1;
   localparam longint UPDATE_MIN = -(longint'(1) << (TAU_UPD_W - 1));
+  localparam int     NEAR_SHIFT = 2;
   // verilog_format: on
 
   logic [WAIT_W-1:0] wait_q;
@@ -112,6 +121,10 @@ module skw_solver_checker
       solver_sup_deriv_pos_q
   ) && $stable(
       solver_sup_deriv_exp_q
+  ) && $stable(
+      solver_sup_gap_q
+  ) && $stable(
+      solver_sup_near_q
   ))
   else report_failure("solver: results changed while done");
 
@@ -122,6 +135,7 @@ module skw_solver_checker
   // the pulse abandons any sum left open.
   logic prod_open_q;
   logic dir_open_q;
+  logic gap_open_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -143,6 +157,16 @@ module skw_solver_checker
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_open_q <= 1'b0;
+    end else if (corr_solver_valid_q) begin
+      gap_open_q <= 1'b0;
+    end else if (abs_valid_q) begin
+      gap_open_q <= !abs_last_q;
+    end
+  end
+
   a_prod_terms_framed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     pair_valid_q && !corr_solver_valid_q |-> pair_first_q == !prod_open_q)
@@ -152,6 +176,11 @@ module skw_solver_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mag_valid_q && !corr_solver_valid_q |-> mag_first_q == !dir_open_q)
   else report_failure("solver: direction term outside the first-to-last run");
+
+  a_gap_terms_framed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abs_valid_q && !corr_solver_valid_q |-> abs_first_q == !gap_open_q)
+  else report_failure("solver: distance term outside the first-to-last run");
 
   // ==========================================================================
   // Results
@@ -186,6 +215,40 @@ module skw_solver_checker
     solver_sup_done_q && !solver_sup_deriv_pos_q |-> solver_sup_deriv_exp_q == '0)
   else report_failure("solver: exponent set for a derivative sum that is not positive");
 
+  // ==========================================================================
+  // Distance and size
+  // ==========================================================================
+  // Each term is at most 2^16 - 1 and every sum starts from zero, so a sum
+  // that falls within its run has wrapped.
+  a_gap_sums_grow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abs_valid_q && !abs_first_q |=> gap_sum_q >= $past(
+      gap_sum_q
+  ) && size_sum_q >= $past(
+      size_sum_q
+  ))
+  else report_failure("solver: distance or size sum wrapped");
+
+  a_gap_from_sums :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    gap_done_q && !corr_solver_valid_q |=> solver_sup_gap_q == $past(
+      gap_sum_q
+  ) && solver_sup_near_q == ($past(
+      gap_sum_q
+  ) <= ($past(
+      size_sum_q
+  ) >> NEAR_SHIFT)))
+  else report_failure("solver: G or G <= Z >> 2 differs from the finished sums");
+
+  a_gap_only_when_finished :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !gap_done_q || corr_solver_valid_q |=> $stable(
+      solver_sup_gap_q
+  ) && $stable(
+      solver_sup_near_q
+  ))
+  else report_failure("solver: G or G <= Z >> 2 changed without a finished distance sum");
+
   a_exponent_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     solver_sup_done_q |-> int'(solver_sup_deriv_exp_q) < DERIV_W)
@@ -212,6 +275,22 @@ module skw_solver_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) solver_sup_done_q |-> &written_q)
   else report_failure("solver: done with an update entry not written since the latch");
 
+  logic gap_written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gap_written_q <= 1'b0;
+    end else if (corr_solver_valid_q) begin
+      gap_written_q <= 1'b0;
+    end else if (gap_done_q) begin
+      gap_written_q <= 1'b1;
+    end
+  end
+
+  a_gap_written :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) solver_sup_done_q |-> gap_written_q)
+  else report_failure("solver: done with G not written since the latch");
+
 endmodule
 
 bind skw_solver skw_solver_checker #(
@@ -230,6 +309,8 @@ bind skw_solver skw_solver_checker #(
     .solver_sup_deriv_exp_q(solver_sup_deriv_exp_q),
     .solver_sup_residue_q  (solver_sup_residue_q),
     .solver_sup_dir_pos_q  (solver_sup_dir_pos_q),
+    .solver_sup_gap_q      (solver_sup_gap_q),
+    .solver_sup_near_q     (solver_sup_near_q),
     .solver_store_update_q (solver_store_update_q),
     .busy_q                (busy_q),
     .pair_valid_q          (pair_valid_q),
@@ -238,6 +319,12 @@ bind skw_solver skw_solver_checker #(
     .mag_valid_q           (mag_valid_q),
     .mag_first_q           (mag_first_q),
     .mag_last_q            (mag_last_q),
+    .abs_valid_q           (abs_valid_q),
+    .abs_first_q           (abs_first_q),
+    .abs_last_q            (abs_last_q),
+    .gap_done_q            (gap_done_q),
+    .gap_sum_q             (gap_sum_q),
+    .size_sum_q            (size_sum_q),
     .full_valid_q          (full_valid_q),
     .full_index_q          (full_index_q)
 );

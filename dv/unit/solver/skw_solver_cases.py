@@ -12,8 +12,8 @@ import numpy as np
 sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "model"))
 
 from skw_model_arith import (GAIN_WIDTH, OFFSET_WIDTH, SKEW_WIDTH, STORE_WIDTH, bank_value, clog2, direction,
-                             gain_update, in_range, judge_load, offset_update, pseudo_inverse_matrix, saturate,
-                             signed_shift, solve_skew, store_value, tau_first, tau_second)
+                             distance, gain_update, in_range, judge_load, offset_update, pseudo_inverse_matrix,
+                             saturate, signed_shift, solve_skew, store_value, tau_first, tau_second)
 
 UPDATE_WIDTH        = 24
 OFFSET_UPDATE_WIDTH = STORE_WIDTH + 2
@@ -21,6 +21,8 @@ GAIN_UPDATE_WIDTH   = STORE_WIDTH + 2
 STORE_EXTRA         = 16
 RESIDUE_WIDTH       = 32
 DIRECTION_WIDTH     = 16
+GAP_WIDTH           = 21
+NEAR_SHIFT          = 2
 STEP_LIMIT          = 15
 GEAR_LIMIT          = 15
 
@@ -44,6 +46,9 @@ def solve(correlations, derivative, m, skew_shift, skew_shift_max, gear, referen
     residues = [saturate(signed_shift(e, base_shift), RESIDUE_WIDTH) for e in differences]
     residue = min(sum(abs(r) for r in residues), (1 << RESIDUE_WIDTH) - 1)
     short = [saturate(r, DIRECTION_WIDTH) for r in residues]
+    gap = sum(abs(a - b) for a, b in zip(short, reference))
+    size = sum(abs(a) for a in short)
+    assert distance(residues, reference) == (gap, size)
 
     if positive:
         model = solve_skew(correlations, derivative, m, skew_shift, gear, skew_shift_max)
@@ -62,6 +67,10 @@ def solve(correlations, derivative, m, skew_shift, skew_shift_max, gear, referen
         "direction": forward > 0,
         "update": [saturate(v, UPDATE_WIDTH) for v in update],
         "short": short,
+        "gap": gap,
+        "size": size,
+        "near": gap <= size >> NEAR_SHIFT,
+        "clipped": short != residues,
     }
 
 
@@ -154,6 +163,76 @@ def random_staged(rng, m):
 
 
 # ============================================================================
+# Distance windows
+# ============================================================================
+# An anchor window is ready and becomes the reference, up to two windows that
+# are not ready follow, and a probe window is then compared with the anchor.
+# Both take sh0 >= 0 with e = rho << sh0, so their residue vectors are chosen
+# exactly. Circular differences sum to zero, so G comes out odd only when a
+# probe entry saturates at 16 bits.
+
+DISTANCE_KINDS = [("pair", delta, clipped) for clipped in (False, True) for delta in (-1, 0, 1)]
+DISTANCE_KINDS += [("cleared", 0, False), ("cleared", 0, True)]
+
+
+def zero_sum_vector(rng, m, clipped):
+    limit = 1 << (DIRECTION_WIDTH - 1)
+    edges = [limit, -limit - 1, 3 * limit, -3 * limit] if clipped else [limit - 1, -limit]
+    while True:
+        scale = 1 << int(rng.integers(1, 19 if clipped else 14))
+        values = [int(rng.integers(-scale, scale + 1)) for _ in range(m - 1)]
+        if rng.integers(0, 2):
+            values[int(rng.integers(0, m - 1))] = int(rng.choice(edges))
+        values.append(-sum(values))
+        rng.shuffle(values)
+        if any(saturate(v, DIRECTION_WIDTH) != v for v in values) == clipped:
+            return values
+
+
+def distance_pair(rng, m, delta, clipped):
+    limit = 1 << (DIRECTION_WIDTH - 1)
+    while True:
+        probe = zero_sum_vector(rng, m, clipped)
+        short = [saturate(v, DIRECTION_WIDTH) for v in probe]
+        gap = (sum(abs(v) for v in short) >> NEAR_SHIFT) + delta
+        missing = -sum(short)
+        if gap < abs(missing) or (gap - missing) % 2:
+            continue
+
+        # the anchor differs from the probe in two entries only
+        first, second = (int(i) for i in rng.choice(m, 2, replace=False))
+        anchor = list(short)
+        anchor[first] += (missing + gap) // 2
+        anchor[second] += (missing - gap) // 2
+        if all(-limit <= v < limit for v in anchor):
+            return anchor, probe
+
+
+def distance_group(rng, m, kind):
+    name, delta, clipped = kind
+    if name == "cleared":
+        # a reset between a ready window and the probe leaves a zero reference
+        probe = zero_sum_vector(rng, m, True) if clipped else [0] * m
+        return [{"role": "anchor", "values": zero_sum_vector(rng, m, False)},
+                {"role": "probe", "values": probe, "reset": True}]
+
+    # At M = 2 a saturated probe is (32767, -32768) in some order, whose
+    # distance to a zero-sum anchor is odd, so only G = Z >> 2 can be drawn.
+    if m == 2 and clipped:
+        delta = 0
+    anchor, probe = distance_pair(rng, m, delta, clipped)
+    fillers = [{"role": "filler"} for _ in range(int(rng.integers(0, 3)))]
+    return [{"role": "anchor", "values": anchor}] + fillers + [{"role": "probe", "values": probe}]
+
+
+def vector_correlations(rng, values, shift):
+    sums = [int(rng.integers(-(1 << 20), 1 << 20))]
+    for value in values[1:]:
+        sums.append(sums[-1] + (value << shift))
+    return sums
+
+
+# ============================================================================
 # Store and supervisor stand-in
 # ============================================================================
 
@@ -168,10 +247,20 @@ def window_cases(m, n, windows, seed):
     store = {"skew": [0] * m, "offset": [0] * m, "gain": [0] * m}
     snapshot = {key: list(value) for key, value in store.items()}
     reference = [0] * m
+    since_ready = 0
+    plan = []
+    group = 0
     cases = []
 
     for window in range(windows):
         reset = window > 0 and rng.integers(0, 25) == 0
+        if not plan and window > 0 and (group == 0 or rng.integers(0, 6) == 0):
+            plan = distance_group(rng, m, DISTANCE_KINDS[group % len(DISTANCE_KINDS)])
+            group += 1
+        role = plan.pop(0) if plan else {"role": "random"}
+        if role["role"] != "random":
+            reset = role.get("reset", False)
+        forced = {"anchor": True, "filler": False}.get(role["role"])
         if reset:
             store = {"skew": [0] * m, "offset": [0] * m, "gain": [0] * m}
             snapshot = {key: list(value) for key, value in store.items()}
@@ -180,11 +269,18 @@ def window_cases(m, n, windows, seed):
         skew_shift = int(rng.integers(0, STEP_LIMIT + 1))
         skew_shift_max = int(rng.integers(0, STEP_LIMIT + 1))
         gear = int(rng.integers(0, GEAR_LIMIT + 1))
-        derivative = random_derivative(rng, derivative_width)
-        exponent = clog2(derivative) if derivative > 0 else 0
-        step = min(skew_shift + gear, skew_shift_max)
-        correlations = random_correlations(rng, m, correlation_width, exponent + clog2(m) - 20, step)
+        if "values" in role:
+            shift = int(rng.integers(0, 7))
+            derivative = 1 << (20 - clog2(m) + shift)
+            correlations = vector_correlations(rng, role["values"], shift)
+        else:
+            derivative = random_derivative(rng, derivative_width)
+            exponent = clog2(derivative) if derivative > 0 else 0
+            step = min(skew_shift + gear, skew_shift_max)
+            correlations = random_correlations(rng, m, correlation_width, exponent + clog2(m) - 20, step)
         solution = solve(correlations, derivative, m, skew_shift, skew_shift_max, gear, reference)
+        if "values" in role:
+            assert solution["short"] == [saturate(v, DIRECTION_WIDTH) for v in role["values"]]
 
         offset_scale = float(rng.choice([0.0, 4.0, 3e4, 3e6, 1e8]))
         gain_scale = float(rng.choice([0.0, 4.0, 3e4, 3e6, 1e8]))
@@ -209,7 +305,7 @@ def window_cases(m, n, windows, seed):
             "gain": out_of_range(store["gain"], gain_updates, STORE_WIDTH),
         }
 
-        load_pending = rng.integers(0, 8) == 0
+        load_pending = rng.integers(0, 8) == 0 and forced is not True
         staged = random_staged(rng, m)
         decision = {"valid": True, "rollback": False, "snapshot": False, "saturate": False,
                     "skew": False, "offset": False, "gain": False}
@@ -232,14 +328,16 @@ def window_cases(m, n, windows, seed):
                 decision["rollback"] = True
                 store = {key: list(value) for key, value in snapshot.items()}
                 outcome["written"] = True
-                outcome["ready"] = bool(rng.integers(0, 2))
+                outcome["ready"] = bool(rng.integers(0, 2)) if forced is None else forced
             elif choice == 1:
-                outcome["ready"] = bool(rng.integers(0, 2))
+                outcome["ready"] = bool(rng.integers(0, 2)) if forced is None else forced
             else:
                 decision["snapshot"] = rng.integers(0, 4) == 0
                 if decision["snapshot"]:
                     snapshot = {key: list(value) for key, value in store.items()}
                 wanted = {key: bool(rng.integers(0, 4) != 0) for key in ("skew", "offset", "gain")}
+                if forced is not None:
+                    wanted["skew"] = forced
                 updates = {"skew": solution["update"], "offset": offset_updates, "gain": gain_updates}
                 for key in ("skew", "offset", "gain"):
                     if wanted[key] and flags[key]:
@@ -250,8 +348,12 @@ def window_cases(m, n, windows, seed):
                         outcome["written"] = True
                 outcome["ready"] = wanted["skew"]
 
+        distance_case = {"zero_reference": not any(reference), "held": since_ready > 0 and any(reference)}
         if outcome["ready"]:
             reference = list(solution["short"])
+            since_ready = 0
+        else:
+            since_ready += 1
 
         cases.append({
             "reset": reset, "load_pending": load_pending, "gear": gear, "skew_shift": skew_shift,
@@ -260,6 +362,7 @@ def window_cases(m, n, windows, seed):
             "decision": decision, "solution": solution, "flags": flags, "outcome": outcome,
             "store": {key: list(value) for key, value in store.items()},
             "snapshot": {key: list(value) for key, value in snapshot.items()},
+            "distance": distance_case,
         })
     return cases
 
@@ -297,7 +400,7 @@ def write_cases(path, cases, n):
             words += [field(s, GAIN_WIDTH) for s in case["staged"][2]]
             words += [decision_word(case["decision"]), int(outcome["ready"])]
             words += [int(solution["positive"]), solution["exponent"], field(solution["residue"], RESIDUE_WIDTH),
-                      int(solution["direction"])]
+                      int(solution["direction"]), field(solution["gap"], GAP_WIDTH), int(solution["near"])]
             words += [field(v, UPDATE_WIDTH) for v in solution["update"]]
             flags = case["flags"]
             words += [(int(flags["gain"]) << 2) | (int(flags["offset"]) << 1) | int(flags["skew"])]
@@ -323,6 +426,24 @@ def round_half_up(value):
     return (int(value) + (1 << (STORE_EXTRA - 1))) >> STORE_EXTRA
 
 
+def distance_counts(cases):
+    counts = {"one below": 0, "at": 0, "one above": 0}
+    for case in cases:
+        offset = case["solution"]["gap"] - (case["solution"]["size"] >> NEAR_SHIFT)
+        name = {-1: "one below", 0: "at", 1: "one above"}.get(offset)
+        if name:
+            counts[name] += 1
+    counts["saturated"] = sum(1 for case in cases if case["solution"]["clipped"])
+    counts["zero reference"] = sum(1 for case in cases if case["distance"]["zero_reference"])
+    counts["zero vector, zero reference"] = sum(1 for case in cases if case["distance"]["zero_reference"] and
+                                                case["solution"]["size"] == 0)
+    counts["held reference"] = sum(1 for case in cases if case["distance"]["held"])
+    counts["ready"] = sum(1 for case in cases if case["outcome"]["ready"])
+    counts["near"] = sum(1 for case in cases if case["solution"]["near"])
+    counts["far"] = len(cases) - counts["near"]
+    return counts
+
+
 def main():
     parser = argparse.ArgumentParser(description="solver and store unit test windows")
     parser.add_argument("--m", type=int, required=True)
@@ -340,6 +461,14 @@ def main():
     print(f"solver cases: {len(cases)} windows, {saturated} with a saturated update entry, "
           f"{held['offset']} and {held['gain']} with an offset or gain candidate out of range, "
           f"{bank_limit} store entries at a bank limit")
+    counts = distance_counts(cases)
+    print("solver distance cases: " + ", ".join(f"{value} {name}" for name, value in counts.items()))
+
+    # G at and next to Z >> 2 is drawn, not left to chance, so a missing kind is a generator fault
+    missing = [name for name, value in counts.items() if value == 0]
+    if missing:
+        print("FAIL no window with " + ", ".join(missing))
+        sys.exit(1)
 
 
 if __name__ == "__main__":

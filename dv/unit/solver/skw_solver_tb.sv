@@ -50,6 +50,8 @@ module skw_solver_tb
   logic          [  EXP_W-1:0]                 solver_sup_deriv_exp_q;
   logic          [  RES_W-1:0]                 solver_sup_residue_q;
   logic                                        solver_sup_dir_pos_q;
+  logic          [  GAP_W-1:0]                 solver_sup_gap_q;
+  logic                                        solver_sup_near_q;
   logic          [      M-1:0][ TAU_UPD_W-1:0] solver_store_update_q;
 
   logic                                        sched_store_decide;
@@ -93,6 +95,8 @@ module skw_solver_tb
       .solver_sup_deriv_exp_q(solver_sup_deriv_exp_q),
       .solver_sup_residue_q  (solver_sup_residue_q),
       .solver_sup_dir_pos_q  (solver_sup_dir_pos_q),
+      .solver_sup_gap_q      (solver_sup_gap_q),
+      .solver_sup_near_q     (solver_sup_near_q),
       .solver_store_update_q (solver_store_update_q)
   );
 
@@ -207,6 +211,8 @@ module skw_solver_tb
     logic [EXP_W-1:0]               exponent;
     logic [RES_W-1:0]               residue;
     bit                             direction;
+    logic [GAP_W-1:0]               gap;
+    bit                             near;
     logic [M-1:0][TAU_UPD_W-1:0]    update;
     logic [2:0]                     flags;
     bit                             saturate_event;
@@ -248,6 +254,8 @@ module skw_solver_tb
     c.exponent  = EXP_W'(next_word());
     c.residue   = RES_W'(next_word());
     c.direction = next_word() != 0;
+    c.gap       = GAP_W'(next_word());
+    c.near      = next_word() != 0;
     for (int m = 0; m < M; m++) c.update[m] = TAU_UPD_W'(next_word());
     c.flags          = 3'(next_word());
     c.saturate_event = next_word() != 0;
@@ -362,6 +370,12 @@ module skw_solver_tb
     end
 
     // solver results
+    if (solver_sup_gap_q != c.gap) begin
+      fail(index, $sformatf("G is %0d, expected %0d", solver_sup_gap_q, c.gap));
+    end
+    if (solver_sup_near_q != c.near) begin
+      fail(index, $sformatf("G <= Z >> 2 is %0b, expected %0b", solver_sup_near_q, c.near));
+    end
     if (solver_sup_deriv_pos_q != c.positive) begin
       fail(index, $sformatf("S > 0 is %0b, expected %0b", solver_sup_deriv_pos_q, c.positive));
     end
