@@ -1,5 +1,5 @@
 // ============================================================================
-// skw_supervisor_formal.sv : supervisor snapshot guard harness
+// skw_supervisor_formal.sv : supervisor snapshot guard and precision watch harness
 // ============================================================================
 module skw_supervisor_formal
   import skw_pkg::*;
@@ -22,6 +22,8 @@ module skw_supervisor_formal
     input logic                           og_sup_done_q,
     input logic                           solver_sup_deriv_pos_q,
     input logic                           solver_sup_dir_pos_q,
+    input logic                           solver_sup_near_q,
+    input logic        [       GAP_W-1:0] solver_sup_gap_q,
     input logic        [       EXP_W-1:0] solver_sup_deriv_exp_q,
     input logic        [       RES_W-1:0] solver_sup_residue_q,
     input logic signed [ POWER_EXP_W-1:0] og_sup_power_exp_q,
@@ -43,7 +45,10 @@ module skw_supervisor_formal
   localparam int LIMIT_W     = GUARD_W + 1;
   localparam int GROWN_W     = REF_W + (1 << GROWTH_W);
   localparam int JUMP_SHIFT  = 2;
+  localparam int LOOP_JUMP_SHIFT = 3;
   localparam int KREF_FORGET = 16;
+  localparam int NEAR_SHIFT  = 2;
+  localparam int DIRECTED_DEFICIT = 2;
   // verilog_format: on
 
   // ==========================================================================
@@ -51,11 +56,11 @@ module skw_supervisor_formal
   // ==========================================================================
   // only the rollback and snapshot fields of the verdict are checked
   // verilator lint_off UNUSEDSIGNAL
-  skw_decision_t sup_store_decision_q;
+  skw_decision_t               sup_store_decision_q;
   // verilator lint_on UNUSEDSIGNAL
-  logic          sup_solver_ready;
-  logic          sup_reg_snapshot;
-  logic [CAUSE_W-1:0] sup_reg_cause;
+  logic                        sup_solver_ready;
+  logic                        sup_reg_snapshot;
+  logic          [CAUSE_W-1:0] sup_reg_cause;
 
   /* verilator lint_off PINCONNECTEMPTY */
   skw_supervisor #(
@@ -77,6 +82,8 @@ module skw_supervisor_formal
       .og_sup_done_q         (og_sup_done_q),
       .solver_sup_deriv_pos_q(solver_sup_deriv_pos_q),
       .solver_sup_dir_pos_q  (solver_sup_dir_pos_q),
+      .solver_sup_near_q     (solver_sup_near_q),
+      .solver_sup_gap_q      (solver_sup_gap_q),
       .solver_sup_deriv_exp_q(solver_sup_deriv_exp_q),
       .solver_sup_residue_q  (solver_sup_residue_q),
       .og_sup_power_exp_q    (og_sup_power_exp_q),
@@ -107,11 +114,11 @@ module skw_supervisor_formal
   // ==========================================================================
   // A decision comes at least SETTLE_MIN clocks after the last decision or
   // carried-out load and after the last change of the window settings, RES, k,
-  // the direction flag and the offset and gain norms, as in the block, where
-  // every result is stable from 8 clocks before the decision. A carried-out
-  // load comes at least LOAD_GAP clocks after the last event. The settings keep
-  // the nonzero runs and GROWTH_SHIFT that the register file enforces. Every
-  // other input is free in every clock.
+  // the direction flag, G, the near flag and the offset and gain norms, as in
+  // the block, where every result is stable from 8 clocks before the decision.
+  // A carried-out load comes at least LOAD_GAP clocks after the last event.
+  // The settings keep the nonzero runs and GROWTH_SHIFT that the register file
+  // enforces. Every other input is free in every clock.
   logic                       started_q;
   logic        [ SINCE_W-1:0] since_event_q;
   logic        [SETTLE_W-1:0] settle_q;
@@ -121,6 +128,8 @@ module skw_supervisor_formal
   logic        [   RES_W-1:0] residue_q;
   logic        [   EXP_W-1:0] deriv_exp_q;
   logic                       dir_pos_q;
+  logic                       near_q;
+  logic        [   GAP_W-1:0] gap_q;
   logic        [  NORM_W-1:0] norm_ofs_q;
   logic        [  NORM_W-1:0] norm_gain_q;
 
@@ -146,6 +155,8 @@ module skw_supervisor_formal
     residue_q   <= solver_sup_residue_q;
     deriv_exp_q <= solver_sup_deriv_exp_q;
     dir_pos_q   <= solver_sup_dir_pos_q;
+    near_q      <= solver_sup_near_q;
+    gap_q       <= solver_sup_gap_q;
     norm_ofs_q  <= og_sup_norm_ofs_q;
     norm_gain_q <= og_sup_norm_gain_q;
   end
@@ -153,7 +164,8 @@ module skw_supervisor_formal
   // clock edges over which the state and the sources have stayed as they are now
   assign sources_changed = (sched_loop_window_q != window_q) || (solver_sup_residue_q != residue_q) ||
       (solver_sup_deriv_exp_q != deriv_exp_q) || (solver_sup_dir_pos_q != dir_pos_q) ||
-      (og_sup_norm_ofs_q != norm_ofs_q) || (og_sup_norm_gain_q != norm_gain_q);
+      (solver_sup_near_q != near_q) || (solver_sup_gap_q != gap_q) || (og_sup_norm_ofs_q != norm_ofs_q) ||
+      (og_sup_norm_gain_q != norm_gain_q);
   assign settled = sources_changed ? '0 : settle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -201,8 +213,12 @@ module skw_supervisor_formal
 
   logic [BOUND_W-1:0] prec_level;
   int                 deficit;
+  logic               directed;
+  logic               near;
   logic               confirmed;
   logic               forget;
+  logic               saved_valid;
+  logic               hold;
   logic               restore;
 
   always_comb begin
@@ -214,11 +230,17 @@ module skw_supervisor_formal
     if (int'(u_sup.kref_q) - int'(solver_sup_deriv_exp_q) - 1 > 0) begin
       deficit += int'(u_sup.kref_q) - int'(solver_sup_deriv_exp_q) - 1;
     end
-    confirmed = u_sup.level_valid_q[LOOP_SKEW] && u_sup.last_valid_q && solver_sup_dir_pos_q &&
+    directed = u_sup.level_valid_q[LOOP_SKEW] && u_sup.last_valid_q && solver_sup_dir_pos_q &&
         (int'(solver_sup_deriv_exp_q) >= int'(u_sup.kref_q) - 1);
+    near = solver_sup_near_q || ((BOUND_W + NEAR_SHIFT)'(solver_sup_gap_q) <=
+        ((BOUND_W + NEAR_SHIFT)'(prec_level) << NEAR_SHIFT));
+    confirmed = directed && near;
     forget = (solver_sup_deriv_exp_q < u_sup.kref_q) && (int'(u_sup.kref_count_q) + 1 >= KREF_FORGET);
-    restore = u_sup.level_valid_q[LOOP_SKEW] && (deficit > 0) && confirmed && u_sup.saved_valid_q && !forget &&
-        !sched_loop_window_q.step_changed;
+    saved_valid = u_sup.saved_valid_q && !sched_loop_window_q.step_changed;
+    hold = u_sup.level_valid_q[LOOP_SKEW] && (deficit > 0) && !confirmed &&
+        !(directed && !saved_valid && (deficit <= DIRECTED_DEFICIT));
+    restore = u_sup.level_valid_q[LOOP_SKEW] && confirmed && saved_valid &&
+        ((deficit > 0) || ((BOUND_W'(solver_sup_residue_q) << REF_FRAC) >= BOUND_W'(u_sup.level_q[LOOP_SKEW])));
   end
 
   // ==========================================================================
@@ -251,7 +273,7 @@ module skw_supervisor_formal
   // a climb window that gets past the restart and jump checks adds nothing to the count
   assign jump = GROWN_W'(residue_scaled) > ref_grown;
   assign climb_window = u_sup.ref_valid_q && u_sup.last_valid_q && solver_sup_dir_pos_q &&
-      (residue_scaled > ref_full + (ref_full >> 3)) && !restore && !(jump && !confirmed);
+      (residue_scaled > ref_full + (ref_full >> 3)) && !((restore || jump) && !(jump && directed));
 
   assign guard_limit = LIMIT_W'(GUARD_SCALE) << cfg.ref_shift;
   assign guard_added = LIMIT_W'(u_sup.guard_count_q) + LIMIT_W'(!climb_window);
@@ -276,20 +298,47 @@ module skw_supervisor_formal
   logic               past_guard_q;
   logic [GUARD_W-1:0] past_count_q;
   logic [  RES_W-1:0] past_snap_res_q;
+  logic               past_restore_q;
+  logic               past_directed_hold_q;
+  logic [BOUND_W-1:0] past_residue_q;
+  logic [  EXP_W-1:0] past_deriv_exp_q;
+  logic [ GEAR_W-1:0] past_gear_base_q;
+  logic               past_forget_saved_q;
+  logic [ GEAR_W-1:0] past_saved_gear_q;
+  logic               past_prec_kept_q;
+  logic               past_prec_above_q;
+  logic               past_prec_step_q;
+  logic [  REF_W-1:0] past_prec_q;
+  logic [  REF_W-1:0] past_prec_next_q;
 
   always_ff @(posedge clk_i) begin
-    past_rst_q       <= rst_ni;
-    past_decide_q    <= sched_store_decide;
-    past_saturate_q  <= store_sup_saturate[LOOP_SKEW];
-    past_still_q     <= sched_store_decide && decide_still;
+    past_rst_q <= rst_ni;
+    past_decide_q <= sched_store_decide;
+    past_saturate_q <= store_sup_saturate[LOOP_SKEW];
+    past_still_q <= sched_store_decide && decide_still;
     past_load_done_q <= store_reg_load_done;
-    past_forbid_q    <= sched_store_decide && guard_forbids;
-    past_ends_q      <= guard_ends;
-    past_added_q     <= guard_added;
-    past_level_q     <= ref_level;
-    past_guard_q     <= u_sup.guard_q;
-    past_count_q     <= u_sup.guard_count_q;
-    past_snap_res_q  <= u_sup.snap_res_q;
+    past_forbid_q <= sched_store_decide && guard_forbids;
+    past_ends_q <= guard_ends;
+    past_added_q <= guard_added;
+    past_level_q <= ref_level;
+    past_guard_q <= u_sup.guard_q;
+    past_count_q <= u_sup.guard_count_q;
+    past_snap_res_q <= u_sup.snap_res_q;
+    past_restore_q <= sched_store_decide && u_sup.skew_ready && restore && !u_sup.rollback;
+    past_directed_hold_q <= sched_store_decide && u_sup.skew_ready && hold && directed && !u_sup.rollback;
+    past_residue_q <= residue_scaled;
+    past_deriv_exp_q <= solver_sup_deriv_exp_q;
+    past_gear_base_q <= u_sup.gear_base;
+    past_forget_saved_q <= sched_store_decide && u_sup.skew_ready && u_sup.level_valid_q[LOOP_SKEW] && forget &&
+        saved_valid && !restore && !u_sup.rollback;
+    past_saved_gear_q <= u_sup.saved_gear_q;
+    past_prec_kept_q <= sched_store_decide && u_sup.skew_ready && u_sup.level_valid_q[LOOP_SKEW] && saved_valid &&
+        !restore && (residue_scaled >= BOUND_W'(u_sup.level_q[LOOP_SKEW]));
+    past_prec_above_q <= residue_scaled > BOUND_W'(u_sup.level_q[LOOP_SKEW]);
+    past_prec_step_q <= sched_store_decide && u_sup.skew_ready && u_sup.level_valid_q[LOOP_SKEW] && !restore &&
+        (!saved_valid || (residue_scaled < BOUND_W'(u_sup.level_q[LOOP_SKEW])));
+    past_prec_q <= u_sup.level_q[LOOP_SKEW];
+    past_prec_next_q <= u_sup.level_step_q[LOOP_SKEW];
   end
 
   // ==========================================================================
@@ -318,8 +367,7 @@ module skw_supervisor_formal
       assert (!guard_on || sup_store_decision_q.rollback);
 
       // turned off by a snapshot, a carried-out load or the count at its limit
-      assert (!guard_off || sup_reg_snapshot || past_load_done_q ||
-              (watched && past_ends_q));
+      assert (!guard_off || sup_reg_snapshot || past_load_done_q || (watched && past_ends_q));
       assert (!(past_guard_q && watched && past_ends_q) || !u_sup.guard_q ||
               sup_store_decision_q.rollback);
       assert (!past_load_done_q ||
@@ -333,8 +381,7 @@ module skw_supervisor_formal
 
       // left alone by FREEZE, disabled loops, a pending load and windows that are not watched
       assert (!past_still_q || guard_kept);
-      assert (!(past_decide_q && !watched && !sup_store_decision_q.rollback) ||
-              guard_kept);
+      assert (!(past_decide_q && !watched && !sup_store_decision_q.rollback) || guard_kept);
       assert (past_decide_q || past_load_done_q || guard_kept);
 
       // the precision levels never pass the largest norm at the REF scale
@@ -349,6 +396,33 @@ module skw_supervisor_formal
   end
 
   // ==========================================================================
+  // Direction, confirmation and restore
+  // ==========================================================================
+  always_comb begin
+    if (checked) begin
+      // holds and restores of a ready window follow the deficit, direction and distance
+      if (sched_store_decide) begin
+        assert (u_sup.deficit_hold == (u_sup.skew_ready && hold));
+        assert (u_sup.gear_restore == (u_sup.skew_ready && restore));
+      end
+
+      // a held directed window leaves the gear to the gear run
+      assert (!past_directed_hold_q || ({1'b0, u_sup.gear_q} <= {1'b0, past_gear_base_q} + (GEAR_W + 1)'(1)));
+
+      // a restore starts PREC, KREF and its count again and drops SAVED
+      assert (!past_restore_q || ((BOUND_W'(u_sup.level_q[LOOP_SKEW]) == past_residue_q) &&
+              (u_sup.kref_q == past_deriv_exp_q) && (u_sup.kref_count_q == '0) && !u_sup.saved_valid_q));
+
+      // a fall of KREF keeps SAVED
+      assert (!past_forget_saved_q || (u_sup.saved_valid_q && (u_sup.saved_gear_q == past_saved_gear_q)));
+
+      // PREC keeps its value at R >= PREC while SAVED is valid, and steps otherwise
+      assert (!past_prec_kept_q || (u_sup.level_q[LOOP_SKEW] == past_prec_q));
+      assert (!past_prec_step_q || (u_sup.level_q[LOOP_SKEW] == past_prec_next_q));
+    end
+  end
+
+  // ==========================================================================
   // Settled compare pipelines
   // ==========================================================================
   // Each pipeline register that the supervisor reads at a decision holds the
@@ -357,19 +431,23 @@ module skw_supervisor_formal
   // as it otherwise starts from stale registers that the block cannot reach.
   // Compares that read a free input (S, the power exponent, the offset and
   // gain direction flags and the capture statistics) are left out.
-  localparam int DIFF_W      = REF_W + 1;
-  localparam int SUM_W       = EXP_W + 1;
-  localparam int GEAR_RUN_W  = RUN_LEN_W + (1 << GEAR_W) - 1;
-  localparam int GROW_LO_W   = 24;
-  localparam int GROW_REF_W  = REF_W + 1;
-  localparam int PREC_SHIFT  = 4;
+  localparam int DIFF_W = REF_W + 1;
+  localparam int SUM_W = EXP_W + 1;
+  localparam int GEAR_RUN_W = RUN_LEN_W + (1 << GEAR_W) - 1;
+  localparam int GROW_LO_W = 24;
+  localparam int GROW_REF_W = REF_W + 1;
+  localparam int PREC_SHIFT = 4;
 
   always_comb begin
     if (checked && (settled >= SETTLE_W'(1))) begin
       // residue watch and guard
       assert (u_sup.ref_grown_over_q == |(u_sup.ref_grown >> REF_W));
       assert (u_sup.ref_grown_low_q == u_sup.ref_grown[REF_W-1:REF_FRAC]);
-      assert (u_sup.ref_diff_q == DIFF_W'($signed({1'b0, u_sup.residue_scaled}) - $signed({1'b0, u_sup.ref_q})));
+      assert (u_sup.ref_diff_q == DIFF_W'($signed(
+          {1'b0, u_sup.residue_scaled}
+      ) - $signed(
+          {1'b0, u_sup.ref_q}
+      )));
       assert (u_sup.ref_climb_q == ({1'b0, u_sup.ref_q} + {4'b0000, u_sup.ref_q[REF_W-1:3]}));
       assert (u_sup.ref_rise_q == ({1'b0, u_sup.ref_q} + {2'b00, u_sup.ref_q[REF_W-1:1]}));
       assert (u_sup.res_good_q == ({1'b0, solver_sup_residue_q} <= u_sup.ref_q[REF_W-1:REF_FRAC-1]));
@@ -383,6 +461,10 @@ module skw_supervisor_formal
       // gear run
       assert (u_sup.gear_limit_q == u_sup.gear_limit);
       assert (u_sup.gear_count_q == ({1'b0, u_sup.gear_run_base} + (GEAR_RUN_W + 1)'(1)));
+
+      // four times the rounded-up PREC
+      assert (u_sup.level_room_q == {({1'b0, u_sup.level_q[LOOP_SKEW][REF_W-1:REF_FRAC]} +
+              (RES_W + 1)'(|u_sup.level_q[LOOP_SKEW][REF_FRAC-1:0])), 2'b00});
 
       // KREF and the gear limit
       assert (u_sup.kref_gap_q == ({1'b0, u_sup.kref_q} + ~{1'b0, solver_sup_deriv_exp_q}));
@@ -406,13 +488,15 @@ module skw_supervisor_formal
       assert (u_sup.guard_full_q == (u_sup.guard_count_q >= u_sup.guard_limit_q));
       assert (u_sup.guard_reach_q == (u_sup.guard_count_up_q >= u_sup.guard_limit_q));
       assert (u_sup.gear_reach_q == (u_sup.gear_count_q >= {1'b0, u_sup.gear_limit_q}));
-      assert (u_sup.skew_confirmed_q == (u_sup.dir_pos && (u_sup.kref_part == '0)));
+      assert (u_sup.skew_directed_q == (u_sup.dir_pos && (u_sup.kref_part == '0)));
+      assert (u_sup.skew_near_q == (solver_sup_near_q || ((RES_W + 3)'(solver_sup_gap_q) <= u_sup.level_room_q)));
       assert (u_sup.raise_open_q == (u_sup.shift_half >= GEAR_W'(2)));
       assert (u_sup.raise_span_q == (u_sup.shift_half - GEAR_W'(2)));
     end
 
     if (checked && (settled >= SETTLE_W'(3))) begin
       assert (u_sup.ref_step_q == REF_W'(u_sup.ref_raise_q ? u_sup.ref_step_up : u_sup.ref_step_down));
+      assert (u_sup.skew_confirmed_q == (u_sup.dir_pos && (u_sup.kref_part == '0) && u_sup.skew_near_q));
     end
 
     if (checked && (settled >= SETTLE_W'(4))) begin
@@ -425,6 +509,7 @@ module skw_supervisor_formal
     end
 
     if (checked && (settled >= SETTLE_W'(6))) begin
+      assert (u_sup.deficit_wide_q == (u_sup.deficit_sum_q > SUM_W'(DIRECTED_DEFICIT)));
       assert (u_sup.raise_target_q ==
               ((u_sup.raise_open_q && (u_sup.deficit_sum_q <= SUM_W'(u_sup.raise_span_q))) ?
               {u_sup.deficit_sum_q[GEAR_W-2:0] + (GEAR_W - 1)'(2), 1'b0} : u_sup.shift_limit_q));
@@ -477,12 +562,14 @@ module skw_supervisor_formal
 
   // precision levels, their exponents, growth and next value
   for (genvar l = 0; l < LOOP_NUM; l++) begin : g_level_settle
-    logic [     SUM_W-1:0] value_bound;
+    localparam int LEVEL_JUMP = (l == LOOP_SKEW) ? JUMP_SHIFT : LOOP_JUMP_SHIFT;
+
+    logic [    SUM_W-1:0] value_bound;
     logic [GROW_LO_W-1:0] level_low;
     logic [GROW_LO_W-1:0] level_low_shifted;
 
-    assign value_bound = u_sup.g_level[l].value_lower_q ? u_sup.g_level[l].level_plus_one_q :
-        u_sup.g_level[l].level_plus_two_q;
+    assign value_bound = u_sup.g_level[l].value_lower_q ? u_sup.g_level[l].level_bound_lower_q :
+        u_sup.g_level[l].level_bound_exact_q;
     assign level_low = u_sup.level_q[l][GROW_LO_W-1:0];
     assign level_low_shifted = u_sup.level_q[l][GROW_LO_W+PREC_SHIFT-1:PREC_SHIFT];
 
@@ -507,11 +594,12 @@ module skw_supervisor_formal
 
       if (checked && (settled >= SETTLE_W'(3))) begin
         if (u_sup.g_level[l].level_sum_q > SUM_W'(REF_FRAC)) begin
-          assert (u_sup.g_level[l].level_plus_one_q == u_sup.g_level[l].level_sum_q - SUM_W'(REF_FRAC - 1));
-          assert (u_sup.g_level[l].level_plus_two_q == u_sup.g_level[l].level_sum_q - SUM_W'(REF_FRAC - 2));
+          assert (u_sup.g_level[l].level_bound_lower_q ==
+                  u_sup.g_level[l].level_sum_q - SUM_W'(REF_FRAC + 1 - LEVEL_JUMP));
+          assert (u_sup.g_level[l].level_bound_exact_q == u_sup.g_level[l].level_sum_q - SUM_W'(REF_FRAC - LEVEL_JUMP));
         end else begin
-          assert (u_sup.g_level[l].level_plus_one_q == SUM_W'(1));
-          assert (u_sup.g_level[l].level_plus_two_q == SUM_W'(2));
+          assert (u_sup.g_level[l].level_bound_lower_q == SUM_W'(LEVEL_JUMP - 1));
+          assert (u_sup.g_level[l].level_bound_exact_q == SUM_W'(LEVEL_JUMP));
         end
         assert (u_sup.g_level[l].grown_cap_q ==
                 (u_sup.g_level[l].grown_q[GROW_REF_W-1:REF_FRAC] >= {1'b0, u_sup.value[l]}));
@@ -570,6 +658,9 @@ module skw_supervisor_formal
              (u_sup.guard_count_q != past_count_q));
       cover (sched_store_decide && u_sup.skew_watched && u_sup.res_good_q && !u_sup.climb &&
              guard_forbids && (u_sup.snap_res_q != '0));
+      cover (past_restore_q && (u_sup.gear_q != past_gear_base_q));
+      cover (past_directed_hold_q && u_sup.saved_valid_q);
+      cover (past_prec_kept_q && past_prec_above_q && u_sup.saved_valid_q);
     end
   end
 

@@ -1,7 +1,7 @@
 # ============================================================================
-# supervisor.sby : snapshot guard proof at M = 2
+# supervisor.sby : snapshot guard and precision watch proof at M = 2
 # ============================================================================
-# The guard proof is unbounded (k-induction of depth 4) at M = 2, N = 10.
+# The proof is unbounded (k-induction of depth 4) at M = 2, N = 10.
 # Decisions lie at least 9 clocks apart, so the guard limit is reached only
 # near step 82. The cover runs on Yices, because Bitwuzla did not get there
 # within the time limit.

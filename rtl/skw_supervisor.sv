@@ -31,10 +31,12 @@ module skw_supervisor
     // verilator lint_on UNUSEDSIGNAL
     input  logic                             solver_sup_deriv_pos_q,
     input  logic                             solver_sup_dir_pos_q,
+    input  logic                             solver_sup_near_q,
     input  logic                             og_sup_ofs_dir_pos_q,
     input  logic                             og_sup_gain_dir_pos_q,
     input  logic          [       EXP_W-1:0] solver_sup_deriv_exp_q,
     input  logic          [       RES_W-1:0] solver_sup_residue_q,
+    input  logic          [       GAP_W-1:0] solver_sup_gap_q,
     input  logic signed   [ POWER_EXP_W-1:0] og_sup_power_exp_q,
     input  logic          [      NORM_W-1:0] og_sup_norm_ofs_q,
     input  logic          [      NORM_W-1:0] og_sup_norm_gain_q,
@@ -74,6 +76,9 @@ module skw_supervisor
   localparam int GUARD_SCALE   = 8;
   localparam int PREC_SHIFT    = 4;
   localparam int KREF_COUNT_W  = 4;
+  localparam int DIRECTED_DEFICIT = 2;
+  localparam int SKEW_JUMP = 2;
+  localparam int LOOP_JUMP = 3;
   localparam int EXP_SUM_W     = EXP_W + 1;
   localparam int LEVEL_TOP_W   = $clog2(REF_W);
   localparam int VALUE_TOP_W   = $clog2(NORM_W);
@@ -422,15 +427,19 @@ module skw_supervisor
     };
   end
 
+  logic [LOOP_NUM-1:0] value_below;
+
   for (genvar l = 0; l < LOOP_NUM; l++) begin : g_level
+    localparam int LEVEL_JUMP = (l == LOOP_SKEW) ? SKEW_JUMP : LOOP_JUMP;
+
     logic [      REF_W-1:0] value_scaled;
     logic [LEVEL_TOP_W-1:0] level_top;
     logic                   level_lower;
     logic [LEVEL_TOP_W-1:0] level_top_q;
     logic                   level_lower_q;
     logic [  EXP_SUM_W-1:0] level_sum_q;
-    logic [  EXP_SUM_W-1:0] level_plus_one_q;
-    logic [  EXP_SUM_W-1:0] level_plus_two_q;
+    logic [  EXP_SUM_W-1:0] level_bound_lower_q;
+    logic [  EXP_SUM_W-1:0] level_bound_exact_q;
     logic [VALUE_TOP_W-1:0] value_top;
     logic                   value_lower;
     logic [VALUE_TOP_W-1:0] value_top_q;
@@ -446,7 +455,7 @@ module skw_supervisor
 
     assign value_scaled = {value[l], REF_FRAC'(0)};
 
-    // exponent of the level plus one and plus two
+    // exponent of the level plus the deficit bound
     skw_leading_one #(
         .WIDTH(REF_W)
     ) u_level_log (
@@ -463,15 +472,16 @@ module skw_supervisor
 
     always_ff @(posedge clk_i) begin
       if (level_sum_q > EXP_SUM_W'(REF_FRAC)) begin
-        level_plus_one_q <= level_sum_q - EXP_SUM_W'(REF_FRAC - 1);
-        level_plus_two_q <= level_sum_q - EXP_SUM_W'(REF_FRAC - 2);
+        level_bound_lower_q <= level_sum_q - EXP_SUM_W'(REF_FRAC + 1 - LEVEL_JUMP);
+        level_bound_exact_q <= level_sum_q - EXP_SUM_W'(REF_FRAC - LEVEL_JUMP);
       end else begin
-        level_plus_one_q <= EXP_SUM_W'(1);
-        level_plus_two_q <= EXP_SUM_W'(2);
+        level_bound_lower_q <= EXP_SUM_W'(LEVEL_JUMP - 1);
+        level_bound_exact_q <= EXP_SUM_W'(LEVEL_JUMP);
       end
     end
 
-    // clog2(value) - clog2(level) - 2 as the leading one less the bound
+    // clog2(value) - clog2(level) - LEVEL_JUMP as the leading one less the
+    // bound
     skw_leading_one #(
         .WIDTH(NORM_W)
     ) u_value_log (
@@ -485,7 +495,7 @@ module skw_supervisor
       value_lower_q <= value_lower;
     end
 
-    assign value_bound = value_lower_q ? level_plus_one_q : level_plus_two_q;
+    assign value_bound = value_lower_q ? level_bound_lower_q : level_bound_exact_q;
 
     always_ff @(posedge clk_i) begin
       value_gap_q[l] <= EXP_SUM_W'(value_top_q) - value_bound;
@@ -509,6 +519,8 @@ module skw_supervisor
       value_below_q <= {value[l], 1'b0} < {level_q[l][REF_W-1:REF_FRAC], |level_q[l][REF_FRAC-1:0]};
       grown_cap_q <= grown_q[GROWN_REF_W-1:REF_FRAC] >= {1'b0, value[l]};
     end
+
+    assign value_below[l] = value_below_q;
 
     // The skew level falls by half its distance, rounded toward the level,
     // as (level + value << REF_FRAC + 1) >> 1. The others fall to the value.
@@ -537,12 +549,14 @@ module skw_supervisor
   end
 
   // ==========================================================================
-  // Skew deficit and confirmation
+  // Skew deficit, direction and confirmation
   // ==========================================================================
-  // d = max(0, clog2(RES) - clog2(level) - 2) + max(0, KREF - k - 1), and a
-  // ready window is confirmed by D > 0 against the last ready window with
-  // k >= KREF - 1. The raised gear below is five registers from RES and k,
-  // so it settles within the 8 clocks by which they lead the decision.
+  // d = max(0, clog2(RES) - clog2(level) - 2) + max(0, KREF - k - 1). A ready
+  // window is directed by D > 0 against the last ready window with
+  // k >= KREF - 1, and confirmed when its distance G to that window is also
+  // at most four times the rounded-up level or a quarter of its own size.
+  // The raised gear below is five registers from RES and k, so it settles
+  // within the 8 clocks by which they lead the decision.
   logic [       EXP_W-1:0] deriv_exp;
   logic [       EXP_W-1:0] kref_q;
   logic [KREF_COUNT_W-1:0] kref_count_q;
@@ -550,8 +564,12 @@ module skw_supervisor
   logic                    kref_up_q;
   logic                    last_valid_q;
   logic                    dir_pos;
+  logic [       RES_W+2:0] level_room_q;
+  logic                    skew_near_q;
+  logic                    skew_directed_q;
   logic                    skew_confirmed_q;
   logic                    skew_deficit_q;
+  logic                    deficit_wide_q;
   logic [   EXP_SUM_W-1:0] deficit_sum_q;
   logic [   EXP_SUM_W-1:0] residue_part;
   logic [   EXP_SUM_W-1:0] kref_part;
@@ -565,21 +583,33 @@ module skw_supervisor
     kref_up_q  <= deriv_exp >= kref_q;
   end
 
+  // four times the level rounded up, and G within it or within Z >> 2
+  always_ff @(posedge clk_i) begin
+    level_room_q <= {
+      {1'b0, level_q[LOOP_SKEW][REF_W-1:REF_FRAC]} + (RES_W + 1)'(|level_q[LOOP_SKEW][REF_FRAC-1:0]),
+      2'b00
+    };
+    skew_near_q <= solver_sup_near_q || ((RES_W + 3)'(solver_sup_gap_q) <= level_room_q);
+  end
+
   assign residue_part = value_gap_q[LOOP_SKEW][EXP_SUM_W-1] ? '0 : value_gap_q[LOOP_SKEW];
   assign kref_part    = kref_gap_q[EXP_SUM_W-1] ? '0 : kref_gap_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      skew_directed_q  <= 1'b0;
       skew_confirmed_q <= 1'b0;
       skew_deficit_q   <= 1'b0;
     end else begin
-      skew_confirmed_q <= dir_pos && (kref_part == '0);
+      skew_directed_q  <= dir_pos && (kref_part == '0);
+      skew_confirmed_q <= dir_pos && (kref_part == '0) && skew_near_q;
       skew_deficit_q   <= (residue_part != '0) || (kref_part != '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    deficit_sum_q <= residue_part + kref_part;
+    deficit_sum_q  <= residue_part + kref_part;
+    deficit_wide_q <= deficit_sum_q > EXP_SUM_W'(DIRECTED_DEFICIT);
   end
 
   // ==========================================================================
@@ -722,28 +752,30 @@ module skw_supervisor
   // ==========================================================================
   // Precision watch of a ready window
   // ==========================================================================
-  // KREF is forgotten by one after 16 ready windows below it, which also
-  // drops SAVED before the window reads it.
+  // KREF is forgotten by one after 16 ready windows below it. SAVED is the
+  // saved gear after a STEP change has dropped it.
   logic [GEAR_W-1:0] saved_gear_q;
   logic              saved_valid_q;
   logic              precision_steps;
-  logic              skew_confirmed;
+  logic              skew_directed;
   logic              kref_forget;
-  logic              saved_base;
-  logic              saved_kept;
+  logic              saved_valid;
   logic              gear_save;
   logic              gear_raise;
   logic              gear_restore;
 
+  // A directed window is applied at the gear in effect before any hold and
+  // with a deficit of at most DIRECTED_DEFICIT.
   assign precision_steps = skew_ready && level_valid_q[LOOP_SKEW];
-  assign skew_confirmed  = level_valid_q[LOOP_SKEW] && skew_confirmed_q;
-  assign deficit_hold    = precision_steps && skew_deficit_q && !skew_confirmed_q;
-  assign kref_forget     = precision_steps && !kref_up_q && (kref_count_q == '1);
-  assign saved_base      = saved_valid_q && !sched_loop_window_q.step_changed;
-  assign saved_kept      = saved_base && !kref_forget;
-  assign gear_save       = deficit_hold && !saved_kept;
-  assign gear_raise      = deficit_hold && saved_kept;
-  assign gear_restore    = precision_steps && skew_deficit_q && skew_confirmed_q && saved_kept;
+  assign skew_directed = level_valid_q[LOOP_SKEW] && skew_directed_q;
+  assign kref_forget = precision_steps && !kref_up_q && (kref_count_q == '1);
+  assign saved_valid = saved_valid_q && !sched_loop_window_q.step_changed;
+  assign deficit_hold    = precision_steps && skew_deficit_q && !skew_confirmed_q &&
+      (!skew_directed_q || saved_valid || deficit_wide_q);
+  assign gear_save = deficit_hold && !saved_valid;
+  assign gear_raise = deficit_hold && saved_valid && !skew_directed_q;
+  assign gear_restore    = precision_steps && skew_confirmed_q && saved_valid &&
+      (skew_deficit_q || !value_below[LOOP_SKEW]);
 
   // ==========================================================================
   // Residue watch
@@ -781,7 +813,7 @@ module skw_supervisor
   logic                  gear_run_room;
   logic [GEAR_RUN_W-1:0] gear_run_count;
 
-  assign growth         = res_jump_q && skew_confirmed;
+  assign growth         = res_jump_q && skew_directed;
   assign climb          = res_climb_q && dir_pos;
   assign rise           = climb && res_rise_q;
   assign good           = res_good_q && !climb && (!guard_q || ref_guard_ok_q);
@@ -821,12 +853,13 @@ module skw_supervisor
       gear_run_next = '0;
     end
 
-    // A window that restores the gear restarts REF as a jump does.
+    // A window that restores the gear restarts REF as a jump does, unless it
+    // is a growth window.
     if (skew_watched) begin
       if (!ref_valid_q) begin
         ref_next       = residue_scaled;
         ref_valid_next = 1'b1;
-      end else if (gear_restore || (res_jump_q && !growth)) begin
+      end else if ((gear_restore || res_jump_q) && !growth) begin
         ref_next        = residue_scaled;
         good_run_next   = '0;
         growth_run_next = '0;
@@ -950,16 +983,17 @@ module skw_supervisor
           level_valid_q[LOOP_GAIN:LOOP_OFS] <= '1;
           sign_valid_q                      <= '1;
         end
-        saved_valid_q <= gear_save || (saved_kept && !gear_restore);
+        saved_valid_q <= gear_save || (saved_valid && !gear_restore);
       end
 
       if (gear_save) begin
         saved_gear_q <= gear_base;
       end
 
-      // KREF follows k up at once and comes down by one per 16 windows
+      // KREF follows k up at once, restarts at a restore and comes down by
+      // one per 16 windows
       if (skew_ready) begin
-        if (!level_valid_q[LOOP_SKEW] || kref_up_q) begin
+        if (!level_valid_q[LOOP_SKEW] || kref_up_q || gear_restore) begin
           kref_q       <= deriv_exp;
           kref_count_q <= '0;
         end else if (kref_forget) begin
@@ -980,9 +1014,18 @@ module skw_supervisor
   // The levels need no reset because every use is qualified by their flags.
   always_ff @(posedge clk_i) begin
     if (sched_store_decide) begin
-      for (int l = 0; l < LOOP_NUM; l++) begin
-        if ((l == LOOP_SKEW) ? skew_ready : loops_compared) begin
+      for (int l = LOOP_OFS; l <= LOOP_GAIN; l++) begin
+        if (loops_compared) begin
           level_q[l] <= level_valid_q[l] ? level_step_q[l] : {value[l], REF_FRAC'(0)};
+        end
+      end
+
+      // PREC restarts at a restore and does not rise while a gear is saved
+      if (skew_ready) begin
+        if (!level_valid_q[LOOP_SKEW] || gear_restore) begin
+          level_q[LOOP_SKEW] <= {value[LOOP_SKEW], REF_FRAC'(0)};
+        end else if (value_below[LOOP_SKEW] || !saved_valid) begin
+          level_q[LOOP_SKEW] <= level_step_q[LOOP_SKEW];
         end
       end
     end

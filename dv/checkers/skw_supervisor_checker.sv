@@ -22,6 +22,8 @@ module skw_supervisor_checker
     input logic          [  LOOP_NUM-1:0]                               store_sup_saturate,
     input logic          [     RES_W-1:0]                               solver_sup_residue_q,
     input logic                                                         solver_sup_dir_pos_q,
+    input logic                                                         solver_sup_near_q,
+    input logic          [     GAP_W-1:0]                               solver_sup_gap_q,
     input logic          [     EXP_W-1:0]                               solver_sup_deriv_exp_q,
     input logic          [    NORM_W-1:0]                               og_sup_norm_ofs_q,
     input logic          [    NORM_W-1:0]                               og_sup_norm_gain_q,
@@ -71,7 +73,9 @@ module skw_supervisor_checker
     input logic          [           3:0]                               kref_count_q,
     input logic          [    GEAR_W-1:0]                               saved_gear_q,
     input logic                                                         saved_valid_q,
-    input logic                                                         last_valid_q
+    input logic                                                         last_valid_q,
+    input logic                                                         skew_directed_q,
+    input logic                                                         skew_confirmed_q
 );
   import skw_tb_report_pkg::report_failure;
 
@@ -88,6 +92,8 @@ module skw_supervisor_checker
   localparam int JUMP_SHIFT   = 2;
   localparam int PREC_SHIFT   = 4;
   localparam int KREF_FORGET  = 16;
+  localparam int NEAR_SHIFT   = 2;
+  localparam int DIRECTED_DEFICIT = 2;
   localparam longint RES_MAX   = (longint'(1) << RES_W) - 1;
   // verilog_format: on
 
@@ -173,36 +179,49 @@ module skw_supervisor_checker
   int     gear_after_now;
   int     kref_next_now;
   int     kref_count_next_now;
+  logic   directed_now;
+  logic   near_now;
   logic   confirmed_now;
   logic   forget_now;
-  logic   saved_kept_now;
+  logic   saved_valid_now;
+  logic   directed_pass_now;
   logic   hold_now;
   logic   restore_now;
 
   always_comb begin
-    k_now                = int'(solver_sup_deriv_exp_q);
-    kref_int_now         = int'(kref_q);
-    prec_now             = longint'(prec_q);
-    prec_level_now       = (prec_now + (longint'(1) << REF_FRAC) - 1) >> REF_FRAC;
-    residue_deficit_now  = clog2_of(longint'(solver_sup_residue_q)) - clog2_of(prec_level_now) - JUMP_SHIFT;
+    k_now = int'(solver_sup_deriv_exp_q);
+    kref_int_now = int'(kref_q);
+    prec_now = longint'(prec_q);
+    prec_level_now = (prec_now + (longint'(1) << REF_FRAC) - 1) >> REF_FRAC;
+    residue_deficit_now = clog2_of(longint'(solver_sup_residue_q)) - clog2_of(prec_level_now) -
+        JUMP_SHIFT;
     exponent_deficit_now = kref_int_now - k_now - 1;
-    deficit_now          = 0;
+    deficit_now = 0;
     if (residue_deficit_now > 0) deficit_now += residue_deficit_now;
     if (exponent_deficit_now > 0) deficit_now += exponent_deficit_now;
     if (!prec_valid_q) deficit_now = 0;
-    confirmed_now = prec_valid_q && last_valid_q && solver_sup_dir_pos_q && (k_now >= kref_int_now - 1);
 
-    // PREC falls by half its distance and rises by at most a sixteenth
+    // directed by D > 0 and k, confirmed when G also lies within P << 2 or Z >> 2
+    directed_now  = prec_valid_q && last_valid_q && solver_sup_dir_pos_q && (k_now >= kref_int_now - 1);
+    near_now = (longint'(solver_sup_gap_q) <= (prec_level_now << NEAR_SHIFT)) || solver_sup_near_q;
+    confirmed_now = directed_now && near_now;
+
+    // SAVED before the window, after a STEP change has dropped it
+    saved_valid_now = saved_valid_q && !sched_loop_window_q.step_changed;
+
+    // PREC falls by half its distance, and rises by at most a sixteenth only while SAVED is invalid
     if (!prec_valid_q) begin
       prec_next_now = residue_scaled;
     end else if (residue_scaled < prec_now) begin
       prec_next_now = prec_now - ((prec_now - residue_scaled) >> 1);
+    end else if (saved_valid_now) begin
+      prec_next_now = prec_now;
     end else begin
       prec_next_now = prec_now + (prec_now >> PREC_SHIFT);
       if (residue_scaled < prec_next_now) prec_next_now = residue_scaled;
     end
 
-    // KREF and its count, and SAVED as step 6 leaves it
+    // KREF and its count, which leave SAVED alone
     forget_now          = 1'b0;
     kref_next_now       = k_now;
     kref_count_next_now = 0;
@@ -215,21 +234,32 @@ module skw_supervisor_checker
         kref_count_next_now = 0;
       end
     end
-    saved_kept_now = saved_valid_q && !sched_loop_window_q.step_changed && !forget_now;
 
-    // step 7 on the gear that the solver of the window uses
-    hold_now            = (deficit_now > 0) && !confirmed_now;
-    restore_now         = (deficit_now > 0) && confirmed_now && saved_kept_now;
+    // step 7 on PREC before the window and the gear that the solver of the window uses
+    directed_pass_now = directed_now && !saved_valid_now && (deficit_now <= DIRECTED_DEFICIT);
+    hold_now = (deficit_now > 0) && !confirmed_now && !directed_pass_now;
+    restore_now         = confirmed_now && saved_valid_now &&
+        ((deficit_now > 0) || (residue_scaled >= prec_now));
     gear_limit_room_now = int'(cfg.skew_shift_max) - int'(cfg.skew_shift);
-    gear_raise_now      = 2 * (deficit_now + JUMP_SHIFT);
+    gear_raise_now = 2 * (deficit_now + JUMP_SHIFT);
     if (gear_raise_now > gear_limit_room_now) gear_raise_now = gear_limit_room_now;
     gear_after_now = int'(sup_solver_gear);
-    if (hold_now && saved_kept_now && (gear_raise_now > gear_after_now)) gear_after_now = gear_raise_now;
+    if (hold_now && saved_valid_now && !directed_now && (gear_raise_now > gear_after_now)) begin
+      gear_after_now = gear_raise_now;
+    end
     if (restore_now) gear_after_now = int'(saved_gear_q);
+
+    // a restore starts PREC, KREF and its count again
+    if (restore_now) begin
+      prec_next_now       = residue_scaled;
+      kref_next_now       = k_now;
+      kref_count_next_now = 0;
+    end
   end
 
   // OPREC and GPREC of a compared window: set, or capped at N << REF_FRAC from above and below
-  function automatic longint loop_level_next(input logic valid, input longint level, input longint norm);
+  function automatic longint loop_level_next(input logic valid, input longint level,
+                                             input longint norm);
     longint scaled;
     longint grown;
     scaled = ((norm == 0) ? longint'(1) : norm) << REF_FRAC;
@@ -241,8 +271,12 @@ module skw_supervisor_checker
   longint oprec_next_now;
   longint gprec_next_now;
 
-  assign oprec_next_now = loop_level_next(oprec_valid_q, longint'(oprec_q), longint'(og_sup_norm_ofs_q));
-  assign gprec_next_now = loop_level_next(gprec_valid_q, longint'(gprec_q), longint'(og_sup_norm_gain_q));
+  assign oprec_next_now = loop_level_next(
+      oprec_valid_q, longint'(oprec_q), longint'(og_sup_norm_ofs_q)
+  );
+  assign gprec_next_now = loop_level_next(
+      gprec_valid_q, longint'(gprec_q), longint'(og_sup_norm_gain_q)
+  );
 
   a_loop_level_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -293,12 +327,13 @@ module skw_supervisor_checker
   ) && (int'(sup_reg_gear) == $past(
       gear_after_now
   ) + 1)))
-  else report_failure("supervisor: gear after a ready window is not the saved, raised or kept gear");
+  else
+    report_failure("supervisor: gear after a ready window is not the saved, raised or kept gear");
 
   a_first_deficit_keeps_gear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) deficit_seen && !sup_store_decision_q.rollback &&
     !$past(
-      saved_kept_now
+      saved_valid_now
   ) |-> saved_valid_q && (saved_gear_q == $past(
       sup_solver_gear
   )) && (int'(sup_reg_gear) <= int'($past(
@@ -311,7 +346,7 @@ module skw_supervisor_checker
     !sup_store_decision_q.rollback && (sup_reg_gear < $past(
       sup_solver_gear
   )) |-> sup_solver_ready && !deficit_seen && $past(
-      saved_kept_now && restore_now
+      saved_valid_now && restore_now
   ) && !saved_valid_q)
   else report_failure("supervisor: gear lowered at a decision without a valid SAVED to restore");
 
@@ -332,7 +367,80 @@ module skw_supervisor_checker
   ) |-> sup_solver_ready || sup_store_decision_q.rollback || $past(
       store_reg_load_done
   ))
-  else report_failure("supervisor: precision watch changed outside a ready window, rollback or load");
+  else
+    report_failure("supervisor: precision watch changed outside a ready window, rollback or load");
+
+  a_direction_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_store_decide && prec_valid_q |->
+    (skew_directed_q == directed_now) && (skew_confirmed_q == confirmed_now))
+  else report_failure("supervisor: registered direction or confirmation stale at the decision");
+
+  a_confirmed_not_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_solver_ready && $past(
+      confirmed_now || directed_pass_now
+  ) |-> !deficit_seen)
+  else
+    report_failure(
+        "supervisor: confirmed window, or directed window with d <= 2 and no SAVED, held");
+
+  // the gear run may still add one to the gear of a watched window
+  a_directed_hold_keeps_gear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) deficit_seen && !sup_store_decision_q.rollback && $past(
+      directed_now
+  ) |-> (sup_reg_gear == $past(
+      sup_solver_gear
+  )) || (watched_seen && (int'(sup_reg_gear) == int'($past(
+      sup_solver_gear
+  )) + 1)))
+  else report_failure("supervisor: held directed window raised the gear");
+
+  a_restore_restarts_precision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_solver_ready && !sup_store_decision_q.rollback &&
+    $past(
+      restore_now
+  ) |-> !saved_valid_q && (sup_reg_gear == $past(
+      saved_gear_q
+  )) && (longint'(prec_q) == $past(
+      residue_scaled
+  )) && (kref_q == $past(
+      solver_sup_deriv_exp_q
+  )) && (kref_count_q == '0))
+  else report_failure("supervisor: restore did not set the gear, PREC, KREF and its count");
+
+  a_saved_dropped_by_restore :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_window_done && !sup_store_decision_q.rollback &&
+    $past(
+      saved_valid_now
+  ) && !saved_valid_q |-> sup_solver_ready && $past(
+      restore_now
+  ))
+  else report_failure("supervisor: SAVED dropped by a window that did not restore it");
+
+  a_forget_keeps_saved :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_solver_ready && !sup_store_decision_q.rollback &&
+    $past(
+      forget_now && saved_valid_now && !restore_now
+  ) |-> saved_valid_q && (saved_gear_q == $past(
+      saved_gear_q
+  )))
+  else report_failure("supervisor: fall of KREF dropped or changed SAVED");
+
+  a_saved_keeps_precision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sup_solver_ready && !sup_store_decision_q.rollback &&
+    $past(
+      prec_valid_q && saved_valid_now && !restore_now && (residue_scaled >= prec_now)
+  ) |-> prec_q == $past(
+      prec_q
+  ))
+  else report_failure("supervisor: PREC rose while SAVED was valid");
+
+  a_gap_stable_while_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) solver_sup_done_q && $past(
+      solver_sup_done_q
+  ) |-> $stable(
+      {solver_sup_gap_q, solver_sup_near_q, solver_sup_dir_pos_q}
+  ))
+  else report_failure("supervisor: distance or direction of the solver changed after its done");
 
   // ==========================================================================
   // Capture statistics seen in this window, and how long ago
@@ -460,7 +568,8 @@ module skw_supervisor_checker
     sup_store_decision_q.rollback |-> !sup_store_decision_q.snapshot &&
       !sup_store_decision_q.saturate && !sup_store_decision_q.skew && !sup_store_decision_q.ofs &&
       !sup_store_decision_q.gain && sup_solver_ready)
-  else report_failure("supervisor: rollback ordered beside another action or by a window not ready");
+  else
+    report_failure("supervisor: rollback ordered beside another action or by a window not ready");
 
   // ready: accepted, no load pending, FREEZE clear, SKEW_EN set and the skew loop agrees
   a_ready_rule :
@@ -473,13 +582,16 @@ module skw_supervisor_checker
   a_og_compared_rule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     sup_reg_window_done |-> sup_og_compared == (!sup_reg_reject && sched_loop_window_q.intv_en))
-  else report_failure("supervisor: compared pulse not exactly after an accepted window with intervention");
+  else
+    report_failure(
+        "supervisor: compared pulse not exactly after an accepted window with intervention");
 
   a_deficit_writes_no_store :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     deficit_seen |-> (sup_reg_cause[CAUSE_GAIN_HOLD:CAUSE_SKEW_HOLD] == '1) && !sup_store_decision_q.skew &&
       !sup_store_decision_q.ofs && !sup_store_decision_q.gain && !sup_store_decision_q.saturate)
-  else report_failure("supervisor: deficit hold wrote a store, set SATURATE or left a hold bit clear");
+  else
+    report_failure("supervisor: deficit hold wrote a store, set SATURATE or left a hold bit clear");
 
   a_saturated_loop_still :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sup_reg_window_done |-> !($past(
@@ -524,7 +636,9 @@ module skw_supervisor_checker
   ) || (sup_solver_ready && !deficit_seen && $past(
       restore_now
   )))
-  else report_failure("supervisor: gear lowered at a decision without a rollback, STEP change or restore");
+  else
+    report_failure(
+        "supervisor: gear lowered at a decision without a rollback, STEP change or restore");
 
   // the gear run adds at most one, so a larger step is a raise by the deficit
   a_gear_steps_by_one :
@@ -532,9 +646,11 @@ module skw_supervisor_checker
     sup_reg_window_done && (int'(sup_reg_gear) > int'($past(
       sup_solver_gear
   )) + 1) |-> deficit_seen && $past(
-      saved_kept_now
+      saved_valid_now && !directed_now
   ))
-  else report_failure("supervisor: gear grew by more than one without a deficit hold and a saved gear");
+  else
+    report_failure(
+        "supervisor: gear grew by more than one without an undirected deficit hold and a saved gear");
 
   a_gear_moves_at_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$stable(
@@ -653,17 +769,24 @@ module skw_supervisor_checker
   )) || (ref_q == $past(
       ref_average_q
   )))
-  else
-    report_failure("supervisor: REF after a watched window is neither R nor the step toward it");
+  else report_failure("supervisor: REF after a watched window is neither R nor the step toward it");
 
-  // a restore and a jump that is not confirmed restart REF at R
+  // a restore and a jump restart REF at R unless they are growth windows
   a_ref_restart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) watched_seen && $past(
-      ref_valid_q && (restore_now || (jump_now && !confirmed_now))
+      ref_valid_q && restart_now
   ) |-> ref_valid_q && (longint'(ref_q) == $past(
       residue_scaled
   )))
-  else report_failure("supervisor: restore or unconfirmed jump did not restart REF at R");
+  else report_failure("supervisor: restore or undirected jump did not restart REF at R");
+
+  a_restore_growth_steps_ref :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watched_seen && $past(
+      ref_valid_q && restore_now && growth_now
+  ) |-> sup_store_decision_q.rollback || (ref_q == $past(
+      ref_average_q
+  )))
+  else report_failure("supervisor: restoring growth window restarted REF");
 
   // ==========================================================================
   // Climb window
@@ -696,6 +819,8 @@ module skw_supervisor_checker
   longint ref_level_now;
   logic   guard_forbids_now;
   logic   jump_now;
+  logic   growth_now;
+  logic   restart_now;
   logic   climb_window_now;
   logic   guard_full_now;
   logic   guard_reach_now;
@@ -713,8 +838,10 @@ module skw_supervisor_checker
 
   // a climb window that gets past the restart and jump checks adds nothing to the count
   assign jump_now = residue_scaled > (longint'(ref_q) << cfg.growth_shift);
+  assign growth_now = jump_now && directed_now;
+  assign restart_now = (restore_now || jump_now) && !growth_now;
   assign climb_window_now = ref_valid_q && last_valid_q && res_climb_now && solver_sup_dir_pos_q &&
-      !restore_now && !(jump_now && !confirmed_now);
+      !restart_now;
   assign guard_added_now = longint'(guard_count_q) + (climb_window_now ? 0 : 1);
   assign guard_ends_now = guard_added_now >= guard_limit_now;
 
@@ -978,6 +1105,8 @@ bind skw_supervisor skw_supervisor_checker #(
     .store_sup_saturate    (store_sup_saturate),
     .solver_sup_residue_q  (solver_sup_residue_q),
     .solver_sup_dir_pos_q  (solver_sup_dir_pos_q),
+    .solver_sup_near_q     (solver_sup_near_q),
+    .solver_sup_gap_q      (solver_sup_gap_q),
     .solver_sup_deriv_exp_q(solver_sup_deriv_exp_q),
     .og_sup_norm_ofs_q     (og_sup_norm_ofs_q),
     .og_sup_norm_gain_q    (og_sup_norm_gain_q),
@@ -1022,5 +1151,7 @@ bind skw_supervisor skw_supervisor_checker #(
     .kref_count_q          (kref_count_q),
     .saved_gear_q          (saved_gear_q),
     .saved_valid_q         (saved_valid_q),
-    .last_valid_q          (last_valid_q)
+    .last_valid_q          (last_valid_q),
+    .skew_directed_q       (skew_directed_q),
+    .skew_confirmed_q      (skew_confirmed_q)
 );

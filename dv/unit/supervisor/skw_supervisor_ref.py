@@ -31,7 +31,11 @@ GUARD_SCALE = 8
 PREC_SHIFT = 4
 KREF_FORGET = 16
 JUMP_SHIFT = 2
+LOOP_JUMP_SHIFT = 3
+NEAR_SHIFT = 2
+DIRECTED_DEFICIT = 2
 DERIV_EXP = 30
+DIRECTION_MAX = 2**15 - 1
 
 
 def clog2(value):
@@ -87,6 +91,8 @@ class Window:
     deriv_exp: int = 30
     residue: int = 1000
     dir_pos: int = 0
+    gap: int = 0
+    near: int = 0
     power_exp: int = 16
     norm_ofs: int = 100
     norm_gain: int = 100
@@ -103,8 +109,8 @@ EXPECTED = ("exp_solver_gear", "exp_gear_before", "exp_valid", "exp_rollback", "
 
 SETTING_NAMES = tuple(f.name for f in fields(Settings))
 WINDOW_NAMES = ("kind", "rate", "restart", "step_changed", "load_pending", "load_carried", "clip_count", "stuck",
-                "bad", "rot_fault", "deriv_pos", "deriv_exp", "residue", "dir_pos", "power_exp", "norm_ofs",
-                "norm_gain", "ofs_dir_pos", "gain_dir_pos", "saturate")
+                "bad", "rot_fault", "deriv_pos", "deriv_exp", "residue", "dir_pos", "gap", "near", "power_exp",
+                "norm_ofs", "norm_gain", "ofs_dir_pos", "gain_dir_pos", "saturate")
 RECORD_NAMES = SETTING_NAMES + WINDOW_NAMES + EXPECTED
 
 
@@ -144,6 +150,7 @@ class Supervisor:
         self.kref_count = 0
         self.saved_gear = 0
         self.saved_valid = False
+        self.saved_forgotten = False
         self.last_valid = False
         self.loop_precision = [None, None]
         self.signs_valid = [False, False]
@@ -232,13 +239,13 @@ class Supervisor:
             self.cover("miss_count_saturated")
         self.misses[rate] = min(self.misses[rate] + 1, MISS_MAX)
 
-    # growth needs the confirmation of the precision watch, whatever the history holds
-    def cover_growth(self, window, jump, confirmed):
+    # growth needs a window that the precision watch found directed, whatever the history holds
+    def cover_growth(self, window, jump, directed):
         if not jump:
             return
-        if window.dir_pos and not confirmed:
+        if window.dir_pos and not directed:
             self.cover("jump_direction_unconfirmed")
-        if confirmed and window.settings.intv_en:
+        if directed and window.settings.intv_en:
             bound = window.residue << window.settings.agree_shift
             if any(entry is not None and entry[0] > bound for entry in self.history):
                 self.cover("growth_history_ignored")
@@ -269,9 +276,9 @@ class Supervisor:
                 self.cover("ref_small_rise")
 
     # a guard that was on before the window counts it, whichever step it stops at
-    def watch(self, window, confirmed, restart, previous):
+    def watch(self, window, directed, restart, previous):
         guarded = self.guard
-        snapshot, rollback, climb = self.residue_steps(window, confirmed, restart, previous)
+        snapshot, rollback, climb = self.residue_steps(window, directed, restart, previous)
         if guarded and self.guard:
             if climb:
                 self.cover("guard_climb_not_counted")
@@ -284,7 +291,7 @@ class Supervisor:
                 self.guard, self.guard_count = False, 0
         return snapshot, rollback
 
-    def residue_steps(self, window, confirmed, restart, previous):
+    def residue_steps(self, window, directed, restart, previous):
         s = window.settings
         scaled = window.residue << REF_FRAC
         if not self.reference_valid:
@@ -294,9 +301,11 @@ class Supervisor:
 
         reference = self.reference
         jump = scaled > (reference << s.growth_shift)
-        growth = jump and confirmed
-        self.cover_growth(window, jump, confirmed)
-        if restart or (jump and not growth):
+        growth = jump and directed
+        self.cover_growth(window, jump, directed)
+        if restart and growth:
+            self.cover("restore_growth_keeps_reference")
+        if (restart or jump) and not growth:
             if self.rise_run:
                 self.cover("rise_run_cleared_by_jump")
             self.reference, self.good_run, self.growth_run, self.rise_run = scaled, 0, 0, 0
@@ -408,25 +417,36 @@ class Supervisor:
         residue_deficit = max(0, clog2(window.residue) - clog2(level) - JUMP_SHIFT)
         exponent_deficit = max(0, self.kref - k - 1)
         deficit = residue_deficit + exponent_deficit
-        confirmed = previous and bool(window.dir_pos) and k >= self.kref - 1
+
+        # directed: D > 0 against LAST with k >= KREF - 1; confirmed: also G <= P << 2 or G <= Z >> 2
+        directed = previous and bool(window.dir_pos) and k >= self.kref - 1
+        near = window.gap <= level << NEAR_SHIFT or bool(window.near)
+        confirmed = directed and near
+        steady = scaled >= self.precision
+        self.cover_confirmation(window, level, directed, near, deficit)
         if residue_deficit and exponent_deficit:
             self.cover("deficit_both")
         elif exponent_deficit:
             self.cover("deficit_exponent")
 
-        # PREC falls by half its distance and rises by at most a sixteenth
+        # PREC falls by half its distance, and rises by at most a sixteenth only while SAVED is invalid
         if scaled < self.precision:
             self.precision -= (self.precision - scaled) >> 1
-            self.cover("prec_fall")
+            self.cover("prec_fall_saved" if self.saved_valid else "prec_fall")
+        elif self.saved_valid:
+            if scaled > self.precision:
+                self.cover("prec_kept_saved")
         elif scaled > self.precision + (self.precision >> PREC_SHIFT):
             self.precision += self.precision >> PREC_SHIFT
             self.cover("prec_rise_limited")
+            if window.step_changed:
+                self.cover("prec_rise_after_step_change")
         else:
             if scaled > self.precision:
                 self.cover("prec_rise_to_residue")
             self.precision = scaled
 
-        # KREF forgotten by one after KREF_FORGET ready windows below it, and SAVED with it
+        # KREF forgotten by one after KREF_FORGET ready windows below it, which leaves SAVED alone
         if k >= self.kref:
             if k > self.kref:
                 self.cover("kref_raised")
@@ -437,15 +457,26 @@ class Supervisor:
                 self.kref, self.kref_count = self.kref - 1, 0
                 self.cover("kref_forget")
                 if self.saved_valid:
-                    self.cover("kref_forget_drops_saved")
-                self.saved_valid = False
+                    self.cover("kref_forget_keeps_saved")
+                    self.saved_forgotten = True
 
+        # a directed window with a small deficit is applied until the first hold saves the gear
         hold = deficit > 0 and not confirmed
+        if hold and directed and not self.saved_valid and deficit <= DIRECTED_DEFICIT:
+            hold = False
+            self.cover("directed_small_deficit_applied")
+        elif hold and directed and not self.saved_valid:
+            self.cover("directed_wide_deficit_held")
+        restore = confirmed and self.saved_valid and (deficit > 0 or steady)
+        if confirmed and self.saved_valid and not restore:
+            self.cover("confirmed_below_precision_kept")
         restart = False
         if hold:
             if not self.saved_valid:
-                self.saved_gear, self.saved_valid = self.gear, True
+                self.saved_gear, self.saved_valid, self.saved_forgotten = self.gear, True, False
                 self.cover("deficit_saves_gear")
+            elif directed:
+                self.cover("directed_hold_keeps_gear")
             else:
                 limit = s.skew_shift_max - s.skew_shift
                 raised = max(self.gear, min(2 * (deficit + JUMP_SHIFT), limit))
@@ -453,13 +484,34 @@ class Supervisor:
                 if 2 * (deficit + JUMP_SHIFT) > limit:
                     self.cover("deficit_gear_at_limit")
                 self.gear, self.gear_run = raised, 0
-        elif deficit > 0 and self.saved_valid:
-            self.cover("deficit_restores_gear" if self.saved_gear != self.gear else "deficit_restores_same_gear")
+        elif restore:
+            if deficit > 0:
+                self.cover("deficit_restores_gear" if self.saved_gear != self.gear else "deficit_restores_same_gear")
+            else:
+                self.cover("restore_at_precision")
+            if self.precision != scaled or self.kref != k:
+                self.cover("restore_restarts_precision")
+            if self.saved_forgotten:
+                self.cover("restore_after_kref_forget")
             self.gear, self.gear_run, self.saved_valid = self.saved_gear, 0, False
+            self.precision, self.kref, self.kref_count = scaled, k, 0
             restart = True
-        elif deficit > 0:
+        elif deficit > 0 and confirmed:
             self.cover("deficit_confirmed")
-        return hold, confirmed, restart, previous
+        return hold, directed, restart, previous
+
+    def cover_confirmation(self, window, level, directed, near, deficit):
+        if not directed or deficit == 0:
+            return
+        bound = level << NEAR_SHIFT
+        if window.gap == bound:
+            self.cover("gap_at_bound")
+        elif window.gap == bound + 1 and not window.near:
+            self.cover("gap_over_bound")
+        if window.gap > bound and window.near:
+            self.cover("gap_near_size")
+        if not near:
+            self.cover("directed_not_near")
 
     # ------------------------------------------------------------------------
     # Offset (loop 1) and gain (loop 2) precision watch: True holds the loop
@@ -477,7 +529,7 @@ class Supervisor:
         if level is None:
             self.loop_precision[index] = scaled
             return False
-        deficit = clog2(value) - clog2((level + (1 << REF_FRAC) - 1) >> REF_FRAC) - JUMP_SHIFT
+        deficit = clog2(value) - clog2((level + (1 << REF_FRAC) - 1) >> REF_FRAC) - LOOP_JUMP_SHIFT
         entries = [self.history[rate] for rate in checked]
         within = (len(checked) == RATES - 1 and
                   all(entry is not None and entry[loop] >> s.agree_shift <= value <= entry[loop] << s.agree_shift
@@ -544,9 +596,9 @@ class Supervisor:
 
         # precision watch of a ready window, then the residue watch unless the skew update would saturate
         deficit = watched = False
-        confirmed = restart = previous = False
+        directed = restart = previous = False
         if skew_ready:
-            deficit, confirmed, restart, previous = self.precision_steps(window)
+            deficit, directed, restart, previous = self.precision_steps(window)
             watched = not saturate[0]
             if deficit:
                 ready = [False] * len(LOOPS)
@@ -561,7 +613,7 @@ class Supervisor:
 
         snapshot = rollback = False
         if watched:
-            snapshot, rollback = self.watch(window, confirmed, restart, previous)
+            snapshot, rollback = self.watch(window, directed, restart, previous)
             if deficit and snapshot:
                 self.cover("deficit_hold_snapshot")
             if deficit and rollback:
@@ -657,6 +709,7 @@ class Supervisor:
 class Sequence:
     def __init__(self, m, n, seed):
         self.m = m
+        self.gap_max = m * (2 * DIRECTION_MAX + 1)
         self.rng = random.Random(seed)
         self.supervisor = Supervisor()
         self.settings = Settings(pwr_min_exp=2 * n - 14)
@@ -714,6 +767,10 @@ class Sequence:
     def run(self, count, **changes):
         for _ in range(count):
             self.emit(self.window(**changes))
+
+    # PREC in residue units, rounded up
+    def precision_units(self):
+        return -(-self.supervisor.precision >> REF_FRAC) if self.supervisor.precision_valid else 0
 
     # REF in residue units, rounded up
     def reference_units(self):
@@ -1012,7 +1069,7 @@ class Sequence:
         if self.supervisor.gear == 0 or self.supervisor.gear_run == 0:
             raise SystemExit("FAIL supervisor vectors: gear and gear run not raised before the growth windows")
 
-        # the other rates' skew norms within, at and over the bound: a confirmed jump grows whatever they hold
+        # the other rates' skew norms within, at and over the bound: a directed jump grows whatever they hold
         self.settings.roll_run = ROLL_RUN_MAX
         self.history_growth_window((4, 4), True)
         self.history_growth_window((2, 3), True)
@@ -1020,22 +1077,26 @@ class Sequence:
         self.history_growth_window((3, -1), True)
         self.history_growth_window((-1, -1), True)
 
-        # with intervention off, a jump with a positive direction and k two below KREF is not confirmed, so it
-        # is held and restarts REF. The next confirmed jump restores the saved gear and restarts REF again.
+        # with intervention off, a jump with a positive direction and k two below KREF is not directed, so it
+        # is held and restarts REF. The next directed jump restores the saved gear and, being a growth window,
+        # keeps REF and counts in the growth run.
         self.settings.intv_en = 0
         self.run(4)
         growth = self.supervisor.coverage.get("growth", 0)
         window = self.growth_window(1)
         window.deriv_exp = self.supervisor.kref - 2
         self.emit(window)
-        self.expect_field("exp_hold", 1, "an unconfirmed jump was not held")
-        self.emit(self.growth_window(1))
+        self.expect_field("exp_hold", 1, "an undirected jump was not held")
         if self.supervisor.coverage.get("growth", 0) != growth:
-            raise SystemExit("FAIL supervisor vectors: an unconfirmed jump or a restoring window grew")
-        self.expect("restore_restarts_reference", before)
+            raise SystemExit("FAIL supervisor vectors: an undirected jump grew")
+        self.emit(self.growth_window(1))
+        self.expect_field("exp_hold", 0, "a confirmed jump was held")
+        if self.supervisor.coverage.get("growth", 0) != growth + 1:
+            raise SystemExit("FAIL supervisor vectors: a restoring growth window did not grow")
+        self.expect("restore_growth_keeps_reference", before)
 
-        # The windows near REF that follow are held while PREC catches up, and a STEP change drops the gear they
-        # saved, so the next confirmed jump grows and orders a rollback at once.
+        # The windows near REF that follow are applied, because the restore set PREC to the residue of the jump.
+        # At ROLL_RUN 1 the next directed jump grows and orders a rollback at once, also in a STEP change.
         self.settings.roll_run = 1
         self.run(4)
         self.settings.ofs_shift += 1
@@ -1693,6 +1754,102 @@ class Sequence:
             self.expect(name, before)
         self.reset()
 
+    # a residue with a residue deficit of exactly d > 0 against the current PREC
+    def deficit_residue(self, deficit):
+        level = (self.supervisor.precision + (1 << REF_FRAC) - 1) >> REF_FRAC
+        return (1 << (clog2(level) + JUMP_SHIFT + deficit - 1)) + 1
+
+    # a directed window whose distance lies the given amount past P << 2, or within a quarter of its size
+    def directed_window(self, deficit, past, near=0, **changes):
+        residue = self.deficit_residue(deficit) if deficit else changes.pop("residue")
+        gap = min(self.gap_max, max(0, (self.precision_units() << NEAR_SHIFT) + past))
+        return self.window(residue=residue, dir_pos=1, gap=gap, near=near, **changes)
+
+    def confirmations(self):
+        self.reset()
+        before = self.mark()
+        self.settings.intv_en = 0
+        self.settings.skew_shift, self.settings.skew_shift_max = 1, 12
+        supervisor = self.supervisor
+
+        # a gear of 2 or more, then held there
+        self.settings.gear_run = 1
+        self.steady_run(6, 1000)
+        self.settings.gear_run = GEAR_RUN_MAX
+        gear = supervisor.gear
+        self.expect_state(gear >= 2, "the gear did not rise before the confirmation windows")
+
+        # directed windows that scatter: applied up to d = 2 before any hold, held above it
+        for deficit in (1, 2):
+            self.emit(self.directed_window(deficit, 1))
+            self.expect_deficit_hold(False, f"a directed window with d = {deficit} and no SAVED was held")
+            self.expect_field("exp_applied", 1, f"a directed window with d = {deficit} was not applied")
+            self.expect_field("exp_gear", gear, "an applied directed window changed the gear")
+            self.steady_run(3, 1000)
+        self.emit(self.directed_window(3, 1))
+        self.expect_deficit_hold(True, "a directed window with d = 3 was not held")
+        self.expect_field("exp_gear", gear, "the first held directed window changed the gear")
+        self.expect_state(supervisor.saved_valid and supervisor.saved_gear == gear,
+                          "a held directed window saved no gear")
+
+        # with SAVED valid a directed window is held at any deficit and leaves the gear, an undirected one raises it
+        self.emit(self.directed_window(1, 1))
+        self.expect_deficit_hold(True, "a directed window with SAVED valid was not held")
+        self.expect_field("exp_gear", gear, "a held directed window raised the gear")
+        self.emit(self.window(residue=self.deficit_residue(1), dir_pos=0))
+        self.expect_deficit_hold(True, "an undirected deficit window was not held")
+        raised = supervisor.gear
+        self.expect_state(raised > gear, "an undirected held window did not raise the gear")
+        self.emit(self.directed_window(2, 1))
+        self.expect_field("exp_gear", raised, "a held directed window moved a raised gear")
+
+        # G exactly at P << 2 confirms and restores, with PREC at R and KREF at k
+        k = supervisor.kref - 1
+        window = self.directed_window(1, 0, deriv_exp=k)
+        self.emit(window)
+        self.expect_deficit_hold(False, "a window with G at P << 2 was held")
+        self.expect_field("exp_gear", gear, "a window with G at P << 2 did not restore the gear")
+        self.expect_state(not supervisor.saved_valid and supervisor.precision == window.residue << REF_FRAC and
+                          supervisor.kref == k and supervisor.kref_count == 0,
+                          "a restore did not restart PREC, KREF and its count")
+        self.expect_state(supervisor.reference == window.residue << REF_FRAC, "a restore did not restart REF")
+
+        # one past P << 2 is not near, and a quarter of the size confirms whatever G is
+        self.steady_run(4, window.residue)
+        self.emit(self.window(residue=self.deficit_residue(1), dir_pos=0))
+        self.expect_state(supervisor.saved_valid, "no gear saved before the distance edge")
+        self.emit(self.directed_window(1, 1))
+        self.expect_deficit_hold(True, "a window with G one past P << 2 was not held")
+        self.emit(self.directed_window(2, self.gap_max, near=1))
+        self.expect_deficit_hold(False, "a window within a quarter of its size was held")
+        self.expect_state(not supervisor.saved_valid, "a window within a quarter of its size did not restore")
+        self.emit(self.directed_window(1, -1))
+        self.expect_deficit_hold(False, "a window with G below P << 2 was held")
+
+        # A confirmed window without a deficit keeps SAVED below PREC and restores at R >= PREC. The two held
+        # windows save the gear and raise it, so the restore shows in the gear.
+        self.steady_run(16, 1000)
+        self.emit(self.window(residue=self.deficit_residue(1), dir_pos=0))
+        self.emit(self.window(residue=self.deficit_residue(2), dir_pos=0))
+        saved = supervisor.saved_gear
+        raised = supervisor.gear
+        self.expect_state(supervisor.saved_valid and raised > saved, "no raised gear before the restores")
+        self.emit(self.directed_window(0, 0, residue=self.precision_units() - 1))
+        self.expect_deficit_hold(False, "a confirmed window without a deficit was held")
+        self.expect_field("exp_gear", raised, "a confirmed window below PREC without a deficit restored")
+        self.emit(self.directed_window(0, 0, residue=self.precision_units()))
+        self.expect_state(not supervisor.saved_valid, "a confirmed window at PREC without a deficit did not restore")
+        self.expect_field("exp_gear", saved, "a restore at PREC did not restore the gear")
+        self.steady_run(4, 1000)
+        self.settings.gear_run = RESET.gear_run
+        self.settings.intv_en = 1
+        self.run(3)
+        for name in ("directed_small_deficit_applied", "directed_wide_deficit_held", "directed_hold_keeps_gear",
+                     "gap_at_bound", "gap_over_bound", "gap_near_size", "directed_not_near", "restore_at_precision",
+                     "confirmed_below_precision_kept", "restore_restarts_precision"):
+            self.expect(name, before)
+        self.reset()
+
     def derivative_references(self):
         self.reset()
         before = self.mark()
@@ -1707,26 +1864,81 @@ class Sequence:
         self.expect_deficit_hold(True, "a window two below KREF was not held")
         self.expect_state(self.supervisor.saved_valid, "the first deficit window saved no gear")
 
-        # 16 ready windows below KREF forget it by one, and SAVED with it
+        # 16 ready windows below KREF forget it by one and leave SAVED as it is
+        saved = self.supervisor.saved_gear
         count = self.supervisor.kref_count
         for number in range(count, KREF_FORGET):
             self.expect_state(self.supervisor.kref == 40 and self.supervisor.saved_valid,
                               f"KREF or SAVED dropped after {number} windows below it")
             self.emit(self.window(residue=1000, deriv_exp=39))
             self.expect_deficit_hold(False, "a window one below KREF was held")
-        self.expect_state(self.supervisor.kref == 39 and not self.supervisor.saved_valid,
-                          "KREF was not forgotten by one after 16 windows below it")
+        self.expect_state(self.supervisor.kref == 39 and self.supervisor.saved_valid and
+                          self.supervisor.saved_gear == saved,
+                          "KREF was not forgotten by one after 16 windows below it, or SAVED went with it")
 
-        # so the next deficit window saves the gear again
+        # so the next deficit window raises the gear instead of saving it
         gear = self.supervisor.gear
         self.emit(self.window(residue=1000, deriv_exp=37, dir_pos=1))
         self.expect_deficit_hold(True, "a window two below the lowered KREF was not held")
-        self.expect_field("exp_gear", gear, "a deficit window after the forgetting raised the gear")
-        self.emit(self.window(residue=1000, deriv_exp=37, dir_pos=1))
         self.expect_field("exp_gear", max(gear, 2 * (1 + JUMP_SHIFT)), "the exponent deficit raised the gear wrongly")
+        self.expect_state(self.supervisor.saved_gear == saved, "a deficit window after the forgetting saved the gear")
+
+        # and a confirmed window at k = KREF - 1 with R >= PREC restores the gear saved before the fall
+        self.emit(self.window(residue=self.precision_units(), deriv_exp=38, dir_pos=1, gap=0))
+        self.expect_deficit_hold(False, "a confirmed window after the forgetting was held")
+        self.expect_field("exp_gear", saved, "a confirmed window after the forgetting did not restore the gear")
+        self.expect_state(not self.supervisor.saved_valid and self.supervisor.kref == 38,
+                          "a restore after the forgetting kept SAVED or KREF")
         self.steady_run(3, 1000)
         self.settings.intv_en = 1
-        for name in ("kref_raised", "kref_forget", "kref_forget_drops_saved", "deficit_exponent"):
+        for name in ("kref_raised", "kref_forget", "kref_forget_keeps_saved", "restore_after_kref_forget",
+                     "deficit_exponent"):
+            self.expect(name, before)
+        self.reset()
+
+    # PREC 900 rises once to 956.25 in the window that saves the gear and stays there while SAVED is valid, where
+    # rising twice more would pass 1024. A fall while SAVED is valid, and a rise in a window whose STEP change drops
+    # SAVED, each cross a power of two too. Every level is read back through the deficit edge.
+    def saved_precision(self):
+        self.reset()
+        before = self.mark()
+        supervisor = self.supervisor
+        self.settings.intv_en = 0
+        self.settings.gear_run = GEAR_RUN_MAX
+        self.steady_run(4, 900)
+        self.expect_state(supervisor.precision == 900 << REF_FRAC, "PREC did not settle at 900")
+
+        self.emit(self.window(residue=4097, dir_pos=0))
+        self.expect_deficit_hold(True, "a residue of 4097 against PREC 900 was not held")
+        self.expect_state(supervisor.saved_valid and supervisor.precision == (900 << REF_FRAC) + (900 << 11),
+                          "the saving window did not raise PREC by a sixteenth")
+        self.steady_run(2, 2000)
+        self.expect_state(supervisor.precision == (900 << REF_FRAC) + (900 << 11), "PREC rose while SAVED was valid")
+        self.emit(self.window(residue=4097, dir_pos=0))
+        self.expect_deficit_hold(True, "a residue of 4097 against a kept PREC of 956.25 was not held")
+        self.expect_state(supervisor.saved_valid, "a held window dropped SAVED")
+
+        # falling to 483.125 while SAVED is valid, then read back at 2048 and 2049
+        self.emit(self.window(residue=10, dir_pos=0))
+        self.expect_state(supervisor.precision == 15831040, "PREC did not fall by half its distance")
+        self.emit(self.window(residue=2048, dir_pos=0))
+        self.expect_deficit_hold(False, "a residue of 2048 against PREC 483.125 was held")
+        self.emit(self.window(residue=2049, dir_pos=0))
+        self.expect_deficit_hold(True, "a residue of 2049 against PREC 483.125 was not held")
+
+        # a STEP change drops SAVED before its own window, so PREC rises to 513.32 and 2049 is no deficit
+        self.expect_state(supervisor.saved_valid and supervisor.precision == 15831040, "PREC or SAVED moved")
+        self.settings.skew_shift_max -= 1
+        self.steady_run(1, 2000)
+        self.expect_state(not supervisor.saved_valid and supervisor.precision == 15831040 + (15831040 >> 4),
+                          "PREC did not rise in the window of a STEP change")
+        self.emit(self.window(residue=2049, dir_pos=0))
+        self.expect_deficit_hold(False, "a residue of 2049 after the rise was held")
+        self.settings.skew_shift_max = RESET.skew_shift_max
+        self.settings.gear_run = RESET.gear_run
+        self.steady_run(3, 1000)
+        self.settings.intv_en = 1
+        for name in ("prec_kept_saved", "prec_fall_saved", "prec_rise_after_step_change", "step_change_drops_saved"):
             self.expect(name, before)
         self.reset()
 
@@ -1842,7 +2054,7 @@ class Sequence:
             for _ in range(40):
                 self.emit(self.window(residue=1000, norm_ofs=100, norm_gain=100))
 
-        # a norm of 1024 after 964 caps the level at exactly 1024, so a norm of 8000 is held
+        # a norm of 1024 after 964 caps the level at exactly 1024, so a norm of 8193 is held
         for loop, name in ((1, "norm_ofs"), (2, "norm_gain")):
             other = "norm_gain" if loop == 1 else "norm_ofs"
             direction = ("ofs_dir_pos", "gain_dir_pos")[loop - 1]
@@ -1851,8 +2063,9 @@ class Sequence:
             self.emit(self.window(residue=1000, **{name: 1024, other: 100}))
             self.expect_state(self.supervisor.loop_precision[loop - 1] == 1024 << REF_FRAC,
                               f"{LOOPS[loop]} level not capped at the norm")
-            self.emit(self.window(residue=1000, **{name: 8000, other: 100, direction: 0}))
-            self.expect_field("exp_cause", 1 << (CAUSE_HOLD + loop), f"{LOOPS[loop]} norm of 8000 after a level of 1024")
+            self.emit(self.window(residue=1000, **{name: 8193, other: 100, direction: 0}))
+            self.expect_field("exp_cause", 1 << (CAUSE_HOLD + loop),
+                              f"{LOOPS[loop]} norm of 8193 after a level of 1024")
             self.run(6, residue=1000, norm_ofs=100, norm_gain=100)
 
         # the same cap at the top of the norms
@@ -1952,6 +2165,14 @@ class Sequence:
         weights = (2, 1, 2, 1, 1, 1, 1, 8, 3, 1, 1, 1, 1, 1, 1, 1, 1, 1)
         return min(WORD_MAX, rng.choices(options, weights)[0])
 
+    # distances around P << 2, the bound of a confirmed window, and anywhere up to M times 2^16 - 1
+    def random_gap(self):
+        rng = self.rng
+        bound = self.precision_units() << NEAR_SHIFT
+        options = (0, max(0, bound - 1), bound, bound + 1, rng.randint(0, 2 * bound + 1), rng.randint(0, self.gap_max))
+        weights = (1, 2, 3, 3, 3, 2)
+        return min(self.gap_max, rng.choices(options, weights)[0])
+
     def random_norm(self, window, loop):
         rng = self.rng
         bounds = [entry[loop] << window.settings.agree_shift for entry in self.supervisor.history
@@ -1991,6 +2212,8 @@ class Sequence:
             window.deriv_exp = rng.randint(s.dexp_max + 1, 63)
         window.residue = self.random_residue(window)
         window.dir_pos = int(rng.random() < 0.5)
+        window.gap = self.random_gap()
+        window.near = int(rng.random() < 0.3)
         window.norm_ofs = self.random_norm(window, 1)
         window.norm_gain = self.random_norm(window, 2)
         window.saturate = rng.choice((0,) * 12 + (1, 2, 4, 7))
@@ -2007,6 +2230,28 @@ class Sequence:
             window.saturate = self.rng.choice((0,) * 6 + (1, 2))
             self.emit(window)
 
+    # Good windows one below KREF, often after a hold that saves the gear, so that KREF falls while SAVED is
+    # valid, and sometimes a confirmed window after them that restores the gear
+    def forget_burst(self):
+        rng = self.rng
+        s = self.settings
+        s.freeze, s.skew_en, s.dexp_min, s.dexp_max = 0, 1, 0, 63
+        if not self.supervisor.precision_valid:
+            self.emit(self.window())
+        if rng.random() < 0.6:
+            self.emit(self.window(residue=min(WORD_MAX, self.deficit_residue(rng.randint(1, 3))), dir_pos=0))
+        for _ in range(rng.randint(12, 24)):
+            k = max(self.supervisor.kref - 1, 0)
+            window = self.window(deriv_exp=k, dir_pos=rng.randint(0, 1), gap=self.random_gap(),
+                                 near=int(rng.random() < 0.3))
+            if rng.random() < 0.5:
+                window.residue = min(WORD_MAX, max(window.residue, self.precision_units() + rng.randint(0, 64)))
+            window.saturate = rng.choice((0,) * 12 + (1, 7))
+            self.emit(window)
+        if rng.random() < 0.5:
+            k = max(self.supervisor.kref - rng.randint(0, 1), 0)
+            self.emit(self.window(residue=self.precision_units(), deriv_exp=k, dir_pos=1, gap=0))
+
     # stretches in which every window of one or two rates is rejected
     def random_run(self, count):
         starved, left = set(), 0
@@ -2015,6 +2260,8 @@ class Sequence:
                 self.reset()
             if self.rng.random() < 0.01:
                 self.growth_burst()
+            if self.rng.random() < 0.004:
+                self.forget_burst()
             if not left and self.rng.random() < 0.01:
                 starved = set(self.rng.sample(range(RATES), self.rng.choice((1, 1, 2))))
                 left = self.rng.randint(3, 60)
@@ -2040,15 +2287,23 @@ COVERAGE = ["cause_alone_%d" % bit for bit in range(6)] + [
     "guard_blocks_good", "guard_bound_met", "guard_snapshot", "guard_expired", "guard_limit_lowered",
     "guard_restarted", "guard_load_clears", "guard_kept_frozen", "guard_kept_rejected", "guard_kept_unapplied",
     "guard_climb_not_counted", "guard_limit_meets_rollback", "prec_set", "prec_fall", "prec_rise_limited",
-    "prec_rise_to_residue", "kref_raised", "kref_forget", "kref_forget_drops_saved", "deficit_exponent", "deficit_both",
+    "prec_rise_to_residue", "prec_fall_saved", "prec_kept_saved", "prec_rise_after_step_change", "kref_raised",
+    "kref_forget", "kref_forget_keeps_saved", "restore_after_kref_forget", "deficit_exponent", "deficit_both",
     "deficit_saves_gear", "deficit_raises_gear", "deficit_gear_kept", "deficit_gear_at_limit", "deficit_restores_gear",
-    "deficit_confirmed", "restore_restarts_reference", "deficit_hold_watched", "deficit_hold_saturated",
+    "deficit_confirmed", "restore_restarts_reference", "restore_growth_keeps_reference",
+    "directed_small_deficit_applied", "directed_wide_deficit_held", "directed_hold_keeps_gear", "gap_at_bound",
+    "gap_over_bound", "gap_near_size", "directed_not_near", "restore_at_precision", "confirmed_below_precision_kept",
+    "restore_restarts_precision", "deficit_hold_watched", "deficit_hold_saturated",
     "deficit_hold_intervention_off", "deficit_hold_in_guard", "deficit_hold_snapshot", "deficit_keeps_saturation_run",
     "step_change_drops_saved", "precision_cleared_by_load", "precision_cleared_by_rollback",
     "loop_precision_cleared_by_load", "loop_precision_cleared_by_rollback", "jump_direction_unconfirmed",
     "ofs_precision_hold", "ofs_precision_confirmed",
     "ofs_precision_hold_unchecked", "ofs_precision_adds_hold", "gain_precision_hold", "gain_precision_confirmed",
     "gain_precision_hold_unchecked", "gain_precision_adds_hold", "loop_precision_while_still"]
+
+
+# the random run must reach these by itself
+RANDOM_COVERAGE = ("prec_kept_saved", "prec_fall_saved", "kref_forget_keeps_saved")
 
 
 def build(m, n, seed, windows):
@@ -2070,12 +2325,17 @@ def build(m, n, seed, windows):
     sequence.saturation_runs()
     sequence.guards()
     sequence.deficit_gears()
+    sequence.confirmations()
     sequence.derivative_references()
     sequence.precision_levels()
+    sequence.saved_precision()
     sequence.precision_clearing()
     sequence.loop_precisions()
     sequence.reset()
+    before = sequence.mark()
     sequence.random_run(windows)
+    sequence.random_missing = [name for name in RANDOM_COVERAGE if sequence.supervisor.coverage.get(name, 0) <=
+                               before.get(name, 0)]
     return sequence
 
 
@@ -2099,6 +2359,9 @@ def main():
           (len(sequence.records), " ".join(f"{name}={coverage.get(name, 0)}" for name in COVERAGE)))
     if missing:
         print("FAIL supervisor vectors: no window covers " + " ".join(missing))
+        return 1
+    if sequence.random_missing:
+        print("FAIL supervisor vectors: no random window covers " + " ".join(sequence.random_missing))
         return 1
     return 0
 

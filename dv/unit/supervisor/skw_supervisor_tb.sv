@@ -39,6 +39,8 @@ module skw_supervisor_tb
   logic                             solver_done;
   logic                             deriv_pos;
   logic                             dir_pos;
+  logic                             near;
+  logic          [       GAP_W-1:0] gap;
   logic          [       EXP_W-1:0] deriv_exp;
   logic          [       RES_W-1:0] residue;
   logic                             og_done;
@@ -81,6 +83,8 @@ module skw_supervisor_tb
       .solver_sup_done_q     (solver_done),
       .solver_sup_deriv_pos_q(deriv_pos),
       .solver_sup_dir_pos_q  (dir_pos),
+      .solver_sup_near_q     (near),
+      .solver_sup_gap_q      (gap),
       .solver_sup_deriv_exp_q(deriv_exp),
       .solver_sup_residue_q  (residue),
       .og_sup_done_q         (og_done),
@@ -201,6 +205,8 @@ module skw_supervisor_tb
     if (!solver_done) begin
       deriv_pos = 1'($urandom);
       dir_pos   = 1'($urandom);
+      near      = 1'($urandom);
+      gap       = GAP_W'($urandom);
       deriv_exp = EXP_W'($urandom);
       residue   = $urandom;
     end
@@ -273,6 +279,8 @@ module skw_supervisor_tb
         solver_done = 1'b1;
         deriv_pos   = 1'(value("deriv_pos"));
         dir_pos     = 1'(value("dir_pos"));
+        near        = 1'(value("near"));
+        gap         = GAP_W'(value("gap"));
         deriv_exp   = EXP_W'(value("deriv_exp"));
         residue     = RES_W'(value("residue"));
       end
