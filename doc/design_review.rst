@@ -1304,3 +1304,119 @@ case.
      - Medium
      - None.
      - ``make test``: ``loop_tone_creep_full`` (fails, listed).
+
+14 Confirmation by distance
+===========================
+
+The precision watch of Section 13 confirmed a held window by a positive direction product with the last ready window
+alone. Noise points the same way as the last window half the time, so noise after a converged tone restored gear 0 and
+threw the skews (R3), and a real change after noise or a level drop was not followed because nothing restored the
+saved gear (R1, R2). A real change of the part leaves the next residue vector where it was, within the precision
+reached, while the estimates of noise scatter by far more. The specification (Sections 9.3 and 10.2) therefore splits
+the old confirmation into a directed window (D > 0 and k >= KREF - 1) and a confirmed one, whose distance G to the
+last vector also lies within four times PREC or a quarter of its own size Z. The rules were chosen in the transaction
+model on the 44 loop cases at all seven configurations (study runs that no make target repeats; `make test` holds
+the result), where they mend 16 of the failing runs and break no passing run. The table below lists what the
+measurements showed on the way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S1
+     - Noise at the k of the converged tone, confirmed half the time by D > 0, restored gear 0 and took the skews from
+       2,588 to 331,104 store LSB rms at (16, 12) (R3).
+     - High
+     - Only a confirmed window restores the saved gear. A directed window that is not confirmed is held.
+     - ``make test``: ``loop_noise_same_level`` (passes at M = 8 and 16).
+   * - S2
+     - After noise the stepped tone returned with residues within four times PREC, so no window had a deficit and
+       nothing restored the gear (R1). The 0.002 Ts step closed from 34,589 only to 34,347 store LSB rms at
+       (16, 12).
+     - High
+     - A confirmed window also restores without a deficit when R >= PREC, and a restore sets PREC to R and KREF to
+       k. A first form with R >= REF failed because REF had followed the noise.
+     - ``make test``: ``loop_noise_then_step``, ``loop_noise_small_step``.
+   * - S3
+     - Holding every directed window that is not confirmed stopped the growth of ``loop_rollback_drift`` and
+       ``loop_rollback_load`` from being followed and rolled back at (4, 12), where successive growth vectors differ
+       by more than a quarter.
+     - High
+     - While SAVED is invalid, a directed window with d <= 2 is applied at the gear in effect, and a held directed
+       window does not raise the gear.
+     - ``make test``: ``loop_rollback_drift``, ``loop_rollback_load``, ``loop_growth_*``.
+   * - S4
+     - A restore in a growth window restarted REF and cleared the rise run, so no rollback came during the growth of
+       ``loop_rollback_drift`` at (4, 12).
+     - Medium
+     - A restoring window that is a growth window counts as growth and does not restart REF.
+     - ``make test``: ``loop_rollback_drift``.
+   * - S5
+     - The offset and gain precision watch held windows of the converged 0.44 fs tone at M = 16, which lowered that
+       run from 59.1 to 57.3 dB after 100 windows and the mean of ``make targets-model`` from 64.7 to 64.6 dB.
+     - Medium
+     - Their deficit counts from eight times the level reached instead of four.
+     - ``make targets-model``: 64.7 dB, lowest 59.0 dB.
+
+Forms tried and not taken: comparing each window with the last vectors of both other rates, which never confirmed a
+real step on a tone that is not aligned to the skip period because its rate vectors differ by up to 70%, a tighter
+bound of an eighth of the size, which broke ``loop_growth_slow`` at (8, 12), and confirmation of weak windows without
+the k condition, with or without the cross-rate test, which broke 22 to 38 passing runs on weak tones at the spurs.
+
+One fresh reviewer read the requirements, the specification and the model changes and worked cases through the
+transaction model. The table below lists the findings. S6 and S7 led to the last two rule changes. The cases of every
+finding joined ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 32 8 30 25
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - S6
+     - After 24 windows of noise KREF was forgotten, which dropped SAVED, the next held window saved gear 11, and the
+       0.002 Ts step after the noise closed from 34,588 only to 34,252 store LSB rms at (16, 12).
+     - High
+     - A fall of KREF leaves SAVED alone.
+     - ``make test``: ``loop_noise_long_step`` (passes).
+   * - S7
+     - Noise at the power of a 0.4 full-scale tone: PREC rose by a sixteenth in every held window until the noise
+       had no deficit, a noise window was then confirmed against PREC and restored gear 0, and the skews reached
+       175,539 store LSB rms at (8, 12) against 146,562 uncorrected.
+     - High
+     - PREC does not rise while SAVED is valid.
+     - ``make test``: ``loop_noise_equal_power`` (passes at M = 16, fails at M = 2 to 8, listed).
+   * - S8
+     - At (2, 12) the first window of that noise is directed with d = 2 and SAVED invalid, so it is applied at gear 0,
+       and the skews move from 4,817 to 87,778 store LSB rms.
+     - High
+     - None. Holding such windows breaks the growth cases of S3.
+     - ``make test``: ``loop_noise_equal_power`` (fails, listed).
+   * - S9
+     - At (2, 12) both residue vectors of two noise windows saturate at 16 bits, so G = 0, the window is confirmed
+       and restores gear 0.
+     - High
+     - None. Treating a saturated entry as scatter was measured and mends no listed case.
+     - ``make test``: ``loop_noise_equal_power`` (fails, listed).
+   * - S10
+     - At (4, 12) a noise window whose residue falls below four times PREC has no deficit and is applied at the gear
+       saved before the noise, and the skews move from 11,071 to 67,071 store LSB rms.
+     - Medium
+     - None. Holding every window that is not confirmed while SAVED is valid mends (8, 12) only and can hold the loop
+       for as long as such input plays.
+     - ``make test``: ``loop_noise_equal_power`` (fails, listed).
+   * - S11
+     - A host load in the middle of noise makes PREC invalid, the first noise window sets PREC at the noise level, and
+       the later noise windows are applied from gear 0. The skews move from the loaded values to 669,744 against
+       204,532 store LSB rms uncorrected at (16, 12). A rollback during noise takes the same path.
+     - High
+     - None.
+     - ``make test``: ``loop_noise_load`` (fails, listed).

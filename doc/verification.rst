@@ -107,103 +107,116 @@ Each case below runs at every built configuration under ``make test`` and is com
 skip request by skip request with the model. Loop cases use windows of 2^10 frames and decide from 8 to 140 windows,
 so the window lengths and most window counts of the requirements and the review are scaled down.
 
-=========================  ===========================================================================================
-Case                       Purpose
-=========================  ===========================================================================================
-``host_load``              True skews, offsets and gains loaded by the host, SNDR before and after the swap
-``third_order``            A noise-free part beyond the 98th percentile with a -1 dBFS tone at 0.44 fs, host-loaded,
-                           its SNDR within the noise budget of the mismatch-free part, and where the third-order term
-                           is built the transaction model without the term outside it, with ACT_SKEW3 read back
-``latency_skips``          Constant latency through skip frames and consecutive skips
-``skip_wrap``              Skips through a whole rotation cycle, the last lane and the wrap, a tone at k*fs/(2M)
-``reset_mid``              Reset in mid-traffic, an APB access and lane data in the first clock after reset
-``reset_apb``              Reset alone in mid-traffic with an access in flight, an access held through reset and one in
-                           the first clock after reset, PRDATA and PSLVERR checked
-``rotation_error``         Divider one rotation off after a reset, and a spontaneous divider skip
-``lock_timeout``           Lane 0 silent beyond the lock time, then a late lock
-``backpressure``           TREADY low for one clock, for many and at random, clipping and silence on the input
-``lane_errors``            A late, a lost and a spurious word and a wrong flag on different lanes
-``window_reject``          Each reject cause alone, with the window's coefficients unchanged
-``host_load_refused``      A load refused by the projection range, then a legal load during traffic
-``host_load_edges``        Loads at the range limits and the rounding points of tau2 and tau3, every entry read back
-``apb_errors``             Unmapped, misaligned and out-of-range accesses, read-only writes, illegal values, PSTRB
-``random_mix``             Random input, PERIOD and PHASE, lane faults, TREADY stretches, register traffic, host loads
-                           and a reset in mid-traffic, on a fixed seed
-``loop_tone``              Convergence on a tone with intervention on, every window's coefficients read back
-``loop_silence_clip``      Silence, clipping, silence mid-convergence, then a tone that converges again
-``loop_still_long``        A tone for 10 windows, then 50 windows of silence and 50 of full-scale clipping, every
-                           active and snapshot entry read after every swap
-``loop_sums``              Offset and gain mismatch on a steady tone, sums of offsets and gains never change
-``loop_freeze``            Snapshot, freeze, residue rise and a host load under freeze
-``loop_rollback``          A drifting input whose residue grows, rolled back to the snapshot
-``loop_growth_gradual``    Input skews that run away by 1.2 per window with the supervisor fields at reset, a rollback
-                           required
-``loop_growth_slow``       Input skews that grow by 1.05 per window from nothing after convergence, followed with no
-                           rollback while the snapshot keeps a bank from before the growth, then skews past the store's
-                           range, where the saturation run rolls back to the loaded snapshot
-``loop_growth_snapshot``   Input skews that run away by 1.13 per window with the supervisor fields at reset, no
-                           snapshot from the window in which they have grown fourfold, and every rollback from
-                           there on, also of the saturation run, back to the snapshot held at that window
-``loop_growth_climb``      Input skews that run away by 1.06 per window for 140 windows with the supervisor fields at
-                           reset, the checks of ``loop_growth_snapshot``, a growth whose windows climb but do not rise
-``loop_rollback_drift``    Input skews that run away by 1.2 per window until a rollback, then stop and drift slowly,
-                           no snapshot while they grow, a snapshot again within the snapshot guard and one good run,
-                           and the skews following the drift
-``loop_rollback_load``     The same growth and rollback, FREEZE during the snapshot guard and a host load under FREEZE
-                           that ends it, and a snapshot in the first good run after the load, judged from DIAG_RESIDUE
-                           with either sign of the unread direction product
-``loop_starved_rate``      Silence in every window, then in every window of one rate, so that rate is left out after
-                           HOLD_LIMIT misses and the loops converge on the other two, every loop held at HOLD_LIMIT 0,
-                           then another rate starved with a valid entry and a skew step that the loops follow
-``loop_snapshots``         Tone, a 20 dB level drop, back, then low-passed noise, snapshots in every phase
-``loop_step_range``        Convergence at both ends of the legal SKEW_SHIFT range and a write of 0 refused
-``loop_noise_spread``      Low-passed noise after a tone, skew spread and gear
-``loop_burst``             Wideband input, a tone burst and wideband again with the steps of gear 8, gear and
-                           rollbacks
-``loop_stationary``        A tone near k*fs/M that drifts by half a cycle per window, then a sinusoid
-``loop_tone_period``       A -20 dBFS tone stationary at PERIOD, whose bias the skip dither barely turns
-``loop_tone_half``         A -20 dBFS tone that drifts by half a cycle per window at PERIOD and at PERIOD/2, the tone
-                           that two periods cannot separate
-``loop_tone_creep``        A -20 dBFS tone near fs/M that creeps by 0.05 cycle per window, which the update direction
-                           and the residue read as drift
-``loop_tone_start``        A -20 dBFS tone at fs/16 (fs/M at smaller M) that joins the sinusoid in the middle of a
-                           measured window, so that window holds half its rotation cycles
-``loop_tone_bins``         -20 dBFS tones exactly at fs/M and at the largest k*fs/M inside 0.88 Nyquist
-``loop_tone_midbins``      -20 dBFS tones exactly at fs/(2M) and at the largest odd k*fs/(2M) inside 0.88 Nyquist, after
-                           convergence rather than from reset as in ``loop_spur_tone``
-``loop_noise_converged``   Low-passed noise after a tone at 0.2966 fs with M*PERIOD = L/4, GEAR_RUN 2 and
-                           AGREE_SHIFT 3, the skew spread at the end of the noise no larger than when it starts, and
-                           no larger than with no correction in any window (design review, row B2)
-``loop_stationary_late``   A -20 dBFS tone stationary at PERIOD after 15 windows on a tone at 0.2966 fs, with every
-                           register but LOG2_L and LOG2_PERIOD at reset (design review, rows B4 and E1)
-``loop_rates_left_out``    The run of ``loop_stationary_late`` with the tone at fs/M - fs/(M^2*PERIOD), which at
-                           M = 2 lies near fs/2 and rejects windows with S <= 0 at one rate at (2, 12) and at two at
-                           (2, 14) (design review, rows B4 and H1)
-``loop_bin_skew_only``     A -20 dBFS tone at 3*fs/M after a tone at 0.37 fs, with only the skew loop and
-                           intervention enabled and M*PERIOD = L/4
-``loop_noise_then_step``   Six windows of low-passed noise after a converged tone, then the tone again with a 0.002 Ts
-                           skew step that the skews must follow (design review, R1)
-``loop_level_drop``        A converged tone that drops 13 dB, then a skew step that must be followed while offsets and
-                           gains keep converging (design review, R2)
-``loop_noise_same_level``  Low-passed noise after a tone at amplitude 0.2, at the same derivative exponent, the skew
-                           spread held as in ``loop_noise_converged`` (design review, R3)
-``loop_tone_creep_full``   The creeping tone of ``loop_tone_creep`` at -1 dBFS near the bin of the sinusoid, with its
-                           checks (design review, R4)
-``loop_rates``             PHASE at or above the shorter periods and a LOG2_PERIOD write during the run
-``loop_deriv``             A tone at fs/8 at several phases, the derivative sum positive in every window
-``loop_host_write``        Host loads of skews while the loop adapts
-``loop_spur_tone``         A tone exactly at k*fs/(2M)
-``loop_am_carriers``       The three-AM-carrier input of Section 5, intervention on and off, interleaving spurs
-``register_readback``      Every read-write register written and read back, every register and array read, a
-                           window of 2^11 frames
-``store_limits``           Loads at the top of the offset and gain fields and just outside their inner half refused,
-                           a load at the limits of the inner half from which both loops move, then one sub-ADC's
-                           offset and another's gain driven to the top of the store, where updates are held by
-                           saturation and halving steps carry the bank value into its saturation
-``clip_long_window``       Every sample clipped through a window of 2^14 frames with CLIP_MAX at its largest value
-``clip_early_rail``        Every sample clipped with intervention on at L = 2^10 and CLIP_MAX at M*L - 1 and M*L, so
-                           counting the early-terminated rail words decides the rejection
-=========================  ===========================================================================================
+===========================  ===========================================================================================
+Case                         Purpose
+===========================  ===========================================================================================
+``host_load``                True skews, offsets and gains loaded by the host, SNDR before and after the swap
+``third_order``              A noise-free part beyond the 98th percentile with a -1 dBFS tone at 0.44 fs, host-loaded,
+                             its SNDR within the noise budget of the mismatch-free part, and where the third-order term
+                             is built the transaction model without the term outside it, with ACT_SKEW3 read back
+``latency_skips``            Constant latency through skip frames and consecutive skips
+``skip_wrap``                Skips through a whole rotation cycle, the last lane and the wrap, a tone at k*fs/(2M)
+``reset_mid``                Reset in mid-traffic, an APB access and lane data in the first clock after reset
+``reset_apb``                Reset alone in mid-traffic with an access in flight, an access held through reset and one in
+                             the first clock after reset, PRDATA and PSLVERR checked
+``rotation_error``           Divider one rotation off after a reset, and a spontaneous divider skip
+``lock_timeout``             Lane 0 silent beyond the lock time, then a late lock
+``backpressure``             TREADY low for one clock, for many and at random, clipping and silence on the input
+``lane_errors``              A late, a lost and a spurious word and a wrong flag on different lanes
+``window_reject``            Each reject cause alone, with the window's coefficients unchanged
+``host_load_refused``        A load refused by the projection range, then a legal load during traffic
+``host_load_edges``          Loads at the range limits and the rounding points of tau2 and tau3, every entry read back
+``apb_errors``               Unmapped, misaligned and out-of-range accesses, read-only writes, illegal values, PSTRB
+``random_mix``               Random input, PERIOD and PHASE, lane faults, TREADY stretches, register traffic, host loads
+                             and a reset in mid-traffic, on a fixed seed
+``loop_tone``                Convergence on a tone with intervention on, every window's coefficients read back
+``loop_silence_clip``        Silence, clipping, silence mid-convergence, then a tone that converges again
+``loop_still_long``          A tone for 10 windows, then 50 windows of silence and 50 of full-scale clipping, every
+                             active and snapshot entry read after every swap
+``loop_sums``                Offset and gain mismatch on a steady tone, sums of offsets and gains never change
+``loop_freeze``              Snapshot, freeze, residue rise and a host load under freeze
+``loop_rollback``            A drifting input whose residue grows, rolled back to the snapshot
+``loop_growth_gradual``      Input skews that run away by 1.2 per window with the supervisor fields at reset, a rollback
+                             required
+``loop_growth_slow``         Input skews that grow by 1.05 per window from nothing after convergence, followed with no
+                             rollback while the snapshot keeps a bank from before the growth, then skews past the store's
+                             range, where the saturation run rolls back to the loaded snapshot
+``loop_growth_snapshot``     Input skews that run away by 1.13 per window with the supervisor fields at reset, no
+                             snapshot from the window in which they have grown fourfold, and every rollback from
+                             there on, also of the saturation run, back to the snapshot held at that window
+``loop_growth_climb``        Input skews that run away by 1.06 per window for 140 windows with the supervisor fields at
+                             reset, the checks of ``loop_growth_snapshot``, a growth whose windows climb but do not rise
+``loop_rollback_drift``      Input skews that run away by 1.2 per window until a rollback, then stop and drift slowly,
+                             no snapshot while they grow, a snapshot again within the snapshot guard and one good run,
+                             and the skews following the drift
+``loop_rollback_load``       The same growth and rollback, FREEZE during the snapshot guard and a host load under FREEZE
+                             that ends it, and a snapshot in the first good run after the load, judged from DIAG_RESIDUE
+                             with either sign of the unread direction product
+``loop_starved_rate``        Silence in every window, then in every window of one rate, so that rate is left out after
+                             HOLD_LIMIT misses and the loops converge on the other two, every loop held at HOLD_LIMIT 0,
+                             then another rate starved with a valid entry and a skew step that the loops follow
+``loop_snapshots``           Tone, a 20 dB level drop, back, then low-passed noise, snapshots in every phase
+``loop_step_range``          Convergence at both ends of the legal SKEW_SHIFT range and a write of 0 refused
+``loop_noise_spread``        Low-passed noise after a tone, skew spread and gear
+``loop_burst``               Wideband input, a tone burst and wideband again with the steps of gear 8, gear and
+                             rollbacks
+``loop_stationary``          A tone near k*fs/M that drifts by half a cycle per window, then a sinusoid
+``loop_tone_period``         A -20 dBFS tone stationary at PERIOD, whose bias the skip dither barely turns
+``loop_tone_half``           A -20 dBFS tone that drifts by half a cycle per window at PERIOD and at PERIOD/2, the tone
+                             that two periods cannot separate
+``loop_tone_creep``          A -20 dBFS tone near fs/M that creeps by 0.05 cycle per window, which the update direction
+                             and the residue read as drift
+``loop_tone_start``          A -20 dBFS tone at fs/16 (fs/M at smaller M) that joins the sinusoid in the middle of a
+                             measured window, so that window holds half its rotation cycles
+``loop_tone_bins``           -20 dBFS tones exactly at fs/M and at the largest k*fs/M inside 0.88 Nyquist
+``loop_tone_midbins``        -20 dBFS tones exactly at fs/(2M) and at the largest odd k*fs/(2M) inside 0.88 Nyquist, after
+                             convergence rather than from reset as in ``loop_spur_tone``
+``loop_noise_converged``     Low-passed noise after a tone at 0.2966 fs with M*PERIOD = L/4, GEAR_RUN 2 and
+                             AGREE_SHIFT 3, the skew spread at the end of the noise no larger than when it starts, and
+                             no larger than with no correction in any window (design review, row B2)
+``loop_stationary_late``     A -20 dBFS tone stationary at PERIOD after 15 windows on a tone at 0.2966 fs, with every
+                             register but LOG2_L and LOG2_PERIOD at reset (design review, rows B4 and E1)
+``loop_rates_left_out``      The run of ``loop_stationary_late`` with the tone at fs/M - fs/(M^2*PERIOD), which at
+                             M = 2 lies near fs/2 and rejects windows with S <= 0 at one rate at (2, 12) and at two at
+                             (2, 14) (design review, rows B4 and H1)
+``loop_bin_skew_only``       A -20 dBFS tone at 3*fs/M after a tone at 0.37 fs, with only the skew loop and
+                             intervention enabled and M*PERIOD = L/4
+``loop_noise_then_step``     Six windows of low-passed noise after a converged tone, then the tone again with a 0.002 Ts
+                             skew step that the skews must follow (design review, R1)
+``loop_level_drop``          A converged tone that drops 13 dB, then a skew step that must be followed while offsets and
+                             gains keep converging (design review, R2)
+``loop_noise_same_level``    Low-passed noise after a tone at amplitude 0.2, at the same derivative exponent, the skew
+                             spread held as in ``loop_noise_converged`` (design review, R3)
+``loop_tone_creep_full``     The creeping tone of ``loop_tone_creep`` at -1 dBFS near the bin of the sinusoid, with its
+                             checks (design review, R4)
+``loop_noise_small_step``    ``loop_noise_then_step`` with a 0.001 Ts step and 40 windows of the tone to follow it
+``loop_noise_long_step``     ``loop_noise_then_step`` with 24 windows of noise, so KREF falls while the noise plays
+                             (design review, S6)
+``loop_noise_equal_power``   Noise at 0.3 of full scale rms after a tone at 0.4 of full scale, the same power, with the
+                             checks of ``loop_noise_converged`` (design review, S7 to S10)
+``loop_noise_load``          A host load of the array's skews in the middle of the noise of ``loop_noise_converged``,
+                             no set after it further than with no correction (design review, S11)
+``loop_level_small_step``    ``loop_level_drop`` with a 0.001 Ts step and 40 windows to follow it
+``loop_tone_creep_quarter``  A -1 dBFS tone creeping by 0.05 cycle per window near fs/4, with the checks of the
+                             ``loop_tone_*`` cases
+``loop_spur_reset``          -20 dBFS tones stationary and half-drifting at PERIOD from reset, then 40 windows of a
+                             -1 dBFS tone at 0.2966 fs, no set further than with no correction and the skews converging
+                             on the clean tone
+``loop_rates``               PHASE at or above the shorter periods and a LOG2_PERIOD write during the run
+``loop_deriv``               A tone at fs/8 at several phases, the derivative sum positive in every window
+``loop_host_write``          Host loads of skews while the loop adapts
+``loop_spur_tone``           A tone exactly at k*fs/(2M)
+``loop_am_carriers``         The three-AM-carrier input of Section 5, intervention on and off, interleaving spurs
+``register_readback``        Every read-write register written and read back, every register and array read, a
+                             window of 2^11 frames
+``store_limits``             Loads at the top of the offset and gain fields and just outside their inner half refused,
+                             a load at the limits of the inner half from which both loops move, then one sub-ADC's
+                             offset and another's gain driven to the top of the store, where updates are held by
+                             saturation and halving steps carry the bank value into its saturation
+``clip_long_window``         Every sample clipped through a window of 2^14 frames with CLIP_MAX at its largest value
+``clip_early_rail``          Every sample clipped with intervention on at L = 2^10 and CLIP_MAX at M*L - 1 and M*L, so
+                             counting the early-terminated rail words decides the rejection
+===========================  ===========================================================================================
 
 The ``loop_tone_*`` cases play, after convergence, a tone that the loops must not follow, and share one run.
 A skip-aligned sinusoid converges for 12 windows on an array with skews only, the bad input plays for 12 windows, and
@@ -226,9 +239,11 @@ the properties that fail and the reason for each, so ``make test`` reports them 
 those properties and in nothing else. At (16, 10) the ``loop_tone_*`` cases other than ``loop_tone_start``, and
 ``loop_tone_period`` at (2, 14), fail only their spur check, on the bank that the last converged window decides
 before the bad input. ``loop_tone_start`` fails at (16, 12), (16, 10) and (16, 14), and ``loop_stationary`` at
-(16, 10) and (2, 14), where its tones play from reset. ``loop_noise_then_step``, ``loop_level_drop``,
-``loop_noise_same_level`` and ``loop_tone_creep_full`` hold the inputs of the review of the precision watch (design
-review, Section 13) and fail where the known-issue list says.
+(16, 10) and (2, 14), where its tones play from reset. The cases of the reviews of the precision watch (design
+review, Sections 13 and 14) fail where the known-issue list says: ``loop_level_drop`` and ``loop_level_small_step``
+everywhere, ``loop_noise_then_step`` at (16, 14), ``loop_noise_same_level`` at M = 2 and 4,
+``loop_noise_equal_power`` at M = 2 to 8, ``loop_noise_load`` everywhere, ``loop_tone_creep_full`` at M = 4 to 16,
+``loop_tone_creep_quarter`` everywhere but (4, 12), and ``loop_spur_reset`` at (16, 10), (2, 12) and (2, 14).
 ``loop_growth_climb`` fails at (4, 12), (8, 12), (16, 12), (16, 10), (16, 14) and (2, 14) on the model and the RTL
 alike, because the growth orders no rollback there and, once the skews are far past the store's range, good runs take
 snapshots from within it. ``loop_rates`` fails at (2, 14), whose part has small skews that the loop has mostly
@@ -292,8 +307,8 @@ taken while the snapshot guard is on and REF lies above SNAP_RES shifted left by
 width, the guard turns on exactly at a rollback with its count at zero and off only at a snapshot, a carried-out load
 or its limit, a snapshot records REF rounded up, the count steps by exactly the watched windows that do not climb, and
 every valid precision level stays at or below (2^32 - 1) << REF_FRAC. A decision comes at least 8 clocks after the last
-decision or carried-out load and after the last change of the window settings, RES, k, the direction flag and the
-offset and gain norms, as in the block. A carried-out load comes at least 4 clocks after the last decision or load. The
+decision or carried-out load and after the last change of the window settings, RES, k, the direction flag, the
+distance G and its flag against the size, and the offset and gain norms, as in the block. A carried-out load comes at least 4 clocks after the last decision or load. The
 settings that the register file enforces hold, and every other input is free. The induction closes because the proof
 also asserts that every compare pipeline register fed by these sources alone holds the value computed from them once
 they have been stable for as many clocks as it lies stages behind them, up to the seven stages of the raised gear.
