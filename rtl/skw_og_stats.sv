@@ -117,8 +117,13 @@ module skw_og_stats
     // chain.
     assign sample_extended = SUM1_W'($signed(sample_q[t]));
 
-    always_ff @(posedge clk_i) begin
-      if (mark_q[1].measured) begin
+    // The sums are reset although the first measured frame clears them,
+    // because a gate-level simulation from unknown state cannot resolve that
+    // clear through the adder and would leave the power exponent unknown.
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        sum1_q <= '0;
+      end else if (mark_q[1].measured) begin
         sum1_q <= mark_q[1].first ? sample_extended : sum1_q + sample_extended;
       end
     end
@@ -146,8 +151,11 @@ module skw_og_stats
         .carry_o(square_carry)
     );
 
-    always_ff @(posedge clk_i) begin
-      if (mark_q[1].measured) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        square_sum_q   <= '0;
+        square_carry_q <= '0;
+      end else if (mark_q[1].measured) begin
         square_sum_q   <= square_sum;
         square_carry_q <= square_carry;
       end
@@ -172,8 +180,12 @@ module skw_og_stats
     assign low_next = low_sum + low_carry;
 
     // square sum, low part, its carry and the square's high half
-    always_ff @(posedge clk_i) begin
-      if (mark_q[2].measured) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        low_q       <= '0;
+        low_carry_q <= '0;
+        part_q      <= '0;
+      end else if (mark_q[2].measured) begin
         low_q       <= low_next[LOW_W-1:0];
         low_carry_q <= low_next[LOW_W+1:LOW_W];
         part_q      <= PART_W'(square_sum_q[SQ_W-1:LOW_W]) + PART_W'(square_carry_q[SQ_W-1:LOW_W]);
@@ -194,8 +206,10 @@ module skw_og_stats
     );
 
     // square sum, high part
-    always_ff @(posedge clk_i) begin
-      if (mark_q[3].measured) begin
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        high_q <= '0;
+      end else if (mark_q[3].measured) begin
         high_q <= high_sum + high_carry;
       end
     end
