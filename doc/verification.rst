@@ -499,14 +499,14 @@ Name                         A hit shows                                        
 6.4 Results
 -----------
 
-The figures below come from ``make coverage`` over the 56 top-level cases at the seven configurations and the
+The figures below come from ``make coverage`` over the 63 top-level cases at the seven configurations and the
 register unit test at four.
 
 ============  ===========================  ===========================
 Figure        Before exclusions            After exclusions
 ============  ===========================  ===========================
-Lines         91.5% (1780 of 1946)         99.7% (1781 of 1787)
-Branch arms   96.4% (636 of 660)           99.7% (636 of 638)
+Lines         91.7% (1843 of 2009)         99.7% (1844 of 1850)
+Branch arms   96.5% (661 of 685)           99.7% (661 of 663)
 Cover points  102 of 102                   102 of 102
 ============  ===========================  ===========================
 

@@ -27,8 +27,8 @@ at N = 14 and absent from the 10- and 12-bit builds, where every test gives the 
 joined the built configurations, so the design is built and tested at the seven named under Running. The supervisor
 now also keeps the snapshot from before a growth that goes on through every later rollback, at every configuration. Every
 unit has been laid out at (2, 12), and the block timed from those layouts, with no layout of the top, meets setup
-and hold at both corners. After the precision watch every unit was laid out again and the block timed again, and
-both pass.
+and hold at both corners. On the RTL as it stands every unit was laid out again and the block timed again, and both
+pass. The netlists at (2, 12) and (2, 14) leave reset from unknown state and match the transaction model.
 
 Every beat, register read and skip request of every test is bit-exact with the transaction model, and no test shows a
 hung stream or bus. A listed failing case counts as known only while it fails in its listed categories alone, and a
@@ -36,11 +36,14 @@ top-level case lists each of its properties that fails, so a listed case that st
 another of its properties would fail the run. Every figure below names the make target or the script that measured it,
 or says where it comes from when no make target repeats it. A figure is taken on the RTL as it stands unless it says
 otherwise, or on the transaction and floating-point models where it says so. The supervisor holds a converged loop on
-windows whose estimate is far worse than the precision the loop has reached, so wideband input after a tone and the
-tones at and near the interleaving spurs of the test suite no longer move the coefficients. Some loop targets of the
-requirements are still missed, among them the settling of a sinusoid within 40 cycles, and a review of that hold found
-inputs that it does not handle, each with a failing case. The known issues at the end list each miss with its best
-figure.
+windows whose estimate is far worse than the precision the loop has reached, and it takes the loop back to its former
+step only on a window whose estimate lies within that precision of the last one, so noise after a tone at M = 8 and 16,
+the tones at and near the interleaving spurs of the test suite and a real skew change after noise are handled. Some
+loop targets of the requirements are still missed, among them the settling of a sinusoid within 40 cycles, and two
+reviews of the precision watch found inputs that it does not handle (a level drop, noise at M = 2 and 4, a load during
+noise, full-scale tones creeping near a spur and spur tones from reset), each with a failing case. These are data
+corruption on named inputs, so the block is not ready for a release. The known issues at the end list each miss with
+its best figure.
 
 ## Features
 
@@ -56,7 +59,7 @@ The table below lists the features of the block.
 | Correlator bank: M adjacent-pair correlators with Mitchell's multiplier and the derivative correlator, every pair of every measured frame | Built |
 | Skew solver: differences, power-of-two normalization, serial circulant U-pseudo-inverse product, residue and direction | Built |
 | Offset and gain loops: per-tag sums at full rate, exactly zero-sum updates on stores with 16 extra fraction bits | Built |
-| Loop supervisor: reject causes, three-rate agreement check with per-rate miss counts that leave a starved rate out, precision watch that holds a converged loop on windows far worse than the precision it has reached and raises the gear until a confirmed change restores it, residue watch with snapshot, rollback on a run of growth windows, on a steady rise and on a run of saturated updates, a snapshot guard after each rollback, and gear | Built |
+| Loop supervisor: reject causes, three-rate agreement check with per-rate miss counts that leave a starved rate out, precision watch that holds a converged loop on windows far worse than the precision it has reached and raises the gear until a window within that precision of the last one restores it, residue watch with snapshot, rollback on a run of growth windows, on a steady rise and on a run of saturated updates, a snapshot guard after each rollback, and gear | Built |
 | Coefficient store: zero-sum LMS update, whole-or-nothing saturation, snapshot, rollback, host load with zero-mean projection | Built |
 | APB4 register file with registered responses: freeze, loop enables, step sizes and thresholds, status, interrupt, counters, factory preload through the staging bank and host load, two shadowed coefficient banks swapped only at window boundaries, readback of the active bank and the snapshot | Built |
 
@@ -175,16 +178,16 @@ in the floating-point model with ideal filters and reports that figure beside it
 because the RTL is bit-exact with the model. `make targets-rtl` runs a subset on the RTL with every beat, read and
 skip request compared bit for bit with the transaction model: the same two parts with tones at 0.1467, 0.2444, 0.3422
 and 0.44 fs, low-passed noise for 600 windows, the AM carriers and the silent and clipped windows. Both were run on the
-design with the precision watch, `make targets-model` with two jobs and `make targets-rtl` with three on a machine
+design as it stands, `make targets-model` with three jobs and `make targets-rtl` with three on a machine
 shared with layout runs, and every RTL run was bit-exact with the model. A mean is taken over the runs in dB, and the lowest run of each mean is
 given beside it. The table below gives the figures of both parts against the targets.
 
 | Target | Required | Transaction model (`make targets-model`) | Lowest tone, transaction model | Floating-point model, beside it | RTL subset (`make targets-rtl`) |
 | --- | --- | --- | --- | --- | --- |
 | Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 8 | 64.5 dB | 65.4 dB | 61.5 dB at 0.44 fs | 65.6 dB, lowest 63.3 dB at 0.44 fs | 65.0 dB, lowest 61.5 dB at 0.44 fs |
-| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 64.6 dB | 57.3 dB at 0.44 fs | 64.7 dB, lowest 59.4 dB at 0.44 fs | 63.8 dB (missed), lowest 57.3 dB at 0.44 fs |
+| Mean SNDR after 100 cycles, tones up to 0.88 Nyquist, M = 16 | 64.5 dB | 64.7 dB | 59.0 dB at 0.44 fs | 64.7 dB, lowest 59.4 dB at 0.44 fs | 64.0 dB (missed), lowest 59.0 dB at 0.44 fs |
 | Convergence of a sinusoid to within 1 dB, M = 8 | 40 cycles | 60 cycles (missed), 0.44 fs | - | 71 cycles (missed), 0.44 fs | 60 cycles (missed), 0.44 fs |
-| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 64 cycles (missed), 0.0489 fs | - | 40 cycles | 40 cycles, 0.3422 fs |
+| Convergence of a sinusoid to within 1 dB, M = 16 | 40 cycles | 65 cycles (missed), 0.0489 fs | - | 40 cycles | 40 cycles, 0.3422 fs |
 | Convergence of low-passed noise to within 1 dB, M = 8 | 400 cycles | 250 cycles | - | 250 cycles | 250 cycles over 600 windows |
 | Convergence of low-passed noise to within 1 dB, M = 16 | 400 cycles | 350 cycles | - | 500 cycles (missed) | 300 cycles over 600 windows |
 | Skew spurs on the three-AM-carrier input of the verification plan, Section 5, at M = 2, intervention on | 25 dB down from the carrier | -70.3 dBc (-38.8 dBc before) | - | not run | -70.3 dBc (-38.8 dBc before) |
@@ -208,33 +211,33 @@ and 50 clipped windows (`loop_still_long`). The pipeline latency is 21 to 35 clo
 through skips (`make test`, table above).
 
 `make coverage` merges the line and user coverage of every top-level case at every configuration and of the register
-unit test. In its last run, on the design as it stands, it reported 99.7% of lines (1781 of 1787) and 99.7% of branch
-arms (636 of 638) of `rtl/` after the listed exclusions, against 90%, and all 102 cover points of the test plan hit.
+unit test. In its last run, on the design as it stands, it reported 99.7% of lines (1844 of 1850) and 99.7% of branch
+arms (661 of 663) of `rtl/` after the listed exclusions, against 90%, and all 102 cover points of the test plan hit.
 The lines left are two delay loops of the coarse unit that no built configuration gives more than one stage, the
 limit of the supervisor's REF level to 32 bits, which no case reaches and the supervisor proof of `make formal` covers,
 and the zero sign of an offset or gain update entry in the precision watch, because no top-level case gives an update
 entry of exactly zero.
 The method and the exclusions are in the verification plan, Section 6.
 
-In the last run of `make ci` on the design as it stands, from a clean clone with an empty HOME in 49 minutes on a
-machine shared with layout, synthesis and target runs, `make test` passed
-383 result lines and reported the 43 failures listed in `dv/tests/known_issues.txt` as known issues, `make mutants` killed 37 of the 42 planted faults, two survivors (M02 and
-M50) are waived as equivalent with their reasons and three (M44, M47 and M48) are proved equivalent by
-`make mutants-equiv` (M44 at (2, 14), M47 and M48 at (16, 14)), and all 13 proofs and cover runs of `make formal`
+In the last run of `make ci` on the design as it stands, from a clean clone with an empty HOME in 23 minutes on a
+machine shared with layout, synthesis and target runs, `make test` passed 414 result lines and reported the 61
+failures listed in `dv/tests/known_issues.txt` as known issues, `make mutants` killed 37 of the 42 planted faults, two
+survivors (M02 and M50) are waived as equivalent with their reasons and three (M44, M47 and M48) are proved equivalent
+by `make mutants-equiv` (M44 at (2, 14), M47 and M48 at (16, 14)), and all 13 proofs and cover runs of `make formal`
 passed.
 
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
 gives its figures at 1876 ps, before placement and with ideal clocks, from runs of `make synth` on the RTL as it stands
 (`SYN_CONFIGS="2_12 16_12 16_14"`), except that the (16, 14) figures here and in the table of units are from the RTL
-before the precision watch, which changed the supervisor, the solver and the offset and gain unit, because the (16, 14)
-run on the design as it stands had not finished. Setup is taken at the slow corner and hold at the fast corner. No path
+before the precision watch, which changed the supervisor, the solver and the offset and gain unit, because no (16, 14)
+run on the design as it stands has finished. Setup is taken at the slow corner and hold at the fast corner. No path
 runs from an input port to an output port.
 
 | (M, N) | Cells | Setup, register to register | Setup, input to register | Setup, register to output | Hold |
 | --- | --- | --- | --- | --- | --- |
-| (2, 12) | 95,946 | +704 ps | +964 ps | +1330 ps | +10 ps |
-| (16, 12) | 507,279 | +544 ps | +915 ps | +1376 ps | +10 ps |
+| (2, 12) | 96,217 | +702 ps | +964 ps | +1330 ps | +10 ps |
+| (16, 12) | 509,204 | +544 ps | +915 ps | +1376 ps | +10 ps |
 | (16, 14) | 775,694 | +484 ps | +888 ps | +1388 ps | +10 ps |
 
 The worst end points at (2, 12) are the low parts of the offset and gain sums and the offset and gain norms, and at
@@ -246,14 +249,14 @@ and grows the fine unit from 183,349 to 298,192 cells.
 | --- | --- | --- | --- |
 | `skw_capture` | 572 | 4,719 | 5,411 |
 | `skw_sched` | 1,883 | 1,952 | 1,952 |
-| `skw_og_cal` | 12,454 | 71,047 | 79,109 |
+| `skw_og_cal` | 12,433 | 71,717 | 79,109 |
 | `skw_coarse_corr` | 13,018 | 101,728 | 241,629 |
-| `skw_fine_corr` | 26,481 | 183,349 | 298,192 |
+| `skw_fine_corr` | 25,818 | 183,349 | 298,192 |
 | `skw_output` | 270 | 1,802 | 2,047 |
 | `skw_corr_bank` | 5,504 | 31,900 | 36,048 |
-| `skw_solver` | 8,646 | 23,850 | 25,284 |
-| `skw_supervisor` | 12,868 | 13,620 | 8,887 |
-| `skw_coef_store` | 7,791 | 45,130 | 45,999 |
+| `skw_solver` | 9,835 | 24,908 | 25,284 |
+| `skw_supervisor` | 13,030 | 13,817 | 8,887 |
+| `skw_coef_store` | 7,395 | 45,130 | 45,999 |
 | `skw_coef_banks` | 1,593 | 12,663 | 14,485 |
 | `skw_regfile` | 4,852 | 15,449 | 16,613 |
 
@@ -290,12 +293,13 @@ line of the report is understood. The unit reports are held to the same rule, so
 understand inside a section, a repeated section or a warning not known to be harmless fails a unit.
 
 Every unit has been laid out at (2, 12), and the five units that the third-order term changes at (2, 14), by
-`make pnr` with the flow settings above. The units at (2, 12) were laid out again on the design with the precision
-watch, and the nine that it does not change gave the same figures as before. The three that it changes (the
-supervisor, the solver and `skw_og_cal`) were laid out on the RTL as it stands. The table below gives each unit with setup at the slow
-corner, hold at the fast corner, recovery and removal at the worse of the two corners and the routed insertion delay at
-each corner. Every unit also meets setup at the fast corner (+555 ps at least) and hold at the slow corner (+51 ps at
-least).
+`make pnr` with the flow settings above. The units at (2, 12) were all laid out again on the RTL as it stands, and
+the nine that the last change of the precision watch leaves alone gave the same figures as before. The three that it
+changes (the supervisor, the solver and `skw_og_cal`, whose sums gained a reset) were laid out anew, with no ECO. The
+five units at (2, 14) are unchanged by it and were not laid out again. The table below gives each unit with setup at
+the slow corner, hold at the fast corner, recovery and removal at the worse of the two corners and the routed
+insertion delay at each corner. Every unit at (2, 12) also meets setup at the fast corner (+632 ps at least) and hold
+at the slow corner (+58 ps at least).
 
 | Unit | (M, N) | Cells | Unrouted nets | Router DRC | Setup | Hold | Recovery | Removal | Insertion, slow and fast | Result |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -305,10 +309,10 @@ least).
 | `skw_corr_bank` | (2, 12) | 7,193 | 0 | 0 | +750 ps | +35 ps | +1087 ps | +75 ps | 132 to 160 ps, 67 to 80 ps | Pass |
 | `skw_coef_banks` | (2, 12) | 7,615 | 0 | 0 | +635 ps | +33 ps | +872 ps | +64 ps | 133 to 165 ps, 67 to 83 ps | Pass |
 | `skw_regfile` | (2, 12) | 8,670 | 0 | 0 | +484 ps | +34 ps | +856 ps | +67 ps | 131 to 161 ps, 67 to 81 ps | Pass |
-| `skw_solver` | (2, 12) | 10,007 | 0 | 0 | +336 ps | +25 ps | +1045 ps | +78 ps | 115 to 147 ps, 64 to 82 ps | Pass |
-| `skw_supervisor` | (2, 12) | 16,898 | 0 | 0 | +186 ps | +26 ps | +820 ps | +108 ps | 155 to 192 ps, 86 to 106 ps | Pass |
+| `skw_solver` | (2, 12) | 11,177 | 0 | 0 | +247 ps | +25 ps | +1040 ps | +72 ps | 118 to 149 ps, 64 to 82 ps | Pass |
+| `skw_supervisor` | (2, 12) | 17,107 | 0 | 0 | +225 ps | +25 ps | +791 ps | +84 ps | 157 to 195 ps, 87 to 108 ps | Pass |
 | `skw_coef_store` | (2, 12) | 11,637 | 0 | 0 | +282 ps | +29 ps | +956 ps | +66 ps | 116 to 143 ps, 63 to 79 ps | Pass |
-| `skw_og_cal` | (2, 12) | 15,450 | 0 | 0 | +557 ps | +24 ps | +961 ps | +99 ps | 142 to 183 ps, 80 to 98 ps | Pass |
+| `skw_og_cal` | (2, 12) | 15,800 | 0 | 0 | +624 ps | +23 ps | +878 ps | +78 ps | 142 to 188 ps, 80 to 102 ps | Pass |
 | `skw_coarse_corr` | (2, 12) | 15,801 | 0 | 0 | +270 ps | +30 ps | +853 ps | +82 ps | 145 to 194 ps, 82 to 108 ps | Pass |
 | `skw_fine_corr` | (2, 12) | 31,026 | 0 | 0 | +89 ps | +20 ps | +859 ps | +99 ps | 157 to 205 ps, 90 to 118 ps | Pass |
 | `skw_coef_banks` | (2, 14) | 9,269 | 0 | 0 | +672 ps | +30 ps | +727 ps | +66 ps | 133 to 167 ps, 65 to 85 ps | Pass |
@@ -317,9 +321,8 @@ least).
 | `skw_coarse_corr` | (2, 14) | 32,278 | 0 | 0 | +101 ps | +17 ps | +749 ps | +142 ps | 156 to 206 ps, 89 to 120 ps | Pass |
 | `skw_fine_corr` | (2, 14) | 47,474 | 0 | 0 | +8 ps | +14 ps | +552 ps | +114 ps | 206 to 280 ps, 121 to 164 ps | Pass |
 
-The table below gives the block assembled from the (2, 12) layouts above by `make pnr-block`, 131,683 cells with
-2,715 asynchronous reset pins checked. The block is not timed at (2, 14), where only five
-units are laid out.
+The table below gives the block assembled from the (2, 12) layouts above by `make pnr-block`, 133,412 cells with
+2,983 asynchronous reset pins checked. The block is not timed at (2, 14), where only five units are laid out.
 
 | Check | Worst slack | Worst path |
 | --- | --- | --- |
@@ -328,29 +331,24 @@ units are laid out.
 | Hold, fast corner | +34 ps | Between the two flops of the reset synchronizer, which has no layout |
 | Hold, slow corner | +74 ps | The same path |
 | Hold between units, fast and slow corners | +224 ps and +446 ps | |
-| Recovery, worse corner | +1276 ps | From the reset synchronizer |
+| Recovery, worse corner | +1246 ps | From the reset synchronizer |
 | Removal, worse corner | +63 ps | From the reset synchronizer |
 
-Of the 99 buses that join two units, 97 carry a timed path. The two others, the done flags of the offset and gain unit
+Of the 101 buses that join two units, 99 carry a timed path. The two others, the done flags of the offset and gain unit
 and of the solver into the supervisor, are read only by its bound checker and have no load in the routed unit.
 
 `make netlist` synthesizes (2, 12) with the stock flow's synthesis step, or takes the netlist that `make synth` left,
 and simulates it in Icarus Verilog with the ASAP7 cell models. The netlist is reset from unknown state, and then each
 top-level case named in `NETLIST_CASES` is replayed into it and compared with the transaction model. The default cases
 are `host_load`, with host-loaded skews and no skips, and `latency_skips`, with skips down to every frame and the
-early-terminated words that follow each skip. The simulation has zero delay. In the last run, on the RTL as it
-stands and the netlist of the (2, 12) run above, the netlist left reset with every control output known within 228
-clocks, `host_load` matched the transaction model in all 2,425 beats, 19 APB accesses and the interrupt, and
-`latency_skips` in all 2,705 beats, 961 skips and 8 APB accesses, in 29 minutes on a machine shared with layout
-runs.
-
-`make netlist NETLIST_CONFIG=2_14` was last run on the RTL before the precision watch, which changed the supervisor,
-the solver and the offset and gain unit, and has not been run again. It ran in 33 minutes, 13 of them in synthesis, on
-a shared machine. The netlist left
-reset with every control output known within 232 clocks, and `latency_skips` matched the transaction model in all
-2,703 beats, 961 skips and 9 APB accesses. `host_load` matched in all 2,423 beats, but its STATUS read after the first
-decision returned WIN_REJECT unknown, which fails the run (see the known issues). The same testbench on the elaborated
-RTL (`make netlist-rtl NETLIST_CONFIG=2_14`) passes both cases.
+early-terminated words that follow each skip. The simulation has zero delay. In the last runs, on the RTL as it
+stands, the (2, 12) netlist left reset with every control output known within 228 clocks, `host_load` matched the
+transaction model in all 2,425 beats, 19 APB accesses and the interrupt, and `latency_skips` in all 2,705 beats,
+961 skips and 8 APB accesses. `make netlist NETLIST_CONFIG=2_14` left reset within 232 clocks and matched in all
+2,423 and 2,703 beats of the two cases. Each run took about 15 minutes, 5 to 7 of them in synthesis, on a machine
+shared with layout, synthesis and test runs. Both runs pass only since the offset and gain sums carry a reset: without
+it the first measured frame cleared them through adders whose unknown inputs the gate-level simulation could not
+resolve, and STATUS returned WIN_REJECT and HOLD unknown after the first decision.
 
 ## Known issues
 
@@ -360,21 +358,21 @@ the suite and are listed in `dv/tests/known_issues.txt` with the failure categor
 reported without failing the run while they fail in those categories alone. A loop case lists each of its properties
 that fails (`expect_<n>`, its place in the case's list), and a property with nothing to judge (`unjudged`) is never
 listed. A listed loop case that also fails another property, or differs from the transaction model in a beat, read
-or skip request, fails the run. `make netlist` does not read that file, so its
-failure at (2, 14) is given here only and fails that run.
+or skip request, fails the run. `make netlist` does not read that file.
 
 - Residual skew distortion stays below the quantization noise in the middle of the band but not at its edge. A
-  -1 dBFS tone at 0.44 fs ends at 57.3 and 60.4 dB at M = 16 and at 61.5 and 63.7 dB at M = 8 on the transaction
+  -1 dBFS tone at 0.44 fs ends at 59.0 and 60.4 dB at M = 16 and at 61.5 and 63.7 dB at M = 8 on the transaction
   model (`make targets-model`), where the other tones reach 63.7 to 65.9 dB. The mean over nine tones meets 64.5 dB
-  there (64.6 dB at M = 16), but the RTL subset of `make targets-rtl`, with a quarter of its runs at 0.44 fs, misses
-  it at M = 16 (63.8 dB). 0.44 fs lies 0.0025 fs from 7*fs/16, and the part of the pair products at twice the input
+  there (64.7 dB at M = 16), but the RTL subset of `make targets-rtl`, with a quarter of its runs at 0.44 fs, misses
+  it at M = 16 (64.0 dB). The lowest run at M = 16 ends 0.1 dB below the 59.1 dB it reached before the precision
+  watch, after two attempts: with the offset and gain precision watch at four times its level it ended at 57.3 dB. 0.44 fs lies 0.0025 fs from 7*fs/16, and the part of the pair products at twice the input
   frequency that the window and segment ends leave uncancelled keeps its phase for several windows there. The
   decision table of the skip schedule (`make decision`, design review Section 9) measured a single period, two
   periods, a taper at each skip, a split guard and a step that follows the estimate, and three reviews worked
   through the candidates that held still best. None of them reaches both the band-edge figures and stillness on
   aligned tones without stalling a loop on clean tones, so the three-period cycle stays and these figures are the
   best this design reaches (design review, Section 9.5).
-- Convergence of a sinusoid to within 1 dB of its final SNDR takes 60 cycles at M = 8 and 64 at M = 16 on the
+- Convergence of a sinusoid to within 1 dB of its final SNDR takes 60 cycles at M = 8 and 65 at M = 16 on the
   transaction model over the nine tones of `make targets-model` (the 0.44 fs runs at M = 8, a 0.0489 fs run at M = 16)
   and 60 and 40 cycles on the RTL subset (`make targets-rtl`), against 40 cycles. The floating-point runs of
   `make targets-model` take 71 at M = 8 and 40 at M = 16. In the decision table (`make decision`) the revised schedule
@@ -395,24 +393,31 @@ failure at (2, 14) is given here only and fails that run.
   skips leave an uncancelled part of the 2-omega term that periodic skips line up. With intervention off such tones
   reach the full SNDR.
 - The precision watch (specification, Sections 9.7 and 10.2) holds a converged loop on windows far worse than the
-  precision it has reached, so wideband input after a tone and the -20 dBFS tones at and near the interleaving spurs
-  of `make test` (`loop_noise_spread`, `loop_noise_converged`, `loop_stationary_late`, `loop_rates_left_out`,
-  `loop_bin_skew_only` and the `loop_tone_*` cases) no longer move the coefficients, at every configuration. Four
-  of those cases still fail a check at some configurations. At (16, 10) the bank that the last converged window
-  decides, before any bad input, already raises the worst interleaving spur of the sinusoid by 1.7 to 2.1 dB against
-  the 1 dB that the `loop_tone_*` cases allow, and at (2, 14) `loop_tone_period` by 1.3 dB. A -20 dBFS tone that joins
-  the sinusoid in the middle of a window at M = 16 biases that window while its residue stays at the converged level,
-  so the update is applied at gear 0 and the skews leave their converged spread by up to 64% (`loop_tone_start`).
-  `loop_stationary` plays its tones from reset, before the loop has reached any precision, and at (16, 10) and
-  (2, 14) the sinusoid that follows does not close the error that they leave.
-- A review of the precision watch (design review, Section 13) found four inputs that it does not handle, each a case
-  of `make test` that fails. When noise raises the gear and a tone returns with a real skew step, no window has a
-  deficit, so the saved gear is not restored and the step is not followed (`loop_noise_then_step`). A clean tone that
-  drops 13 dB lowers the derivative exponent, and every loop is held for about 50 windows (`loop_level_drop`). Noise at
-  the derivative exponent of the tone the loop converged on confirms a window half the time, which restores gear 0 and
-  throws the skews past the uncorrected mismatch (`loop_noise_same_level`, at every configuration, worse than the
-  rules before the watch at M = 2 to 8). A full-scale tone creeping near the bin of the sinusoid keeps k and is
-  confirmed, and the skews move by 4 to 30 times their converged spread at M = 4 to 16 (`loop_tone_creep_full`).
+  precision it has reached and restores the saved gear only on a window that lies within that precision of the last
+  one. Noise after a tone of the same or higher level, at M = 8 and 16, the -20 dBFS tones at and near the
+  interleaving spurs of `make test` and a real skew step after noise no longer move the coefficients or stall the loop
+  (`loop_noise_same_level`, `loop_noise_then_step`, `loop_noise_small_step`, `loop_noise_long_step` and the
+  `loop_tone_*` cases). At (16, 10) the bank that the last converged window decides, before any bad input, already
+  raises the worst interleaving spur of the sinusoid by 1.7 to 2.1 dB against the 1 dB that the `loop_tone_*` cases
+  allow, and at (2, 14) `loop_tone_period` by 1.3 dB. A -20 dBFS tone that joins the sinusoid in the middle of a
+  window at M = 16 biases that window while its residue stays at the converged level, so the update is applied at
+  gear 0 and the skews leave their converged spread by up to 64% (`loop_tone_start`). `loop_stationary` plays its
+  tones from reset, before the loop has reached any precision, and at (16, 10) and (2, 14) the sinusoid that follows
+  does not close the error that they leave. At (16, 14) the agreement check holds several updates of the 0.2966 fs
+  tone after the noise, and the 0.002 Ts step closes to 0.29 of its error in 12 windows against 0.25
+  (`loop_noise_then_step`).
+- Inputs that the precision watch does not handle, each a case of `make test` that fails and is listed (design review,
+  Sections 13 and 14). A clean tone that drops 13 dB lowers the derivative exponent, every loop is held for about 50
+  windows and a skew step in that time is not followed (`loop_level_drop`, `loop_level_small_step`). At M = 2 and 4
+  the residue vector has one and three degrees of freedom, so a noise window now and then lies within a quarter of
+  its size of the last one, is confirmed and restores gear 0, and noise after a tone throws the skews past the
+  uncorrected mismatch (`loop_noise_same_level`, and `loop_noise_equal_power` at M = 2 to 8, where the noise has the
+  tone's power). A host load or a rollback during noise restarts the precision watch on the noise, whose windows are
+  then applied from gear 0 (`loop_noise_load`, every configuration). A full-scale tone creeping near k*fs/M or fs/4
+  biases every window alike, so its windows are applied and the skews move by 3 to 80 times their converged spread
+  (`loop_tone_creep_full`, `loop_tone_creep_quarter`). Tones at the spurs from reset move the skews past the
+  uncorrected mismatch at (16, 10), (2, 12) and (2, 14) before any precision is reached (`loop_spur_reset`). These are
+  data corruption on named inputs and block a release.
 - The floating-point model's loop keeps the supervisor rules from before the precision watch, so the stationary-tone
   and C2 checks of `make targets-float` judge those rules and not the design.
 - A residue that grows by less than 1 + 2^-(REF_SHIFT+1) per window (1.125 at the reset values) orders no rollback by
@@ -452,17 +457,8 @@ failure at (2, 14) is given here only and fails that run.
 - `loop_rates` fails at (2, 14), where the part drawn has small skews and the loop has closed most of their error by
   the second window, so the skews end at 0.107 of the rms error read then against 0.1 (`make test`). Without the
   third-order term the RTL ends the same way, so the case's premise, not the term, sets the figure.
-- `make netlist` at (2, 14), last run on the RTL before the precision watch, fails `host_load` on an unknown
-  WIN_REJECT in the STATUS read after the first decision.
-  The unknown starts in the high half of an offset and gain sum of squares (`skw_og_stats`), a data flop without
-  reset that the first measured frame clears. In the netlist that clear is spread over gates whose two paths cancel
-  only logically, so two unknown bits leave the flop unknown where any 0 or 1 values would clear it, and the unknown
-  reaches the power exponent and the low-power reject. With those flops started at all zeros or all ones the replay
-  passes and the logs are identical, so this is X pessimism of the gate-level simulation, not a dependence of the
-  design on its initial state. The logic is that of release 1.0, whose (2, 12) netlist passed. A reset on those flops
-  would remove it but would change the 10- and 12-bit netlists, so it is not made.
-- The precision watch lowers the supervisor's own setup slack in its layout from +312 to +186 ps. The assembled block
-  keeps +97 ps (`make pnr-block`).
+- The precision watch lowers the supervisor's own setup slack in its layout from +312 ps before it to +225 ps, and the
+  solver's from +336 to +247 ps with the distance pipeline. The assembled block keeps +97 ps (`make pnr-block`).
 - The block is laid out only unit by unit (`make pnr`). Every unit passes at (2, 12) and the five units that the
   third-order term changes pass at (2, 14), and the block assembled from the (2, 12) layouts passes with +97 ps of setup slack on a path across three units (`make pnr-block`). That figure is of a top with no layout of its own, no
   clock tree between the units and no wire of its own, and on a net that joins two units the receiving unit's wire is
