@@ -360,18 +360,18 @@ that fails (`expect_<n>`, its place in the case's list), and a property with not
 listed. A listed loop case that also fails another property, or differs from the transaction model in a beat, read
 or skip request, fails the run. `make netlist` does not read that file.
 
-- Residual skew distortion stays below the quantization noise in the middle of the band but not at its edge. A
-  -1 dBFS tone at 0.44 fs ends at 59.0 and 60.4 dB at M = 16 and at 61.5 and 63.7 dB at M = 8 on the transaction
-  model (`make targets-model`), where the other tones reach 63.7 to 65.9 dB. The mean over nine tones meets 64.5 dB
-  there (64.7 dB at M = 16), but the RTL subset of `make targets-rtl`, with a quarter of its runs at 0.44 fs, misses
-  it at M = 16 (64.0 dB). The lowest run at M = 16 ends 0.1 dB below the 59.1 dB it reached before the precision
-  watch, after two attempts: with the offset and gain precision watch at four times its level it ended at 57.3 dB. 0.44 fs lies 0.0025 fs from 7*fs/16, and the part of the pair products at twice the input
-  frequency that the window and segment ends leave uncancelled keeps its phase for several windows there. The
-  decision table of the skip schedule (`make decision`, design review Section 9) measured a single period, two
-  periods, a taper at each skip, a split guard and a step that follows the estimate, and three reviews worked
-  through the candidates that held still best. None of them reaches both the band-edge figures and stillness on
-  aligned tones without stalling a loop on clean tones, so the three-period cycle stays and these figures are the
-  best this design reaches (design review, Section 9.5).
+- Residual skew distortion stays below the quantization noise in the middle of the band but not at its edge. A -1 dBFS
+  tone at 0.44 fs ends at 59.0 and 60.4 dB at M = 16 and at 61.5 and 63.7 dB at M = 8 on the transaction model (`make
+  targets-model`), where the other tones reach 63.7 to 65.9 dB. The mean over nine tones meets 64.5 dB there (64.7 dB
+  at M = 16), but the RTL subset of `make targets-rtl`, with a quarter of its runs at 0.44 fs, misses it at M = 16
+  (64.0 dB). The lowest run at M = 16 ends 0.1 dB below the 59.1 dB it reached before the precision watch, after two
+  attempts: with the offset and gain precision watch at four times its level it ended at 57.3 dB. 0.44 fs lies 0.0025
+  fs from 7*fs/16, and the part of the pair products at twice the input frequency that the window and segment ends
+  leave uncancelled keeps its phase for several windows there. The decision table of the skip schedule (`make
+  decision`, design review Section 9) measured a single period, two periods, a taper at each skip, a split guard and a
+  step that follows the estimate, and three reviews worked through the candidates that held still best. None of them
+  reaches both the band-edge figures and stillness on aligned tones without stalling a loop on clean tones, so the
+  three-period cycle stays and these figures are the best this design reaches (design review, Section 9.5).
 - Convergence of a sinusoid to within 1 dB of its final SNDR takes 60 cycles at M = 8 and 65 at M = 16 on the
   transaction model over the nine tones of `make targets-model` (the 0.44 fs runs at M = 8, a 0.0489 fs run at M = 16)
   and 60 and 40 cycles on the RTL subset (`make targets-rtl`), against 40 cycles. The floating-point runs of
