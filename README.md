@@ -229,33 +229,31 @@ passed.
 Synthesis on ASAP7 with the stock OpenROAD flow runs to the floorplan stage with `make synth`, for the configurations
 named in `SYN_CONFIGS`, and keeps every unit of the top as a module so that its cells can be counted. The table below
 gives its figures at 1876 ps, before placement and with ideal clocks, from runs of `make synth` on the RTL as it stands
-(`SYN_CONFIGS="2_12 16_12 16_14"`), except that the (16, 14) figures here and in the table of units are from the RTL
-before the precision watch, which changed the supervisor, the solver and the offset and gain unit, because no (16, 14)
-run on the design as it stands has finished. Setup is taken at the slow corner and hold at the fast corner. No path
+(`SYN_CONFIGS="2_12 16_12 16_14"`). Setup is taken at the slow corner and hold at the fast corner. No path
 runs from an input port to an output port.
 
 | (M, N) | Cells | Setup, register to register | Setup, input to register | Setup, register to output | Hold |
 | --- | --- | --- | --- | --- | --- |
 | (2, 12) | 96,217 | +702 ps | +964 ps | +1330 ps | +10 ps |
 | (16, 12) | 509,204 | +544 ps | +915 ps | +1376 ps | +10 ps |
-| (16, 14) | 775,694 | +484 ps | +888 ps | +1388 ps | +10 ps |
+| (16, 14) | 784,718 | +353 ps | +888 ps | +1388 ps | +10 ps |
 
 The worst end points at (2, 12) are the low parts of the offset and gain sums and the offset and gain norms, and at
 (16, 12) and (16, 14) the low parts of the correlator accumulators. The table below gives the cells of each unit in
 the same runs. The third-order term more than doubles the coarse unit at (16, 14), against 101,728 cells at (16, 12),
-and grows the fine unit from 183,349 to 298,192 cells.
+and grows the fine unit from 183,349 to 300,865 cells.
 
 | Unit | (2, 12) | (16, 12) | (16, 14) |
 | --- | --- | --- | --- |
 | `skw_capture` | 572 | 4,719 | 5,411 |
 | `skw_sched` | 1,883 | 1,952 | 1,952 |
-| `skw_og_cal` | 12,433 | 71,717 | 79,109 |
-| `skw_coarse_corr` | 13,018 | 101,728 | 241,629 |
-| `skw_fine_corr` | 25,818 | 183,349 | 298,192 |
-| `skw_output` | 270 | 1,802 | 2,047 |
-| `skw_corr_bank` | 5,504 | 31,900 | 36,048 |
-| `skw_solver` | 9,835 | 24,908 | 25,284 |
-| `skw_supervisor` | 13,030 | 13,817 | 8,887 |
+| `skw_og_cal` | 12,433 | 71,717 | 80,197 |
+| `skw_coarse_corr` | 13,018 | 101,728 | 241,237 |
+| `skw_fine_corr` | 25,818 | 183,349 | 300,865 |
+| `skw_output` | 270 | 1,802 | 1,980 |
+| `skw_corr_bank` | 5,504 | 31,900 | 35,546 |
+| `skw_solver` | 9,835 | 24,908 | 26,530 |
+| `skw_supervisor` | 13,030 | 13,817 | 13,865 |
 | `skw_coef_store` | 7,395 | 45,130 | 45,999 |
 | `skw_coef_banks` | 1,593 | 12,663 | 14,485 |
 | `skw_regfile` | 4,852 | 15,449 | 16,613 |
@@ -457,6 +455,10 @@ or skip request, fails the run. `make netlist` does not read that file.
 - `loop_rates` fails at (2, 14), where the part drawn has small skews and the loop has closed most of their error by
   the second window, so the skews end at 0.107 of the rms error read then against 0.1 (`make test`). Without the
   third-order term the RTL ends the same way, so the case's premise, not the term, sets the figure.
+- At (16, 14) `make synth` now gives +353 ps of setup slack against +484 ps on the RTL before the precision watch. The
+  worst end points lie in the low parts of the correlator accumulators of `skw_corr_bank`, a unit that neither change
+  touched, so the drop comes from synthesis of the unchanged unit in a changed top, and it was not chased. It is a
+  miss of the issue's rule that timing at 1876 ps must not get worse, with positive slack, and (16, 12) keeps +544 ps.
 - The precision watch lowers the supervisor's own setup slack in its layout from +312 ps before it to +225 ps, and the
   solver's from +336 to +247 ps with the distance pipeline. The assembled block keeps +97 ps (`make pnr-block`).
 - The block is laid out only unit by unit (`make pnr`). Every unit passes at (2, 12) and the five units that the
