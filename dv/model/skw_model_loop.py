@@ -300,6 +300,7 @@ class Loop:
 
         # directed: same way as the last ready window; confirmed: also within the precision or a quarter of itself
         directed = previous is not None and direction(vector, previous) > 0 and k >= state.kref - 1
+        near = False
         if previous is not None:
             gap, size = distance(vector, previous)
             near = gap <= level << NEAR_SHIFT or gap <= size >> NEAR_SHIFT
